@@ -1,0 +1,994 @@
+Caroni-LDPC interface specification
+===================================
+
+Caroni-LDPC decodes hard-input quasi-cyclic LDPC frames and encodes
+information for transmission. Frames arrive on a 64-bit line stream or from
+memory, are decoded by one of up to four layered Gallager-E decoder cores, and
+leave as decoded information in memory with one completion entry per job.
+Encode jobs read information from memory and leave on a 64-bit stream to the
+transmit framer. Software drives the block through eight descriptor rings and
+an APB4 register block. This document specifies everything that is seen at the
+ports and in the registers, and it is the reference for verification.
+
+Ports
+-----
+
+The subsystem has one clock and one reset. Every port is synchronous to
+``clk``.
+
+.. list-table:: Clock, reset and interrupt
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``clk``
+     - in
+     - 1
+     - the subsystem clock, 600 MHz
+   * - ``rst_n``
+     - in
+     - 1
+     - asynchronous reset, active low
+   * - ``irq``
+     - out
+     - 1
+     - interrupt, level, active high
+
+.. list-table:: APB4 subordinate
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1
+   * - ``apb_paddr``
+     - in
+     - 16
+   * - ``apb_pprot``
+     - in
+     - 3
+   * - ``apb_pwdata``
+     - in
+     - 32
+   * - ``apb_pstrb``
+     - in
+     - 4
+   * - ``apb_pready``, ``apb_pslverr``
+     - out
+     - 1
+   * - ``apb_prdata``
+     - out
+     - 32
+
+.. list-table:: AXI4 manager
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+   * - ``axi_awid``, ``axi_arid``
+     - out
+     - 4
+   * - ``axi_awaddr``, ``axi_araddr``
+     - out
+     - 48
+   * - ``axi_awlen``, ``axi_arlen``
+     - out
+     - 8
+   * - ``axi_awsize``, ``axi_arsize``
+     - out
+     - 3 (always 5, 32 bytes)
+   * - ``axi_awburst``, ``axi_arburst``
+     - out
+     - 2 (always INCR)
+   * - ``axi_awcache``, ``axi_arcache``
+     - out
+     - 4 (always 0011)
+   * - ``axi_awprot``, ``axi_arprot``
+     - out
+     - 3 (always 000)
+   * - ``axi_awvalid``, ``axi_arvalid``, ``axi_wvalid``, ``axi_wlast``,
+       ``axi_bready``, ``axi_rready``
+     - out
+     - 1
+   * - ``axi_awready``, ``axi_arready``, ``axi_wready``, ``axi_bvalid``,
+       ``axi_rvalid``, ``axi_rlast``
+     - in
+     - 1
+   * - ``axi_wdata``
+     - out
+     - 256
+   * - ``axi_wstrb``
+     - out
+     - 32 (always all ones)
+   * - ``axi_bid``, ``axi_rid``
+     - in
+     - 4
+   * - ``axi_bresp``, ``axi_rresp``
+     - in
+     - 2
+   * - ``axi_rdata``
+     - in
+     - 256
+
+.. list-table:: Line ingress, AXI4-Stream subordinate
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``rx_tvalid``, ``rx_tlast``
+     - in
+     - 1
+     - TLAST on the last beat of a codeword
+   * - ``rx_tready``
+     - out
+     - 1
+     -
+   * - ``rx_tdata``
+     - in
+     - 64
+     - hard bits, bit 0 first in time
+   * - ``rx_tuser``
+     - in
+     - 64
+     - erasure flag of the bit at the same position
+   * - ``rx_tdest``
+     - in
+     - 3
+     - ring number, sampled on the first beat of a frame
+
+.. list-table:: Transmit egress, AXI4-Stream manager
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``tx_tvalid``, ``tx_tlast``
+     - out
+     - 1
+     - TLAST on the last beat of a codeword
+   * - ``tx_tready``
+     - in
+     - 1
+     -
+   * - ``tx_tdata``
+     - out
+     - 64
+     - codeword bits, bit 0 first, bits past the end zero
+   * - ``tx_tuser``
+     - out
+     - 1
+     - set with TLAST when the frame was cut short and must be discarded
+   * - ``tx_tdest``
+     - out
+     - 3
+     - from the descriptor
+
+Build parameters
+----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - ``NUM_CORES``
+     - 4
+     - decoder cores, 1 to 4
+   * - ``LANES``
+     - 256
+     - lanes per core, the largest Z
+   * - ``ENABLE_ENCODER``
+     - 1
+     - encoder, rate matcher and egress. When 0 the egress is idle and TX jobs
+       complete with UNSUPPORTED.
+   * - ``ENABLE_ARQ``
+     - 1
+     - ARQ combiner. When 0 a job with ``combine`` set completes with
+       UNSUPPORTED.
+   * - ``ENABLE_STATS``
+     - 1
+     - statistics counters and the corrected-bit count. When 0 they read zero.
+
+The CAPABILITY register reports the build.
+
+Reset
+-----
+
+``rst_n`` is asynchronous and active low. Its deassertion is synchronized
+inside the block, and the block leaves reset two rising edges of ``clk`` after
+``rst_n`` rises. While ``rst_n`` is low and until the block leaves reset,
+``apb_pready``, ``rx_tready``, ``axi_awvalid``, ``axi_arvalid``,
+``axi_wvalid``, ``tx_tvalid`` and ``irq`` are low, and no port accepts a
+transfer. The AXI4 ``axi_bready`` and ``axi_rready`` are also low. An APB
+access that starts in the first cycle after the block leaves reset completes
+normally.
+
+Reset returns every register to its reset value, every ring to DISABLED with
+zero indices, empties every queue, the fault log and the reorder buffer, and
+invalidates every code. RAM contents (code pool, core memories) are not
+cleared and are never relied on. There is only one clock domain, so the whole
+block is reset together, and there is no soft reset. The AXI4 memory system,
+the line source and the transmit framer must be reset together with the block,
+because a transfer that was under way at reset is abandoned. Software recovers
+a ring without reset by aborting it.
+
+Data formats
+------------
+
+A channel position holds a hard bit and an erasure flag. Hard bit 0 stands for
++1 and hard bit 1 for -1. The channel value Y is 0 when the erasure flag is
+set, and the hard bit is kept.
+
+Codeword position b is lane b mod Z of block column b div Z. In memory,
+position b is bit b mod 8 of byte b div 8 of the buffer. On the streams,
+position order is time order and ``TDATA`` bit 0 comes first.
+
+A column word is 64 bytes, two 32-byte beats: the hard bits of lanes 0 to 255,
+then their erasure flags, with lanes at or above Z zero. Memory frames, ARQ
+first copies and saved copies use this format, n_b column words in column
+order, so a frame occupies n_b x 64 bytes.
+
+Output buffers hold decoded bits in memory order starting at bit 0 of byte 0,
+padded with zero bits to a whole number of 32-byte beats.
+
+Codes
+-----
+
+A code has these parameters:
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - range
+   * - Z, the circulant size
+     - a multiple of 4 from 16 to ``LANES``
+   * - m_b, block rows (layers)
+     - 3 to 32
+   * - n_b, block columns
+     - m_b + 1 to 128, with N = n_b x Z at most 32,768
+   * - entries (circulants)
+     - 1 to 640
+   * - S, shortened positions
+     - see rule 9
+   * - P, punctured positions
+     - see rule 9
+   * - CRC
+     - on or off
+   * - weight table
+     - 16 weights of 2 bits (0 to 3)
+
+K = (n_b - m_b) x Z is the information length, k_b = n_b - m_b, and
+E = N - S - P is the transmitted length. Shortening removes the last S
+information positions (K - S to K - 1), which are zero and not transmitted.
+Puncturing removes the last P positions of the codeword. With CRC, positions
+K - S - 32 to K - S - 1 carry the zlib CRC-32 of positions 0 to K - S - 33,
+written as four bytes with the least significant byte first, in memory bit
+order.
+
+A code is stored in the code pool as a list of 26-bit entries, layer by layer
+from layer 0. Inside a layer the order is the column order chosen by software,
+and the decoder processes the entries in exactly that order.
+
+.. list-table:: Code entry
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 6:0
+     - block column
+   * - 14:7
+     - shift s, below Z
+   * - 15
+     - end of layer, set on the last entry of each layer
+   * - 25:16
+     - reserved, zero
+
+An entry (column j, shift s) in layer l connects check lane i of layer l to
+position lane (i + s) mod Z of column j.
+
+The validator checks these rules in order on commit and reports the first rule
+that is broken (CODE_STATUS result):
+
+#. Z is a multiple of 4 from 16 to ``LANES``.
+#. m_b is 3 to 32, n_b is m_b + 1 to 128, and n_b x Z is at most 32,768.
+#. The entry count is 1 to 640, exactly m_b entries have end of layer, and the
+   last entry has it.
+#. Every entry has a column below n_b, a shift below Z and zero reserved bits.
+#. No (layer, column) pair appears twice.
+#. Every layer has 7 to 20 entries.
+#. Every column has 1 to 8 entries.
+#. The parity part is dual-diagonal. Column k_b has entries in exactly layers
+   0, r and m_b - 1, with 0 < r < m_b - 1, shifts x, 0 and x. Column k_b + i
+   for i from 1 to m_b - 1 has entries in exactly layers i - 1 and i, both
+   with shift 0.
+#. S + P is below N and S is at most K. With CRC, K - S - 32 is at least 8
+   and a multiple of 8.
+#. The region base is a multiple of 8 and base plus count is at most 12,288.
+
+Decoding rule
+-------------
+
+Every code has a weight table. Iteration t, counted from 0, uses weight
+w = table[min(t, 15)]. Messages are ternary (-1, 0, +1), where 0 means doubt.
+Each column keeps a running sum V of its check messages, in [-8, 8]. Each edge
+keeps its last check-to-variable message c2v.
+
+At frame start V = 0, every c2v = 0, and every stored decision bit equals the
+channel hard bit.
+
+Layers are processed in order, and inside a layer the entries in their stored
+order. For each entry of a layer, with the values of V as they were before the
+layer:
+
+#. E = V - c2v_old, in [-7, 7].
+#. v2c = sgn(w x Y + E), with sgn(0) = 0.
+#. The decision read for the row is the column's current ternary decision.
+
+Over the layer, each check lane keeps the number of zero v2c (0, 1 or 2 and
+more) and the product of the signs of its nonzero v2c. Then for each entry:
+
+#. c2v_new is 0 when the lane's zero count, less the entry's own zero, is
+   above 0. Otherwise it is the sign product times the entry's own v2c, or the
+   sign product when the entry's own v2c is 0.
+#. V_new = E + c2v_new.
+#. The ternary decision is sgn(w x Y + V_new), or Y when that is 0. It is
+   undecided (0) exactly when the position is erased and V_new is 0.
+#. The stored decision bit is the sign of the decision when decided, and the
+   channel hard bit otherwise.
+
+A check (a lane of a layer) is satisfied as processed when none of the
+decisions read for its row is undecided and the XOR of their stored bits is
+0. A decision has changed when the new ternary decision differs from the one
+read for the entry. The unsatisfied count of an iteration is the number of
+unsatisfied checks over all layers and the Z lanes below Z.
+
+After iteration t the decode stops, if early termination is enabled, when
+iteration t had no unsatisfied check and no changed decision. Otherwise it
+stops after the descriptor's maximum iteration count. A frame is converged when
+its last executed iteration met that condition. It is good when it is
+converged and, if the code has a CRC, the CRC matches. An all-erasure frame
+never converges.
+
+The reported unsatisfied count is that of the last executed iteration. The
+corrected-bit count is the number of transmitted, non-erased positions whose
+output bit differs from the received hard bit.
+
+Registers
+---------
+
+Registers are 32 bits wide at 32-bit aligned addresses. Reads of reserved bits
+return 0 and writes to them are ignored. ``PSTRB`` must be all ones for a
+write, otherwise the write is ignored and ``PSLVERR`` is set. An access to an
+address with no register returns 0 with ``PSLVERR`` set. The access types are
+RO (read only, writes ignored without error), RW, W1C (write 1 to clear) and
+WO (reads return 0).
+
+.. list-table:: Global registers
+   :header-rows: 1
+
+   * - offset
+     - name
+     - type
+     - reset
+     - fields
+   * - 0x0000
+     - ID
+     - RO
+     - 0x43524E4C
+     - block identifier
+   * - 0x0004
+     - VERSION
+     - RO
+     - 0x00010000
+     - version
+   * - 0x0008
+     - CAPABILITY
+     - RO
+     - build
+     - [2:0] cores, [12:4] lanes, [16] encoder, [17] ARQ, [18] statistics
+   * - 0x0010
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [7:0] ring completion, [15:8] ring error, [16] fault logged,
+       [17] line frame dropped, [18] core left service, [19] code commit done
+   * - 0x0014
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits as IRQ_STATUS
+   * - 0x0020
+     - CORE_STATUS
+     - RO
+     - all in service
+     - [3:0] in service, [11:8] busy
+   * - 0x0024
+     - CORE_CMD
+     - WO
+     -
+     - [3:0] return core to service, [11:8] take core out of service
+   * - 0x0028
+     - FAULT_LIMIT
+     - RW
+     - 4
+     - [7:0] faults after which a core leaves service, 0 for never
+   * - 0x002C
+     - WATCHDOG
+     - RW
+     - 0x40000
+     - [23:0] cycle limit of one decode, 0 for none
+   * - 0x0030
+     - CORE_FAULTS
+     - RO
+     - 0
+     - fault count of core c in bits [8c+7:8c], saturating at 255
+   * - 0x0040
+     - LOG_STATUS
+     - RO
+     - 0
+     - [4:0] records held, [8] overflow
+   * - 0x0044
+     - LOG_DATA0
+     - RO
+     - 0
+     - cycle stamp [31:0] of the oldest record
+   * - 0x0048
+     - LOG_DATA1
+     - RO
+     - 0
+     - [3:0] kind, [6:4] memory or source, [9:8] core, [14:12] ring,
+       [31:16] descriptor index
+   * - 0x004C
+     - LOG_DATA2
+     - RO
+     - 0
+     - [15:0] address, [31:16] cycle stamp [47:32]
+   * - 0x0050
+     - LOG_DATA3
+     - RO
+     - 0
+     - reserved
+   * - 0x0054
+     - LOG_POP
+     - WO
+     -
+     - [0] remove the oldest record, [1] clear overflow
+   * - 0x0060
+     - STATS_SNAP
+     - WO
+     -
+     - [0] copy every counter into the snapshot
+   * - 0x0064
+     - STATS_SEL
+     - RW
+     - 0
+     - [3:0] counter, [7:4] unit (rings 0 to 7, cores 8 to 11)
+   * - 0x0068
+     - STATS_LO
+     - RO
+     - 0
+     - snapshot of the selected counter, bits [31:0]
+   * - 0x006C
+     - STATS_HI
+     - RO
+     - 0
+     - snapshot of the selected counter, bits [47:32]
+   * - 0x0080
+     - CODE_SEL
+     - RW
+     - 0
+     - [3:0] code for staging, commit and CODE_INFO
+   * - 0x0084
+     - CODE_GEOM
+     - RW
+     - 0
+     - [8:0] Z, [23:16] n_b, [29:24] m_b
+   * - 0x0088
+     - CODE_REGION
+     - RW
+     - 0
+     - [13:0] first pool entry, [25:16] entry count
+   * - 0x008C
+     - CODE_SHORTEN
+     - RW
+     - 0
+     - [15:0] S
+   * - 0x0090
+     - CODE_PUNCTURE
+     - RW
+     - 0
+     - [15:0] P
+   * - 0x0094
+     - CODE_FLAGS
+     - RW
+     - 0
+     - [0] CRC
+   * - 0x0098
+     - CODE_WEIGHTS
+     - RW
+     - 0
+     - weight of table entry t in bits [2t+1:2t]
+   * - 0x009C
+     - CODE_COMMIT
+     - WO
+     -
+     - [0] validate the staging registers and commit them as code CODE_SEL,
+       [1] invalidate code CODE_SEL
+   * - 0x00A0
+     - CODE_STATUS
+     - RO
+     - 0
+     - [0] validation running, [7:4] result of the last commit,
+       [25:16] entry index where the rule broke
+   * - 0x00A4
+     - CODE_VALID
+     - RO
+     - 0
+     - [15:0] one bit per valid code
+   * - 0x00A8
+     - CODE_INFO
+     - RO
+     - 0
+     - for code CODE_SEL: [7:0] current generation, [15:8] jobs in flight of
+       the current generation, [23:16] jobs in flight of the previous
+       generation
+   * - 0x00C0
+     - POOL_ADDR
+     - RW
+     - 0
+     - [13:0] pool entry, [31] increment after each POOL_DATA access
+   * - 0x00C4
+     - POOL_DATA
+     - RW
+     - 0
+     - [25:0] entry data of pool entry POOL_ADDR
+   * - 0x00C8
+     - POOL_STATUS
+     - RO
+     - 0
+     - [15:0] corrected entries, saturating, [16] last read was corrected,
+       [17] last read was uncorrectable
+
+Each ring r has a block of registers at 0x1000 + 0x40 x r.
+
+.. list-table:: Ring registers (offset within the ring block)
+   :header-rows: 1
+
+   * - offset
+     - name
+     - type
+     - reset
+     - fields
+   * - 0x00
+     - DESC_BASE_LO
+     - RW
+     - 0
+     - descriptor ring base [31:5], bits [4:0] read 0
+   * - 0x04
+     - DESC_BASE_HI
+     - RW
+     - 0
+     - [15:0] base [47:32]
+   * - 0x08
+     - CONFIG
+     - RW
+     - 0
+     - [1:0] type (0 RX_LINE, 1 RX_MEM, 2 TX), [11:8] log2 of ring entries
+       (1 to 12), [19:16] log2 of completion queue entries (1 to 12)
+   * - 0x0C
+     - CONTROL
+     - RW
+     - 0
+     - [0] enable, [1] abort (write 1, reads 0)
+   * - 0x10
+     - PRODUCER
+     - RW
+     - 0
+     - [15:0] producer index, written by software
+   * - 0x14
+     - CONSUMER
+     - RW
+     - 0
+     - [15:0] consumer index, kept by hardware
+   * - 0x18
+     - CQ_BASE_LO
+     - RW
+     - 0
+     - completion queue base [31:5]
+   * - 0x1C
+     - CQ_BASE_HI
+     - RW
+     - 0
+     - [15:0] base [47:32]
+   * - 0x20
+     - CQ_HEAD
+     - RW
+     - 0
+     - [15:0] completion head, written by software
+   * - 0x24
+     - CQ_TAIL
+     - RW
+     - 0
+     - [15:0] completion tail, kept by hardware
+   * - 0x28
+     - STATUS
+     - RO
+     - 0
+     - [2:0] state (0 DISABLED, 1 RUNNING, 2 STOPPING, 3 STOPPED, 4 ERROR),
+       [4] DMA error seen, [13:8] jobs in flight
+   * - 0x2C
+     - COALESCE
+     - RW
+     - 0
+     - [7:0] completions per interrupt (0 and 1 both mean every completion),
+       [31:8] timer in cycles, 0 for none
+   * - 0x30
+     - DROPS
+     - RO
+     - 0
+     - line frames dropped, saturating
+
+Descriptor rings
+----------------
+
+A ring is an array of 2^n descriptors of 32 bytes at a 32-byte aligned base.
+Ring indices are free-running 16-bit counters, and index i names slot
+i mod 2^n. Software writes descriptors and then the producer index. The ring
+holds PRODUCER - CONSUMER (mod 2^16) posted descriptors. A PRODUCER write that
+would make this exceed the ring size is refused with ``PSLVERR``.
+
+Each ring has a completion queue of 2^m entries of 32 bytes with a hardware
+tail and a software head, both free-running. Hardware writes an entry only
+while TAIL - HEAD is below 2^m. The entry at index i carries phase bit
+1 - ((i >> m) & 1), so the first pass through the queue writes phase 1, the
+second phase 0, and so on. Software zeroes the queue before it enables the
+ring.
+
+Ring states follow software commands:
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - meaning
+   * - DISABLED
+     - after reset. Configuration and indices can be written.
+   * - RUNNING
+     - set by writing CONTROL.enable = 1 in DISABLED or STOPPED. Descriptors
+       are fetched and jobs run.
+   * - STOPPING
+     - after CONTROL.abort, or CONTROL.enable = 0 while RUNNING. No descriptor
+       is consumed. After an abort, jobs in flight stop at their next safe
+       point with ABORTED. After a plain disable, jobs in flight complete
+       normally.
+   * - STOPPED
+     - every job of the ring has its completion written. Configuration and
+       indices can be written and the ring can be enabled again.
+   * - ERROR
+     - a descriptor fetch or completion write got SLVERR or DECERR. The ring
+       stops consuming descriptors and retires every job in flight without
+       writing its completion. When the last is retired the ring goes to
+       STOPPED with STATUS[4] set.
+
+CONFIG, DESC_BASE, CQ_BASE, CONSUMER and CQ_TAIL can be written only in
+DISABLED and STOPPED. A write in another state is refused with ``PSLVERR``
+and changes nothing.
+
+A job exists from the moment its descriptor is consumed, and every consumed
+descriptor produces exactly one completion entry, in descriptor order within
+its ring, whatever the outcome. An RX_LINE descriptor is consumed by the first
+beat of an accepted line frame. RX_MEM and TX descriptors are consumed only
+when a core buffer or the encoder can take the job.
+
+The reorder buffer holds 32 entries per ring. A job takes its ring's next entry
+when it is created, and the completion entry of the oldest job of each ring is
+written once its record is complete and the completion queue has room. A ring
+with no free entry creates no job. A completion entry is written only after
+every data write of its job has its B response, and CQ_TAIL and the interrupt
+move only after the entry's own B response.
+
+.. list-table:: Descriptor (32 bytes)
+   :header-rows: 1
+
+   * - bytes
+     - bits
+     - field
+     - used by
+   * - 0 to 3
+     - [3:0]
+     - code id
+     - all
+   * -
+     - [11:4]
+     - maximum iterations, 1 to 255
+     - RX
+   * -
+     - [12]
+     - early termination
+     - RX
+   * -
+     - [13]
+     - whole codeword output instead of information
+     - RX
+   * -
+     - [14]
+     - save the channel copy when the frame is not good
+     - RX
+   * -
+     - [15]
+     - combine with the first copy at ``addr_in`` (ARQ)
+     - RX_LINE
+   * -
+     - [18:16]
+     - egress TDEST
+     - TX
+   * -
+     - [31:19]
+     - reserved, zero
+     -
+   * - 4 to 7
+     - [31:0]
+     - tag, copied to the completion entry
+     - all
+   * - 8 to 15
+     - [47:0]
+     - ``addr_out``, output buffer
+     - RX
+   * - 16 to 23
+     - [47:0]
+     - ``addr_in``, memory frame (RX_MEM), first copy (RX_LINE with combine),
+       payload (TX)
+     - all
+   * - 24 to 31
+     - [47:0]
+     - ``addr_save``, saved copy
+     - RX with save
+
+A descriptor completes with BAD_DESCRIPTOR when a reserved bit is set, an
+address that the job uses has bits [4:0] or [63:48] set, the maximum iteration
+count of an RX job is 0, or combine is set on an RX_MEM ring.
+
+Completion entries
+------------------
+
+.. list-table:: Completion entry (32 bytes)
+   :header-rows: 1
+
+   * - bytes
+     - bits
+     - field
+   * - 0 to 3
+     - [7:0]
+     - status
+   * -
+     - [15:8]
+     - iterations executed (0 when not decoded)
+   * -
+     - [19:16]
+     - code id
+   * -
+     - [27:20]
+     - code generation used (0 when no code was used)
+   * -
+     - [28]
+     - converged
+   * -
+     - [29]
+     - the code has a CRC and the frame was decoded
+   * -
+     - [30]
+     - the CRC matched
+   * -
+     - [31]
+     - phase
+   * - 4 to 7
+     - [31:0]
+     - tag from the descriptor
+   * - 8 to 11
+     - [15:0]
+     - descriptor index (the consumer index that consumed it)
+   * -
+     - [18:16]
+     - ring
+   * -
+     - [20:19]
+     - core that produced the output
+   * -
+     - [21]
+     - the job was re-decoded after a fault
+   * - 12 to 15
+     - [15:0]
+     - unsatisfied checks in the last iteration
+   * - 16 to 19
+     - [31:0]
+     - corrected bits (0 when statistics are left out)
+   * - 20 to 23
+     - [31:0]
+     - erased transmitted positions received
+   * - 24 to 27
+     - [31:0]
+     - bytes written to ``addr_out``
+   * - 28 to 31
+     -
+     - reserved, zero
+
+.. list-table:: Status codes
+   :header-rows: 1
+
+   * - code
+     - name
+     - given when
+   * - 0
+     - OK
+     - the frame is good and its output is written, or a TX frame was sent
+   * - 1
+     - DECODE_FAIL
+     - iterations exhausted without convergence, output written
+   * - 2
+     - CRC_ERROR
+     - converged but the CRC does not match, output written
+   * - 3
+     - LENGTH_ERROR
+     - a line frame whose TLAST did not arrive on beat ceil(E/64), not decoded
+   * - 4
+     - BAD_DESCRIPTOR
+     - see Descriptor rings
+   * - 5
+     - CODE_INVALID
+     - the code id names no valid code
+   * - 6
+     - CODE_ECC_ERROR
+     - an uncorrectable code entry was read for the job
+   * - 7
+     - DMA_READ_ERROR
+     - SLVERR or DECERR on a read of the job's data
+   * - 8
+     - DMA_WRITE_ERROR
+     - SLVERR or DECERR on a write of the job's data
+   * - 9
+     - REPEAT_FAULT
+     - the re-decode of a faulted job faulted again
+   * - 10
+     - NO_CORE
+     - the job needed a core, a re-decode or a move while no other core was in
+       service
+   * - 11
+     - ABORTED
+     - the ring was aborted before the job finished
+   * - 12
+     - UNSUPPORTED
+     - the job needs a unit that the build left out
+   * - 13
+     - CORE_FAULT
+     - a core fault that was not re-decoded
+   * - 14
+     - ECC_ERROR
+     - an uncorrectable error in a shared RAM holding the job's record or data
+
+When several apply, the first in this order is given: BAD_DESCRIPTOR,
+UNSUPPORTED, CODE_INVALID, ABORTED, LENGTH_ERROR, DMA_READ_ERROR,
+CODE_ECC_ERROR, REPEAT_FAULT, CORE_FAULT, NO_CORE, DMA_WRITE_ERROR,
+ECC_ERROR, then the decode outcome.
+
+Receive jobs
+------------
+
+A line frame starts with its first beat. It is accepted when its ring (from
+``rx_tdest``) is RX_LINE and RUNNING, has a posted descriptor and a free
+reorder entry, and at least one core is in service. Otherwise every beat up to
+TLAST is taken with ``rx_tready`` high and dropped, the ring's DROPS counter
+increments, and IRQ_STATUS[17] is set. An accepted frame can wait with
+``rx_tready`` low until a core buffer is free. TLAST must arrive on beat
+ceil(E/64), and the bits past E in the last beat are ignored. A frame whose
+TLAST comes early, or that has no TLAST on that beat, completes with
+LENGTH_ERROR and is not decoded. Its remaining beats up to TLAST are taken and
+dropped.
+
+The line bits fill transmitted positions in order. Shortened positions are
+filled with hard bit 0, not erased, and punctured positions are erased. With
+combine set, the frame is merged column by column with the first copy read
+from ``addr_in``: where one side is erased the other is taken, equal values
+stay, and where they disagree the position is erased with the retransmitted
+hard bit. An RX_MEM job reads its frame from ``addr_in``, already in column
+word format with shortened and punctured positions as the sender placed them.
+
+The decoded output is the information without shortened positions
+(K - S bits), or the whole codeword (N bits) when the descriptor asks. It is
+written to ``addr_out`` for every decoded frame, whatever its status. When
+save is set and the frame is not good, the channel copy, after combining, is
+written to ``addr_save`` in column word format.
+
+Transmit jobs
+-------------
+
+A TX job reads K - S bits of information from ``addr_in`` (K - S - 32 with
+CRC), appends the CRC when the code has one, encodes, and sends the E
+transmitted positions on the egress as ceil(E/64) beats with TLAST on the last
+and zero bits past E. The completion entry is written after the last beat.
+``tx_tdest`` carries the descriptor's egress TDEST. The egress can idle inside
+a frame when Z is below 64. When an aborted TX job or a read error ends a
+frame that has sent at least one beat, the frame is ended at once with a beat
+that has TLAST and ``tx_tuser`` set, before the completion is written.
+
+Faults and recovery
+-------------------
+
+Every core RAM word carries even parity per 64-bit slice, and every shared RAM
+that holds records, job data or code entries carries SECDED. A parity error in
+a core's accumulators, decisions, messages or layer buffer, and a watchdog
+expiry, are core faults. The job stops without output and is decoded once more
+on another in-service core from its retained channel copy, marked retried. A
+second fault completes it with REPEAT_FAULT. Each fault increments the core's
+fault count, and at FAULT_LIMIT the core leaves service. A channel store parity
+error marks the lanes of its 64-bit slice as erased, is logged, and the decode
+continues. A single error in a code entry or a shared RAM word is corrected,
+written back and logged. A double error in a code entry completes the job with
+CODE_ECC_ERROR, and in a shared RAM with ECC_ERROR.
+
+A core runs a re-decode before the other frame already loaded in its buffers.
+One spare channel buffer, used only by re-decode and move copies, guarantees
+that a faulted job always has a place to go when every core buffer holds a
+faulted job.
+
+Meeting requests
+----------------
+
+The outcome where two requests meet on one resource is fixed as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - requests
+     - outcome
+   * - POOL_DATA write into the region of a current or draining generation
+     - refused with ``PSLVERR``, the pool is unchanged
+   * - CODE_COMMIT while the code's previous generation has jobs in flight
+     - refused, CODE_STATUS result 11 (busy), nothing changes
+   * - CODE_COMMIT while a validation is running
+     - refused with ``PSLVERR``
+   * - abort and a job completing in the same cycle
+     - a job whose record has entered the reorder buffer keeps its status,
+       any other completes ABORTED. Either way it completes exactly once
+   * - ring index or configuration write while the ring runs
+     - refused with ``PSLVERR``, no change
+   * - CQ_HEAD write and a completion write
+     - both take effect. Room freed by the head write is seen from the next
+       cycle
+   * - two core faults in one cycle
+     - both are logged, the lower core number first, and each job is handled
+       on its own
+   * - a line frame arriving while its ring is STOPPING
+     - dropped and counted. A frame already accepted when the abort is written
+       is taken to TLAST and completes ABORTED
+   * - code reload with frames of the old generation in flight
+     - those frames finish with their own snapshot and report the old
+       generation, and new jobs use the new one
+   * - a frame ends while its descriptor's code is invalidated
+     - the code snapshot is taken at dispatch, so a job dispatched before the
+       invalidation decodes normally
+
+Interrupts
+----------
+
+``irq`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set. A ring's
+completion bit is set when COALESCE[7:0] completion entries have been written
+since the bit was last cleared, or when the COALESCE timer expires with at
+least one such entry. Clearing the bit restarts the count and the timer.
+
+Statistics
+----------
+
+Counters are 48 bits and wrap. STATS_SNAP copies all of them at once. Ring
+counters: 0 frames completed, 1 good frames, 2 decode failures, 3 CRC errors,
+4 dropped frames, 5 iterations, 6 corrected bits, 7 received erasures. Core
+counters: 0 frames decoded, 1 faults.

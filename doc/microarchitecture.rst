@@ -1,0 +1,317 @@
+Microarchitecture
+=================
+
+This guide describes the units inside ``crn_top`` and the interfaces between
+them. What software and the surrounding system see is specified in the
+interface specification. Types and widths come from ``rtl/crn_pkg.sv``.
+
+Every handshake in this document is valid/ready. Data is stable while valid is
+high and ready is low, and a transfer happens in a cycle where both are high.
+A pulse is high for one cycle. All flops use ``clk`` and the active-low
+asynchronous reset ``rst_n`` from the reset synchronizer.
+
+Unit ownership
+--------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - modules
+   * - control
+     - ``crn_regs``, ``crn_ring_mgr``, ``crn_cq``, ``crn_irq``, ``crn_fault_log``
+   * - DMA engine and unload
+     - ``crn_dma_rd``, ``crn_dma_wr``, ``crn_unload``, ``crn_crc32``
+   * - code memory
+     - ``crn_code_store``, ``crn_code_table``, ``crn_code_check``,
+       ``crn_secded_enc``, ``crn_secded_dec``
+   * - receive path and top
+     - ``crn_ingress``, ``crn_derate``, ``crn_dispatch``, ``crn_rob``,
+       ``crn_watchdog``, ``crn_top``
+   * - decoder core
+     - ``crn_dec_core``, ``crn_core_mem``, ``crn_check_pipe``,
+       ``crn_col_scoreboard``, ``crn_iter_ctrl``
+   * - core support and shared wrappers
+     - ``crn_shift``, ``crn_layer_seq``, ``crn_ram_1p``, ``crn_ram_1r1w``,
+       ``crn_rst_sync``
+
+Shared wrappers
+---------------
+
+``crn_ram_1p #(DEPTH, WIDTH)`` is a one-port RAM with ports ``ram_en``,
+``ram_we``, ``ram_addr``, ``ram_wdata`` and ``ram_rdata``. Read data appears
+one cycle after an enabled read and holds until the next enabled access.
+``crn_ram_1r1w #(DEPTH, WIDTH)`` has a read port (``ram_rd_en``,
+``ram_rd_addr``, ``ram_rdata``, one cycle latency) and a write port
+(``ram_wr_en``, ``ram_wr_addr``, ``ram_wdata``). A read and a write of the same
+address in one cycle return the old data. Arrays of at most 4,096 bits are
+built from flops. Larger arrays are tiled from the ASAP7 macros
+(``fakeram7_*`` for one port, ``fakeregfile_*`` for 1R1W), which have no write
+mask. Neither wrapper resets its contents.
+
+``crn_rst_sync`` takes the asynchronous ``rst_n`` and produces a reset that
+asserts at once and deasserts two clock edges after ``rst_n`` rises.
+
+``crn_secded_enc #(DATA_W)`` and ``crn_secded_dec #(DATA_W)`` are a
+combinational extended Hamming code pair. The decoder outputs corrected data,
+``corrected`` and ``uncorrectable``. The code pool uses 26 data bits with 6
+check bits. Shared RAMs that hold job data, status or records use 64 data bits
+with 8 check bits per slice.
+
+Decoder core
+------------
+
+``crn_dec_core #(LANES, CORE_ID)`` decodes one frame at a time from one of its
+two channel buffers.
+
+.. list-table:: Decoder core ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``load_core_valid``
+     - in
+     - logic
+     - load bus beat for this core, always accepted
+   * - ``load_core_beat``
+     - in
+     - ``load_beat_t``
+     - buffer, column and column word
+   * - ``copy_core_rd_valid``
+     - in
+     - logic
+     - read one column word of a channel buffer for a re-decode copy
+   * - ``copy_core_rd_buffer``, ``copy_core_rd_col``
+     - in
+     - logic, ``[COL_W-1:0]``
+     - buffer and column to read
+   * - ``core_copy_rd_valid``, ``core_copy_rd_word``
+     - out
+     - logic, ``col_word_t``
+     - the word, exactly two cycles after the request
+   * - ``disp_core_start_valid``, ``core_disp_start_ready``
+     - in, out
+     - logic
+     - start a decode, ready only while the core is idle
+   * - ``disp_core_job``
+     - in
+     - ``core_job_t``
+     - buffer, code snapshot, iteration limit, early termination
+   * - ``core_disp_done_valid``
+     - out
+     - logic
+     - pulse, decoding finished
+   * - ``core_disp_result``
+     - out
+     - ``core_result_t``
+     - iterations, converged, unsatisfied count, fault, held from the done
+       pulse until the unload finishes
+   * - ``unld_core_start``
+     - in
+     - logic
+     - pulse, the unload unit starts taking this core's columns
+   * - ``core_unld_valid``, ``unld_core_ready``
+     - out, in
+     - logic
+     - one column per transfer, columns 0 to n_b-1 in order
+   * - ``core_unld_col``
+     - out
+     - ``[COL_W-1:0]``
+     - column number
+   * - ``core_unld_dec``, ``core_unld_hard``, ``core_unld_erase``
+     - out
+     - ``[LANES_MAX-1:0]``
+     - stored decision bits, channel hard bits, channel erasure flags
+   * - ``core_disp_unld_done``
+     - out
+     - logic
+     - pulse, every column was taken and the message parity sweep finished
+   * - ``core_disp_unld_fault``, ``core_disp_unld_mem``, ``core_disp_unld_addr``
+     - out
+     - logic, ``mem_id_e``, ``[15:0]``
+     - a parity fault found during the unload or the sweep
+   * - ``unld_core_release``
+     - in
+     - logic
+     - pulse, the unload unit is finished with this core
+   * - ``disp_core_kill``
+     - in
+     - logic
+     - pulse, stop the current job and return to idle
+   * - ``seq_code_req_valid``, ``code_seq_req_ready``
+     - out, in
+     - logic
+     - code pool word request from the layer sequencer
+   * - ``seq_code_req_word``
+     - out
+     - ``[POOL_WORD_W-1:0]``
+     - pool word index (entry index divided by 8)
+   * - ``code_seq_rsp_valid``, ``code_seq_rsp``
+     - in
+     - logic, ``code_rsp_t``
+     - corrected entries, in request order, never refused
+   * - ``core_log_valid``, ``core_log_event``
+     - out
+     - logic, ``fault_event_t``
+     - channel parity events for the fault log
+   * - ``core_perf_stall``
+     - out
+     - logic
+     - first phase stalled this cycle
+   * - ``core_perf_cause``
+     - out
+     - ``[1:0]``
+     - 0 column hazard, 1 message word, 2 layer buffer full, 3 stop decision
+   * - ``core_perf_distance``
+     - out
+     - ``[LAYER_W-1:0]``
+     - for a column hazard, layer distance to the pending write
+
+A decode ends with ``core_disp_done_valid``. If ``core_disp_result.fault`` is
+set (parity in the accumulators, decisions, messages or layer buffer, or an
+uncorrectable code entry with ``code_ecc``), no unload follows and the core is
+idle again. Otherwise the core waits for ``unld_core_start``, streams its
+columns and sweeps every message word of the code for parity, then pulses
+``core_disp_unld_done``. A further ``unld_core_start`` before
+``unld_core_release`` streams the columns again without a sweep (the unload
+unit uses it to write a saved copy). The core becomes idle on
+``unld_core_release``. A load into the buffer being decoded
+is a dispatcher error and is asserted against.
+
+Code store request port
+-----------------------
+
+Each layer sequencer requests one pool word at a time. The code store answers
+every granted request with one ``code_rsp_t`` in grant order, within 8 cycles
+of the grant, and the sequencer accepts it unconditionally, so it requests only
+while it has room for eight more entries. An entry with ``uncorrectable`` set
+ends the job with ``code_ecc``. The layer sequencer keeps at least 16 entries
+prefetched.
+
+Load bus
+--------
+
+The load bus carries one ``load_beat_t`` per cycle to one core. Sources are the
+line ingress, memory frames and re-decode copies. Every source owns its
+destination buffer and column index, and the dispatcher arbitrates per beat in
+rotation among sources that have a beat ready, so a source that has no data
+does not hold the bus. The ingress throttles to one column word per cycle.
+
+DMA clients
+-----------
+
+``crn_dma_rd`` serves ``RD_CLIENTS`` read clients, each with its own ARID
+(``RD_DESC``, ``RD_FRAME``, ``RD_ARQ``, ``RD_PAYLOAD``). A client request is a
+``dma_req_t`` (address, 32-byte beats). The engine splits it into bursts of at
+most 16 beats that never cross 4 KB and issues a burst only when that client's
+return buffer has room for every beat, so ``RREADY`` stays high. Data returns
+to the client in order as ``dma_rd_data_t`` with ``last`` on the request's
+last beat and ``error`` on every beat of a burst that had SLVERR or DECERR.
+
+.. list-table:: Read client ports (arrays indexed by client)
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``cl_dma_rd_req_valid``, ``dma_cl_rd_req_ready``, ``cl_dma_rd_req``
+     - in, out, in
+     - request
+   * - ``dma_cl_rd_valid``, ``cl_dma_rd_ready``, ``dma_cl_rd_data``
+     - out, in, out
+     - returned beats
+
+``crn_dma_wr`` serves ``WR_CLIENTS`` write clients (``WR_DATA`` for output and
+saved copies, ``WR_CPL`` for completion entries). Every beat is 32 bytes with
+all strobes set. A client sends a request and then exactly its beats. Each
+request gets one response, in request order per client, after the B response
+of its last burst, with ``error`` set if any burst had SLVERR or DECERR.
+
+.. list-table:: Write client ports (arrays indexed by client)
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``cl_dma_wr_req_valid``, ``dma_cl_wr_req_ready``, ``cl_dma_wr_req``
+     - in, out, in
+     - request
+   * - ``cl_dma_wr_valid``, ``dma_cl_wr_ready``, ``cl_dma_wr_data``
+     - in, out, in
+     - 256-bit beats
+   * - ``dma_cl_wr_rsp_valid``, ``dma_cl_wr_rsp_error``
+     - out, out
+     - one pulse per request
+
+Control and rings
+-----------------
+
+The ring manager fetches descriptors through ``RD_DESC`` and holds up to two
+per ring. It offers the oldest as ``ring_desc_valid[r]`` with
+``ring_desc_job[r]`` (a ``job_t`` whose ``slot`` is not yet filled) and pops it
+on ``desc_ring_pop[r]``. Popping consumes the descriptor and moves the
+consumer index. It also drives ``ring_type[r]``, ``ring_accepting[r]`` (running
+and not aborting) and ``ring_aborting[r]``.
+
+The reorder buffer offers retirements to the completion queues as
+``rob_cq_valid`` with ``rob_cq_ring``, ``rob_cq_rec`` and ``rob_cq_discard``
+(ring in ERROR, retire without a write), accepted by ``cq_rob_ready``. It only
+offers a ring whose ``cq_rob_room[r]`` is set. ``rob_ring_empty[r]`` tells the
+ring manager that no job of the ring is in flight.
+
+Code table
+----------
+
+The dispatcher looks up ``disp_code_lookup_id`` and gets ``code_disp_valid``
+and ``code_disp_params`` (a ``code_params_t`` of the current generation) one
+cycle later. It pulses ``disp_code_job_start`` with the id and generation when
+a job takes the snapshot, and the reorder buffer pulses ``rob_code_job_done``
+with the same when the job retires. The table keeps a count of jobs in flight
+for the current and the previous generation of each code.
+
+Register side
+-------------
+
+The register block talks to the rest of the design through these signals.
+A pool window access holds ``apb_pready`` low until the code store answers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signals
+     - meaning
+   * - ``regs_code_stage`` (``code_params_t``), ``regs_code_commit``,
+       ``regs_code_invalidate``
+     - staging registers, commit and invalidate pulses for code CODE_SEL
+   * - ``code_regs_busy``, ``code_regs_result`` (``check_result_e``),
+       ``code_regs_entry`` (10 bits), ``code_regs_done``
+     - validation running, last result, entry index, pulse at the end of a
+       commit
+   * - ``code_regs_valid`` (16 bits), ``code_regs_info`` (32 bits)
+     - CODE_VALID, and CODE_INFO for the code on ``regs_code_sel``
+   * - ``regs_pool_req_valid``, ``regs_pool_req_write``,
+       ``regs_pool_req_addr`` (14 bits), ``regs_pool_req_wdata`` (26 bits)
+     - one pool window access, held until answered
+   * - ``pool_regs_rsp_valid``, ``pool_regs_rsp_rdata``,
+       ``pool_regs_rsp_refused``, ``pool_regs_rsp_corrected``,
+       ``pool_regs_rsp_uncorrectable``, ``pool_regs_corrected_count``
+     - the answer, pulse with data and flags, and the POOL_STATUS count
+   * - ``regs_disp_core_return``, ``regs_disp_core_remove`` (4 bits each)
+     - CORE_CMD pulses
+   * - ``disp_regs_in_service``, ``disp_regs_busy`` (4 bits each),
+       ``disp_regs_fault_counts`` (32 bits), ``disp_regs_core_left``
+     - CORE_STATUS and CORE_FAULTS, pulse when a core leaves service
+   * - ``regs_disp_fault_limit`` (8 bits), ``regs_disp_watchdog`` (24 bits)
+     - FAULT_LIMIT and WATCHDOG
+   * - ``ingr_regs_drop`` (8 bits)
+     - pulse per ring when a line frame is dropped
+   * - ``log_src_valid``, ``log_src_event`` (arrays of ``fault_event_t``)
+     - fault events from the cores, the code store, the dispatcher and the
+       DMA engine, each held until ``log_src_ready``
+
+The ring manager also takes ``rob_ring_empty`` and ``rob_ring_count``
+(6 bits per ring) from the reorder buffer, and the completion queue unit
+reports an AXI error on a completion write to the ring manager, which moves
+the ring to ERROR.
