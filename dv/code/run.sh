@@ -1,0 +1,85 @@
+#!/usr/bin/env bash
+# Build and run the code-memory testbenches
+set -u
+# Usage: dv/code/run.sh [build folder] [seed]
+ROOT=$(cd "$(dirname "$0")/../.." && pwd)
+BUILD=${1:-${BUILD:-$ROOT/build/code}}
+SEED=${2:-${SEED:-1}}
+mkdir -p "$BUILD"
+BUILD=$(cd "$BUILD" && pwd)
+cd "$ROOT"
+
+FLAGS=(--binary --timing --assert -Wall -j 0 --x-assign unique --x-initial unique)
+COMMON=(rtl/lint/waivers.vlt dv/code/lint.vlt rtl/crn_pkg.sv rtl/common/crn_secded_enc.sv
+  rtl/common/crn_secded_dec.sv)
+status=0
+total_passed=0
+total_failed=0
+
+# Add one testbench's counts to the total
+judge() {
+  local name=$1 log=$2 line
+  line=$(grep -E '^[0-9]+ passed, [0-9]+ failed$' "$log" | tail -1)
+  if [ -n "$line" ] && grep -q "^PASS $name\$" "$log"; then
+    total_passed=$((total_passed + ${line%% passed*}))
+    echo "PASS $name"
+  else
+    if [ -n "$line" ]; then
+      total_passed=$((total_passed + ${line%% passed*}))
+      line=${line#*passed, }
+      total_failed=$((total_failed + ${line%% failed*}))
+    else
+      total_failed=$((total_failed + 1))
+    fi
+    echo "FAIL $name (see $log)"
+    status=1
+  fi
+}
+
+# Count a testbench that did not build or run
+broken() {
+  echo "FAIL $1 ($2)"
+  total_failed=$((total_failed + 1))
+  status=1
+}
+
+echo "Building tb_crn_secded"
+if verilator "${FLAGS[@]}" --top-module tb_crn_secded -Mdir "$BUILD/secded" \
+  "${COMMON[@]}" dv/code/crn_secded_tb_width.sv dv/code/tb_crn_secded.sv \
+  >"$BUILD/secded_build.log" 2>&1; then
+  echo "Running tb_crn_secded"
+  timeout 600 "$BUILD/secded/Vtb_crn_secded" +verilator+rand+reset+2 +verilator+seed+"$SEED" \
+    2>&1 | tee "$BUILD/secded_run.log"
+  judge tb_crn_secded "$BUILD/secded_run.log"
+else
+  tail -30 "$BUILD/secded_build.log"
+  broken tb_crn_secded "build, see $BUILD/secded_build.log"
+fi
+
+echo "Generating validation cases"
+if ! python3 dv/code/gen_check_cases.py "$BUILD/check_cases.txt"; then
+  broken tb_crn_code "case generation"
+  echo "$total_passed passed, $total_failed failed"
+  exit 1
+fi
+
+echo "Building tb_crn_code"
+MACROS=$(sed "s|^|$ROOT/|" dv/macros/macros.f)
+# shellcheck disable=SC2086
+if verilator "${FLAGS[@]}" --top-module tb_crn_code -Mdir "$BUILD/code" \
+  "${COMMON[@]}" $MACROS rtl/common/crn_ram_1p.sv \
+  rtl/code/crn_code_check.sv rtl/code/crn_code_table.sv rtl/code/crn_code_store.sv \
+  dv/chk/crn_code_store_chk.sv dv/chk/crn_code_table_chk.sv dv/chk/crn_code_check_chk.sv \
+  dv/code/crn_code_binds.sv dv/code/tb_crn_code.sv \
+  >"$BUILD/code_build.log" 2>&1; then
+  echo "Running tb_crn_code"
+  timeout 1200 "$BUILD/code/Vtb_crn_code" +verilator+rand+reset+2 +verilator+seed+"$SEED" \
+    +cases="$BUILD/check_cases.txt" +seed="$SEED" 2>&1 | tee "$BUILD/code_run.log"
+  judge tb_crn_code "$BUILD/code_run.log"
+else
+  tail -30 "$BUILD/code_build.log"
+  broken tb_crn_code "build, see $BUILD/code_build.log"
+fi
+
+echo "$total_passed passed, $total_failed failed"
+exit $status
