@@ -311,9 +311,25 @@ that is broken (CODE_STATUS result):
    0, r and m_b - 1, with 0 < r < m_b - 1, shifts x, 0 and x. Column k_b + i
    for i from 1 to m_b - 1 has entries in exactly layers i - 1 and i, both
    with shift 0.
-#. S + P is below N and S is at most K. With CRC, K - S - 32 is at least 8
-   and a multiple of 8.
+#. S + P is below N and S is at most K. When S is above 0, P is at most
+   N - K, so shortened and punctured positions never overlap. With CRC,
+   K - S - 32 is at least 8 and a multiple of 8.
 #. The region base is a multiple of 8 and base plus count is at most 12,288.
+
+The validator streams the entries once. After rules 1, 2 and the entry count
+of rule 3 it stops at the first uncorrectable entry with result 12 (ECC).
+Rules judged on the whole list (a missing end of layer, an empty column, a
+missing parity entry) report the last entry as the entry index, and rule 6
+reports the last entry of the layer. CODE_COMMIT[1] invalidates the code, so
+its current generation drains like a previous one. It is refused with result
+11 (busy) while the previous generation still has jobs in flight, and reports
+result 0 otherwise. If both bits are written at once, the commit is taken.
+
+The code pool is not cleared by reset. The first window write to a pool word
+after reset sets the other seven entries of that word to zero, so that random
+power-up contents never raise an error. Errors in words not written since
+reset are neither corrected nor logged, and the scrubber visits only written
+words.
 
 Decoding rule
 -------------
@@ -604,7 +620,7 @@ Each ring r has a block of registers at 0x1000 + 0x40 x r.
      - CQ_BASE_LO
      - RW
      - 0
-     - completion queue base [31:5]
+     - completion queue base [31:5], bits [4:0] read 0
    * - 0x1C
      - CQ_BASE_HI
      - RW
@@ -625,7 +641,8 @@ Each ring r has a block of registers at 0x1000 + 0x40 x r.
      - RO
      - 0
      - [2:0] state (0 DISABLED, 1 RUNNING, 2 STOPPING, 3 STOPPED, 4 ERROR),
-       [4] DMA error seen, [13:8] jobs in flight
+       [4] DMA error on a descriptor fetch or completion write (errors on job
+       data do not set it), [13:8] jobs in flight
    * - 0x2C
      - COALESCE
      - RW
@@ -756,7 +773,9 @@ move only after the entry's own B response.
 
 A descriptor completes with BAD_DESCRIPTOR when a reserved bit is set, an
 address that the job uses has bits [4:0] or [63:48] set, the maximum iteration
-count of an RX job is 0, or combine is set on an RX_MEM ring.
+count of an RX job is 0, or combine is set on an RX_MEM ring. An RX_LINE
+descriptor that completes with BAD_DESCRIPTOR, CODE_INVALID or UNSUPPORTED
+still takes its line frame, which is drained to TLAST.
 
 Completion entries
 ------------------
@@ -822,6 +841,11 @@ Completion entries
      -
      - reserved, zero
 
+A job that is not decoded (every status from 3 to 14 except DMA_WRITE_ERROR
+and ECC_ERROR after a decode) reports 0 in iterations, generation, converged,
+both CRC bits, core, retried, unsatisfied checks, corrected bits, erasures and
+bytes written.
+
 .. list-table:: Status codes
    :header-rows: 1
 
@@ -885,7 +909,10 @@ Receive jobs
 
 A line frame starts with its first beat. It is accepted when its ring (from
 ``rx_tdest``) is RX_LINE and RUNNING, has a posted descriptor and a free
-reorder entry, and at least one core is in service. Otherwise every beat up to
+reorder entry, and at least one core is in service. A descriptor counts as
+posted once PRODUCER covers it and the block has fetched it. The fetch
+starts within a few cycles of the PRODUCER write and takes one memory read,
+so software posts descriptors ahead of the frames they are for. Otherwise every beat up to
 TLAST is taken with ``rx_tready`` high and dropped, the ring's DROPS counter
 increments, and IRQ_STATUS[17] is set. An accepted frame can wait with
 ``rx_tready`` low until a core buffer is free. TLAST must arrive on beat
@@ -900,11 +927,16 @@ combine set, the frame is merged column by column with the first copy read
 from ``addr_in``: where one side is erased the other is taken, equal values
 stay, and where they disagree the position is erased with the retransmitted
 hard bit. An RX_MEM job reads its frame from ``addr_in``, already in column
-word format with shortened and punctured positions as the sender placed them.
+word format with shortened and punctured positions as the sender placed them. When both sides are erased the position stays
+erased with the retransmitted hard bit. The erasure count in the completion
+entry counts erased transmitted positions after combining.
 
 The decoded output is the information without shortened positions
 (K - S bits), or the whole codeword (N bits) when the descriptor asks. It is
-written to ``addr_out`` for every decoded frame, whatever its status. When
+written to ``addr_out`` for every decoded frame, whatever its status. The
+byte count in the completion entry is the padded length actually written.
+When the output is empty (S = K without CRC and information output), nothing
+is written and the count is 0. When
 save is set and the frame is not good, the channel copy, after combining, is
 written to ``addr_save`` in column word format.
 

@@ -276,6 +276,8 @@ Register side
 
 The register block talks to the rest of the design through these signals.
 A pool window access holds ``apb_pready`` low until the code store answers.
+``regs_pool_req_valid`` is still high in the cycle of the answer and must be
+low for at least one cycle between accesses.
 
 .. list-table::
    :header-rows: 1

@@ -13,8 +13,8 @@ const
   ALLOW_REMOVE: true;
 
 type
-  ring_t: 0..RINGS-1;
-  core_t: 0..CORES-1;
+  ring_t: scalarset(RINGS);
+  core_t: scalarset(CORES);
   buf_t: 0..BUFS-1;
   seq_t: 0..JOBS;
   slot_t: 0..ROB_SLOTS-1;
