@@ -1,0 +1,246 @@
+Top-level verification
+======================
+
+The top-level testbench drives ``crn_top`` through its ports only, the way
+software and the surrounding system would, and checks every result against the
+reference model. Expected values come from the model, never from the design.
+The interface specification is the reference for every check, and where the
+design and a test disagree, the specification decides.
+
+Testbench
+---------
+
+The testbench lives in ``dv/top``. It is plain SystemVerilog with modules,
+tasks and classes, built with Verilator.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``crn_tb_top.sv``
+     - clock, reset, the design, the bus models, the reset port check and the
+       cycle watchdog
+   * - ``crn_tb_apb.sv``
+     - APB4 manager with read, write and masked-compare tasks that check
+       ``PSLVERR`` against an expectation
+   * - ``crn_tb_axi_mem.sv``
+     - AXI4 memory subordinate (sparse memory of 32-byte lines)
+   * - ``crn_tb_rx_src.sv``
+     - line stream source with random gaps inside and between frames
+   * - ``crn_tb_tx_sink.sv``
+     - egress sink with random ``TREADY``
+   * - ``crn_tb_env.svh``
+     - vector loader, software driver and checkers
+   * - ``crn_tb_tests.svh``
+     - the tests
+   * - ``gen_top_vectors.py``
+     - vector generator, imports the reference model
+   * - ``run.sh``
+     - build and run script
+
+The AXI4 memory model accepts write data before its address, gives every burst
+a random latency, returns read bursts out of order across IDs and in order
+within an ID, and answers SLVERR or DECERR on address ranges that a test
+chooses. It reports a burst that crosses 4 KB, a size other than 32 bytes, a
+burst type other than INCR, wrong cache or protection bits, a misplaced
+``WLAST``, partial strobes, and a valid that drops or a payload that changes
+before ready. For every line it records the cycle of the last write and of its
+B response, which the checkers use for ordering. Reads of lines never written
+return ``0xDEADBEEF`` words and are counted.
+
+Driver
+------
+
+The driver works as software does. A code is programmed through CODE_SEL, the
+POOL_ADDR and POOL_DATA window with auto-increment (read back once), the
+staging registers and CODE_COMMIT, then CODE_STATUS is polled until the
+validation ends with result 0. The generation from CODE_INFO is kept for the
+expected completions. A ring is set up in DISABLED with its bases and CONFIG,
+its completion queue is zeroed in memory, and CONTROL.enable is written.
+Descriptors are written into the ring memory and PRODUCER is written once per
+batch, never past the ring size. A service loop polls every serviced queue for
+the phase bit of the entry at its head, checks the entry and the buffers, and
+writes CQ_HEAD.
+
+Checkers
+--------
+
+Every test runs these checks on every job.
+
+#. Every consumed descriptor completes exactly once, in descriptor order per
+   ring. A completion with no job in flight fails, and at the end CONSUMER
+   equals the number of completions and CQ_TAIL equals CQ_HEAD.
+#. Every completion entry matches the model field by field. The phase bit,
+   descriptor index and ring come from the driver's own count. Only the core
+   number is left unchecked.
+#. The output buffer and the saved copy match the model byte for byte,
+   including frames that failed to decode. Nothing is written to the output
+   of a job that was not decoded, and no saved copy is written for a good
+   frame.
+#. Every frame the design marks OK is checked without the model. With whole
+   codeword output its syndrome is computed from the code entries, and with a
+   CRC its zlib CRC-32 is recomputed from the written output.
+#. Every output and saved-copy line has its B response before the completion
+   entry is written, and CQ_TAIL never covers an entry whose B response has
+   not arrived.
+#. While ``rst_n`` is low and for two edges after it rises, ``apb_pready``,
+   ``rx_tready``, ``axi_awvalid``, ``axi_arvalid``, ``axi_wvalid``,
+   ``axi_bready``, ``axi_rready``, ``tx_tvalid`` and ``irq`` stay low.
+#. A cycle watchdog ends a hung test as a failure and lists the jobs still in
+   flight.
+
+Vectors
+-------
+
+``gen_top_vectors.py TEST SEED FILE`` writes one text file per test from the
+team codes in ``dv/tests/cases`` and a fixed seed. It holds the codes (pool
+region and entries), every job (descriptor, expected completion entry with a
+compare mask, expected output and saved copy), every line frame (ring, beats of
+``TDATA`` and ``TUSER``), memory frames for RX_MEM jobs and the error ranges of
+the memory model. The generator checks that every frame the model calls good
+is a codeword with a matching CRC. Frames get random bit flips and erasures,
+random maximum iteration counts, and early termination, whole codeword output
+and save on failure at random.
+
+Running
+-------
+
+You build and run a test with ``dv/top/run.sh TEST [SEED]`` from any
+directory. The script builds once into ``build/top`` (Verilator ``--binary
+--timing --assert -Wall`` with random initial state), generates the vectors,
+runs the test with ``+verilator+rand+reset+2`` and the seed, and prints
+progress and a final ``TEST: PASS`` or ``TEST: FAIL`` line. A crash, a missing
+result line or a wall-clock time-out counts as a failure. ``dv/top/run.sh all``
+runs every test in the order below and ends with ``N passed, M failed``. Logs
+go to ``build/top/logs``.
+
+The design file list is ``rtl/crn_top.f``. Until it exists, the script takes
+every ``.sv`` file under ``rtl`` and the macro models in ``dv/macros``.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and checks
+     - design review
+   * - ``reset_regs``
+     - ID read in the first cycle after reset, ID, VERSION, CAPABILITY, reset
+       values of every global and ring register, write-only registers reading
+       0, field masks of the RW registers, the producer limit, writes to RO
+       registers ignored, ``PSLVERR`` on holes and partial strobes, writes
+       refused while a ring runs, a failed commit with result 1 and the commit
+       done interrupt bit
+     - DR-4
+   * - ``single_line``
+     - one line frame on the smallest code end to end, and the ring completion
+       interrupt raised and cleared
+     -
+   * - ``small_codes``
+     - four frames on every small team code, with and without errors,
+       erasures, early termination and whole output (Z not a power of two
+       with shift Z-1, same column in consecutive layers, 640 entries and 32
+       layers, shortening to zero information bits, punctured and shortened
+       CRC codes)
+     - DR-7, DR-12
+   * - ``random_traffic``
+     - 64 random frames on four line rings and six codes, four cores, early
+       termination on and off, random iteration limits, harsh memory and
+       stream timing
+     -
+   * - ``decode_fail``
+     - frames that exhaust their iterations on a CRC code, with save on
+       failure, interleaved with good frames on the same ring
+     -
+   * - ``all_erasure``
+     - all-erasure frames end DECODE_FAIL with their saved copy, and mostly
+       erased frames match the model
+     - DR-5
+   * - ``length_errors``
+     - short and long line frames complete LENGTH_ERROR and the next frame
+       decodes
+     -
+   * - ``drops``
+     - frames to a disabled ring, an RX_MEM ring and a ring with no descriptor
+       are dropped and counted, with IRQ_STATUS[17]
+     - DR-1
+   * - ``bad_descriptor``
+     - reserved bit, misaligned or too wide addresses, zero iterations and
+       combine on an RX_MEM ring give BAD_DESCRIPTOR
+     -
+   * - ``code_invalid``
+     - RX_MEM jobs naming codes never committed give CODE_INVALID between good
+       jobs
+     -
+   * - ``dma_errors``
+     - SLVERR on a frame read gives DMA_READ_ERROR, DECERR on an output write
+       gives DMA_WRITE_ERROR, and the ring keeps running
+     -
+   * - ``dr1_full_cq``
+     - rings 0 and 1 with two-entry queues left unserviced while ring 2 runs
+       line traffic at rate. Ring 2 drops nothing, rings 0 and 1 accept exactly
+       34 frames (32 reorder entries and 2 queue entries) and drop the rest,
+       and every accepted job completes once the queues are serviced.
+     - DR-1
+   * - ``reset_traffic``
+     - ``rst_n`` under line traffic, an APB access in the first cycle after
+       reset, every register back at its reset value and every code invalid,
+       then a full run of new traffic
+     - DR-4
+   * - ``rx_mem``
+     - memory frames on five codes, with whole output and saved copies
+     -
+   * - ``abort_restart``
+     - abort of a line ring and an RX_MEM ring under traffic. Every consumed
+       descriptor completes once (ABORTED or its normal outcome), later frames
+       are dropped, and after the restart every job completes normally.
+     - DR-4
+   * - ``uc1_throughput``
+     - use case 1: the team's N = 32768, Z = 256 code with 480 circulants, ten
+       fixed iterations, back-to-back frames, four cores. Prints information
+       throughput in Gb/s at 600 MHz over the completions of frames 4 to 16
+       and fails below 10 Gb/s.
+     - DR-12
+   * - ``uc2_latency``
+     - use case 2: one frame on an idle core at ten iterations. Prints the
+       cycles from the last input beat to the last W beat of the output and
+       fails above 7,500.
+     -
+
+Cover points
+------------
+
+Each test logs the events below, and a test fails if its own events are not
+seen.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - test
+   * - every status of the decode outcome (OK, DECODE_FAIL) and of refusals
+       (LENGTH_ERROR, BAD_DESCRIPTOR, CODE_INVALID, DMA_READ_ERROR,
+       DMA_WRITE_ERROR, ABORTED)
+     - the test named for it
+   * - completion queue wrap with the phase bit going to 0
+     - ``random_traffic`` (eight-entry queues), ``dr1_full_cq``
+   * - descriptor ring wrapping (eight-entry rings)
+     - ``random_traffic``
+   * - frames marked good checked by syndrome and by CRC
+     - ``small_codes``, ``random_traffic``
+   * - out-of-order read data and B responses across IDs
+     - every test with traffic
+   * - a reorder buffer full on one ring while another ring runs
+     - ``dr1_full_cq``
+
+Known limits
+------------
+
+The testbench does not yet cover TX jobs and the egress, ARQ combining, fault
+injection (use case 3), code reload under traffic, core removal, coalescing,
+the fault log or the statistics counters. The expected generation and received
+erasure count of a LENGTH_ERROR job are not checked, because the specification
+does not say whether a code was used or which positions were received.

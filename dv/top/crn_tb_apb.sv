@@ -1,0 +1,123 @@
+// APB4 manager model
+
+// Model state changes at once inside clocked processes, only port outputs are
+// scheduled with nonblocking assignments.
+/* verilator lint_off BLKSEQ */
+
+// Counters and settings start from declared values, and line addresses drop
+// their byte offset.
+/* verilator lint_off PROCASSINIT */
+/* verilator lint_off UNUSEDSIGNAL */
+module crn_tb_apb
+  import crn_pkg::*;
+(
+  input  logic                  clk,
+  input  logic                  rst_n,
+  output logic                  apb_psel,
+  output logic                  apb_penable,
+  output logic                  apb_pwrite,
+  output logic [APB_ADDR_W-1:0] apb_paddr,
+  output logic [2:0]            apb_pprot,
+  output logic [APB_DATA_W-1:0] apb_pwdata,
+  output logic [3:0]            apb_pstrb,
+  input  logic                  apb_pready,
+  input  logic                  apb_pslverr,
+  input  logic [APB_DATA_W-1:0] apb_prdata
+);
+
+  localparam int READY_LIMIT = 20000;
+
+  int unsigned error_count = 0;
+  int unsigned access_count = 0;
+  bit          bus_busy = 0;
+
+  initial begin
+    apb_psel    = 1'b0;
+    apb_penable = 1'b0;
+    apb_pwrite  = 1'b0;
+    apb_paddr   = '0;
+    apb_pprot   = '0;
+    apb_pwdata  = '0;
+    apb_pstrb   = '0;
+  end
+
+  // One transfer, starting at the next rising edge
+  task automatic access(input bit write, input logic [APB_ADDR_W-1:0] addr,
+                        input logic [APB_DATA_W-1:0] wdata, input logic [3:0] strb,
+                        output logic [APB_DATA_W-1:0] rdata, output bit slverr);
+    int waited;
+    while (bus_busy) @(posedge clk);
+    bus_busy = 1;
+    apb_psel    <= 1'b1;
+    apb_penable <= 1'b0;
+    apb_pwrite  <= write;
+    apb_paddr   <= addr;
+    apb_pwdata  <= write ? wdata : $urandom();
+    apb_pstrb   <= write ? strb : 4'b0000;
+    apb_pprot   <= 3'b000;
+    @(posedge clk);
+    apb_penable <= 1'b1;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!apb_pready && waited < READY_LIMIT && rst_n);
+    rdata  = apb_prdata;
+    slverr = apb_pslverr;
+    if (!apb_pready) begin
+      error_count++;
+      $display("[%0t] ERROR apb: no PREADY within %0d cycles at 0x%04h", $time, READY_LIMIT,
+               addr);
+    end
+    apb_psel    <= 1'b0;
+    apb_penable <= 1'b0;
+    access_count++;
+    bus_busy = 0;
+  endtask
+
+  // Check the error response against an expectation (-1 for either)
+  function automatic void check_err(input string what, input logic [APB_ADDR_W-1:0] addr,
+                                    input bit slverr, input int expect_err);
+    if (expect_err >= 0 && slverr != expect_err[0]) begin
+      error_count++;
+      $display("[%0t] ERROR apb: %s 0x%04h PSLVERR %0d, expected %0d", $time, what, addr,
+               slverr, expect_err);
+    end
+  endfunction
+
+  task automatic write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
+                       input int expect_err = 0, input logic [3:0] strb = 4'hF);
+    logic [APB_DATA_W-1:0] unused;
+    bit slverr;
+    access(1'b1, addr, data, strb, unused, slverr);
+    check_err("write", addr, slverr, expect_err);
+  endtask
+
+  task automatic read(input logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data,
+                      input int expect_err = 0);
+    bit slverr;
+    access(1'b0, addr, '0, 4'h0, data, slverr);
+    check_err("read", addr, slverr, expect_err);
+  endtask
+
+  // Read and compare under a mask
+  task automatic expect_read(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] value,
+                             input logic [APB_DATA_W-1:0] mask = '1, input int expect_err = 0);
+    logic [APB_DATA_W-1:0] data;
+    read(addr, data, expect_err);
+    if (((data ^ value) & mask) != 0) begin
+      error_count++;
+      $display("[%0t] ERROR apb: read 0x%04h = 0x%08h, expected 0x%08h under mask 0x%08h", $time,
+               addr, data, value, mask);
+    end
+  endtask
+
+  // Protocol rules
+  always @(posedge clk) begin
+    if (rst_n && apb_penable && !apb_psel) begin
+      error_count++;
+      $display("[%0t] ERROR apb: PENABLE without PSEL", $time);
+    end
+  end
+
+endmodule

@@ -1,0 +1,130 @@
+#!/usr/bin/env bash
+# Top-level testbench build and run
+#
+# Usage: dv/top/run.sh TEST [SEED]    build if needed, run one test
+#        dv/top/run.sh all [SEED]     run every test in order
+#        dv/top/run.sh list           print the test names
+
+set -u
+
+ROOT=$(cd "$(dirname "$0")/../.." && pwd)
+BUILD=$ROOT/build/top
+BIN=$BUILD/obj/crn_tb
+TIME_LIMIT=${CRN_TOP_TIME_LIMIT:-3600}
+
+TESTS="reset_regs single_line small_codes random_traffic decode_fail all_erasure length_errors
+drops bad_descriptor code_invalid dma_errors dr1_full_cq reset_traffic rx_mem abort_restart
+uc1_throughput uc2_latency"
+
+TB_FILES="dv/top/crn_tb_apb.sv dv/top/crn_tb_axi_mem.sv dv/top/crn_tb_rx_src.sv
+dv/top/crn_tb_tx_sink.sv dv/top/crn_tb_top.sv"
+
+# Collect the design file list
+design_files() {
+  # Macro simulation models first, because the RAM wrappers use their package
+  if [ -f "$ROOT/rtl/crn_top.f" ]; then
+    if [ -f "$ROOT/dv/macros/macros.f" ]; then
+      echo "-f dv/macros/macros.f -f rtl/crn_top.f"
+    else
+      echo "-f rtl/crn_top.f"
+    fi
+    return
+  fi
+  local files
+  files=$(cd "$ROOT" && { echo rtl/crn_pkg.sv; ls dv/macros/*.sv dv/macros/*.v 2>/dev/null;
+    find rtl -name '*.sv' ! -name crn_pkg.sv | sort; })
+  # Until the top exists, only the package and a port stub from the build folder
+  if ! (cd "$ROOT" && grep -qsl '^module crn_top\b' $files); then
+    if [ ! -f "$BUILD/stub/crn_top.sv" ]; then
+      echo "run.sh: no crn_top in rtl/ and no stub in build/top/stub" >&2
+      return 1
+    fi
+    echo "run.sh: rtl/ has no crn_top, building against build/top/stub/crn_top.sv" >&2
+    # The stub leaves most package constants unused, so that warning is waived in this mode only.
+    files="-Wno-UNUSEDPARAM rtl/crn_pkg.sv build/top/stub/crn_top.sv"
+  fi
+  echo "$files"
+}
+
+# Build once, again only when a source is newer than the binary
+build() {
+  local design
+  design=$(design_files) || return 1
+  mkdir -p "$BUILD/logs" "$BUILD/vec"
+  if [ -x "$BIN" ] && [ -z "$(cd "$ROOT" && find rtl dv/top dv/macros build/top/stub -newer "$BIN" \
+      \( -name '*.sv' -o -name '*.svh' -o -name '*.v' -o -name '*.f' \) 2>/dev/null | head -1)" ]; then
+    return 0
+  fi
+  echo "run.sh: building into build/top"
+  # UNUSEDSIGNAL is waived inside the testbench files only, with its reason there.
+  (cd "$ROOT" && verilator --binary --timing --assert -Wall -j 0 \
+      --x-assign unique --x-initial unique --timescale 1ns/100ps \
+      --top-module crn_tb_top -Idv/top -Idv/macros -Irtl \
+      --Mdir "$BUILD/obj" -o crn_tb $design $TB_FILES) > "$BUILD/logs/build.log" 2>&1
+  local status=$?
+  if [ $status -ne 0 ] || [ ! -x "$BIN" ]; then
+    grep -E '%(Error|Warning)' "$BUILD/logs/build.log" | head -40
+    echo "run.sh: build FAILED (see build/top/logs/build.log)"
+    return 1
+  fi
+  echo "run.sh: build done"
+}
+
+# Generate vectors and run one test; the last line decides
+run_one() {
+  local test=$1 seed=$2
+  local vec=$BUILD/vec/${test}_s${seed}.vec
+  local log=$BUILD/logs/${test}_s${seed}.log
+  echo "=== $test seed $seed"
+  if ! (cd "$ROOT" && python3 dv/top/gen_top_vectors.py "$test" "$seed" "$vec"); then
+    echo "$test: FAIL (vector generation)"
+    return 1
+  fi
+  (cd "$BUILD" && timeout "$TIME_LIMIT" "$BIN" +test="$test" +vec="$vec" \
+      +verilator+rand+reset+2 +verilator+seed+"$seed") 2>&1 | tee "$log"
+  if grep -qx "$test: PASS" "$log"; then
+    return 0
+  fi
+  if ! grep -q "^$test: FAIL" "$log"; then
+    echo "$test: FAIL (no result line, crash or time-out)"
+  fi
+  return 1
+}
+
+main() {
+  local target=${1:-}
+  local seed=${2:-1}
+  case "$target" in
+    "" | -h | --help)
+      sed -n 3,6p "$0"
+      return 2
+      ;;
+    list)
+      echo $TESTS
+      return 0
+      ;;
+  esac
+  build || { echo "$target: FAIL (build)"; return 1; }
+  if [ "$target" = all ]; then
+    local passed=0 failed=0 failures=""
+    for test in $TESTS; do
+      if run_one "$test" "$seed"; then
+        passed=$((passed + 1))
+      else
+        failed=$((failed + 1))
+        failures="$failures $test"
+      fi
+    done
+    [ -n "$failures" ] && echo "failed:$failures"
+    echo "$passed passed, $failed failed"
+    [ $failed -eq 0 ]
+    return
+  fi
+  if ! echo $TESTS | tr ' ' '\n' | grep -qx "$target"; then
+    echo "run.sh: unknown test $target (try: dv/top/run.sh list)"
+    return 2
+  fi
+  run_one "$target" "$seed"
+}
+
+main "$@"
