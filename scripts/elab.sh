@@ -6,15 +6,17 @@ out=$build/elab
 mkdir -p "$out" "$build/results"
 passed=0
 failed=0
-platform=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/verilog
+platform=${FLOW_HOME:-/opt/orfs/flow}/platforms/asap7/lib/NLDM
 if [ ! -d "$platform" ]; then
-  echo "FAIL elab: ASAP7 macro views not found at $platform"
+  echo "FAIL elab: ASAP7 macro Liberty files not found at $platform"
   echo "0 passed, 1 failed" | tee "$build/results/elab.txt"
   exit 1
 fi
 macros=""
-for f in "$platform"/fakeram*.v "$platform"/fakeregfile*.v "$platform"/fakeram*.sv; do
-  macros="$macros read_verilog -sv -lib $f;"
+# Read the macros as black boxes from their Liberty views, because the
+# platform's behavioural 1R1W models use one-port pin names
+for f in "$platform"/fakeram*.lib "$platform"/fakeregfile*.lib; do
+  macros="$macros read_liberty -lib $f;"
 done
 for name in default no_encoder no_arq no_stats; do
   echo "elab: $name"

@@ -1,0 +1,48 @@
+// Second-phase checker
+
+module crn_check_update_chk
+  import crn_pkg::*;
+#(
+    parameter int RS_SLOTS = 4
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       pipe_upd_clear,
+    input logic       pipe_upd_rs_push,
+    input logic       rs_pop,
+    input logic       pipe_upd_msg_wr_grant,
+    input logic [1:0] wrq_count_q,
+    input logic       msg_enqueue
+);
+
+  localparam int CNT_W = $clog2(RS_SLOTS + 1) + 1;
+
+  logic [CNT_W-1:0] rs_count_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rs_count_q <= '0;
+    else if (pipe_upd_clear) rs_count_q <= '0;
+    else rs_count_q <= rs_count_q + CNT_W'(pipe_upd_rs_push) - CNT_W'(rs_pop);
+  end
+
+  // Row-state queue
+  upd_rs_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n || pipe_upd_clear)
+      pipe_upd_rs_push |-> rs_count_q < CNT_W'(RS_SLOTS) || rs_pop);
+
+  upd_rs_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n || pipe_upd_clear)
+      rs_pop |-> rs_count_q != '0);
+
+  // Message write queue
+  upd_wrq_grant_nonempty :
+  assert property (@(posedge clk) disable iff (!rst_n || pipe_upd_clear)
+      pipe_upd_msg_wr_grant |-> wrq_count_q != '0);
+
+  upd_wrq_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n || pipe_upd_clear)
+      msg_enqueue && wrq_count_q == 2'd2 |-> pipe_upd_msg_wr_grant);
+
+endmodule
+
+bind crn_check_update crn_check_update_chk #(.RS_SLOTS(RS_SLOTS)) u_check_update_chk (.*);

@@ -1,0 +1,132 @@
+#!/usr/bin/env bash
+# Build and run the decoder-core, shifter and layer sequencer tests
+set -u
+root=$(cd "$(dirname "$0")/../.." && pwd)
+build=${1:-$root/build/core}
+vectors=${2:-$root/build/vectors}
+seed=${3:-1}
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+mkdir -p "$vectors"
+vectors=$(cd "$vectors" && pwd)
+cd "$root"
+jobs=$(nproc 2>/dev/null || echo 2)
+passed=0
+failed=0
+
+# Testbench waivers: checkers and stimulus use blocking waits, initialised
+# module variables and a reset sampled by stimulus processes, none of which
+# is design logic
+tb_flags=(--binary --timing --assert -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
+  -Wno-BLKSEQ -Wno-INITIALDLY -Wno-PROCASSINIT -Wno-SYNCASYNCNET
+  --x-assign unique --x-initial unique -j 0 --timescale 1ns/1ps)
+run_flags=(+verilator+rand+reset+2 +verilator+seed+"$seed")
+
+tally() {
+  local log=$1
+  local p f
+  grep -E '^(PASS|FAIL)' "$log"
+  p=$(grep -c '^PASS' "$log")
+  f=$(grep -c '^FAIL' "$log")
+  if ! grep -qE '^[0-9]+ passed, [0-9]+ failed' "$log"; then
+    echo "FAIL $(basename "$log" .log): no result line, see $log"
+    tail -5 "$log"
+    f=$((f + 1))
+  fi
+  passed=$((passed + p))
+  failed=$((failed + f))
+}
+
+build_tb() {
+  local name=$1
+  shift
+  echo "core: building $name"
+  if ! verilator "${tb_flags[@]}" --top-module "$name" --Mdir "$build/$name" -o tb "$@" \
+      >"$build/$name.build.log" 2>&1; then
+    grep -E '^%' "$build/$name.build.log" | head -20
+    echo "FAIL build $name (see $build/$name.build.log)"
+    failed=$((failed + 1))
+    return 1
+  fi
+}
+
+# Vectors from the reference model
+if [ ! -s "$vectors/cases.txt" ]; then
+  echo "core: writing vectors to $vectors"
+  python3 dv/model/gen_core_vectors.py --out "$vectors" >"$build/vectors.log" 2>&1 || {
+    tail -5 "$build/vectors.log"
+    echo "FAIL vectors"
+  }
+fi
+
+# Independent decoder against the model's vectors
+if [ -s "$vectors/cases.txt" ]; then
+  echo "core: independent decoder check of the vectors"
+  python3 dv/core/tiny_ref.py "$vectors" >"$build/tiny_ref.log" 2>&1
+  tally "$build/tiny_ref.log"
+fi
+
+# Shifter
+if build_tb shift_tb rtl/crn_pkg.sv rtl/core/crn_shift.sv dv/chk/crn_shift_chk.sv \
+    dv/core/crn_core_binds.sv dv/core/shift_tb.sv; then
+  echo "core: running shift_tb"
+  "$build/shift_tb/tb" "${run_flags[@]}" >"$build/shift_tb.log" 2>&1
+  tally "$build/shift_tb.log"
+fi
+
+# Layer sequencer
+if build_tb layer_seq_tb rtl/crn_pkg.sv rtl/core/crn_layer_seq.sv dv/chk/crn_layer_seq_chk.sv \
+    dv/core/crn_core_binds.sv dv/core/layer_seq_tb.sv; then
+  echo "core: running layer_seq_tb"
+  "$build/layer_seq_tb/tb" "${run_flags[@]}" >"$build/layer_seq_tb.log" 2>&1
+  tally "$build/layer_seq_tb.log"
+fi
+
+# Column scoreboard, the proof harness's properties under random traffic
+if build_tb scoreboard_tb rtl/crn_pkg.sv rtl/core/crn_col_scoreboard.sv \
+    dv/formal/scoreboard/crn_col_scoreboard_formal.sv dv/core/scoreboard_tb.sv; then
+  echo "core: running scoreboard_tb"
+  "$build/scoreboard_tb/tb" "${run_flags[@]}" >"$build/scoreboard_tb.log" 2>&1
+  tally "$build/scoreboard_tb.log"
+fi
+
+# Decoder core against the model's vectors
+core_files=(-f dv/macros/macros.f)
+if [ -s rtl/core/core.f ]; then
+  core_files+=(-f rtl/core/core.f)
+else
+  core_files+=(rtl/crn_pkg.sv rtl/common/crn_ram_1p.sv rtl/common/crn_ram_1r1w.sv rtl/core/*.sv)
+fi
+# Bound checkers of every core unit, each file carries its own bind
+for unit in shift layer_seq col_scoreboard check_update check_pipe iter_ctrl core_mem dec_core; do
+  [ -f "dv/chk/crn_${unit}_chk.sv" ] && core_files+=("dv/chk/crn_${unit}_chk.sv")
+done
+core_files+=(dv/core/crn_core_binds.sv dv/core/core_code_store_model.sv dv/core/crn_core_tb.sv)
+if build_tb crn_core_tb "${core_files[@]}"; then
+  if [ ! -s "$vectors/cases.txt" ]; then
+    echo "FAIL core cases: no vectors"
+    failed=$((failed + 1))
+  else
+    mkdir -p "$build/cases"
+    echo "core: running $(wc -l <"$vectors/cases.txt") cases on $jobs jobs"
+    # One simulation per case, the fault tests on the use case 1 code
+    { sed 's/$/ normal/' "$vectors/cases.txt"; echo "uc1_fixed10_0 faults"; } |
+      xargs -P "$jobs" -L 1 bash -c '
+        name=$0; mode=$1
+        log='"$build"'/cases/${name}_${mode}.log
+        extra=""
+        [ "$mode" = faults ] && extra=+faults
+        timeout 3000 '"$build"'/crn_core_tb/tb '"${run_flags[*]}"' +case='"$vectors"'/$name \
+          +name=$name $extra >"$log" 2>&1
+        echo "core: $name $mode done, $(grep -c "^PASS" "$log") passed, $(grep -c "^FAIL" "$log") failed"'
+    while read -r name; do
+      tally "$build/cases/${name}_normal.log"
+    done <"$vectors/cases.txt"
+    tally "$build/cases/uc1_fixed10_0_faults.log"
+    grep -hE '^  (full run|stalls|column stalls)' "$build"/cases/uc1_*_normal.log | sort | uniq -c |
+      sed 's/^/core perf: /'
+  fi
+fi
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
