@@ -49,8 +49,13 @@ built from flops. Larger arrays are tiled from the ASAP7 macros
 (``fakeram7_*`` for one port, ``fakeregfile_*`` for 1R1W), which have no write
 mask. Neither wrapper resets its contents.
 
-``crn_rst_sync`` takes the asynchronous ``rst_n`` and produces a reset that
-asserts at once and deasserts two clock edges after ``rst_n`` rises.
+``crn_rst_sync`` takes the asynchronous ``rst_n`` and produces ``sync_rst_n``,
+which asserts at once and deasserts two clock edges after ``rst_n`` rises.
+
+The macro wrappers keep a hold register as wide as the word, because a macro's
+read data is not valid in a cycle without chip enable. A 1R1W read and write
+of the same address return the old data. Simulations that include the macro
+models need a timescale (``--timescale 1ns/1ps``).
 
 ``crn_secded_enc #(DATA_W)`` and ``crn_secded_dec #(DATA_W)`` are a
 combinational extended Hamming code pair. The decoder outputs corrected data,
