@@ -562,7 +562,9 @@ WO (reads return 0).
      - POOL_ADDR
      - RW
      - 0
-     - [13:0] pool entry, [31] increment after each POOL_DATA access
+     - [13:0] pool entry, [31] increment after each POOL_DATA access, also a
+       refused one (a write with partial ``PSTRB`` makes no access and does
+       not increment)
    * - 0x00C4
      - POOL_DATA
      - RW
@@ -700,6 +702,15 @@ Ring states follow software commands:
 CONFIG, DESC_BASE, CQ_BASE, CONSUMER and CQ_TAIL can be written only in
 DISABLED and STOPPED. A write in another state is refused with ``PSLVERR``
 and changes nothing.
+
+Setting CONTROL.enable in DISABLED or STOPPED is refused with ``PSLVERR``, and
+changes nothing, when CONFIG holds type 3 or a ring or queue size outside 1 to
+12. CONTROL.enable reads the value last written. An abort in DISABLED, STOPPED
+or ERROR is ignored. An error on a descriptor fetch moves a RUNNING ring to
+ERROR, and an error on a completion write moves a RUNNING or STOPPING ring to
+ERROR. STATUS[4] is set by such an error and cleared when the ring is next
+enabled. CQ_TAIL does not move for the failed entry, nor for any later entry
+until the ring is enabled again.
 
 A job exists from the moment its descriptor is consumed, and every consumed
 descriptor produces exactly one completion entry, in descriptor order within
@@ -994,8 +1005,8 @@ The outcome where two requests meet on one resource is fixed as follows.
    * - ring index or configuration write while the ring runs
      - refused with ``PSLVERR``, no change
    * - CQ_HEAD write and a completion write
-     - both take effect. Room freed by the head write is seen from the next
-       cycle
+     - both take effect. Room freed by the head write is used from at most
+       three cycles after the write
    * - two core faults in one cycle
      - both are logged, the lower core number first, and each job is handled
        on its own
@@ -1015,7 +1026,12 @@ Interrupts
 ``irq`` is high while any bit of IRQ_STATUS & IRQ_ENABLE is set. A ring's
 completion bit is set when COALESCE[7:0] completion entries have been written
 since the bit was last cleared, or when the COALESCE timer expires with at
-least one such entry. Clearing the bit restarts the count and the timer.
+least one such entry. Clearing the bit restarts the count and the timer. The
+timer starts at the first completion counted after the bit was last cleared.
+While the bit is set, the count and the timer hold, and a completion in the
+cycle of the clear counts toward the new count. ``irq`` follows
+IRQ_STATUS & IRQ_ENABLE one cycle later. IRQ_STATUS[16] is set for every fault
+event, also when the log is full and the record is dropped.
 
 Statistics
 ----------

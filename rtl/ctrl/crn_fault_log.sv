@@ -1,0 +1,125 @@
+// Fault log queue
+
+module crn_fault_log
+  import crn_pkg::*;
+#(
+    parameter int NUM_SOURCES = 4,
+    parameter int DEPTH = 16,
+    localparam int STAMP_W = 48,
+    localparam int PTR_W = $clog2(DEPTH),
+    localparam int COUNT_W = $clog2(DEPTH + 1)
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Event sources, lower index first
+    input  logic         [NUM_SOURCES-1:0] log_src_valid,
+    input  fault_event_t [NUM_SOURCES-1:0] log_src_event,
+    output logic         [NUM_SOURCES-1:0] log_src_ready,
+
+    // Register side
+    input  logic                       regs_log_pop,
+    input  logic                       regs_log_clear_overflow,
+    output logic         [COUNT_W-1:0] log_regs_count,
+    output logic                       log_regs_overflow,
+    output logic         [STAMP_W-1:0] log_regs_stamp,
+    output fault_event_t               log_regs_fault,
+
+    // Interrupt
+    output logic log_irq_logged
+);
+
+  typedef struct packed {
+    logic [STAMP_W-1:0] stamp;
+    fault_event_t       fault;
+  } log_rec_t;
+
+  logic         [    STAMP_W-1:0] stamp_q;
+  log_rec_t     [      DEPTH-1:0] store_q;
+  logic         [      PTR_W-1:0] rd_ptr_q;
+  logic         [      PTR_W-1:0] wr_ptr_q;
+  logic         [    COUNT_W-1:0] count_q;
+  logic                           overflow_q;
+  logic                           logged_q;
+
+  logic         [NUM_SOURCES-1:0] grant;
+  logic                           take;
+  fault_event_t                   take_event;
+  logic                           pop;
+  logic                           push;
+  logic                           drop;
+
+  // Count cycles since reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stamp_q <= '0;
+    else stamp_q <= stamp_q + 1'b1;
+  end
+
+  // Grant the lowest valid source
+  always_comb begin
+    grant = '0;
+    take_event = '0;
+    for (int i = NUM_SOURCES - 1; i >= 0; i--) begin
+      if (log_src_valid[i]) begin
+        grant = '0;
+        grant[i] = 1'b1;
+        take_event = log_src_event[i];
+      end
+    end
+  end
+
+  assign take = |log_src_valid;
+  assign log_src_ready = grant;
+
+  // Queue moves
+  assign pop = regs_log_pop && (count_q != '0);
+  assign push = take && ((count_q != COUNT_W'(DEPTH)) || pop);
+  assign drop = take && !push;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_ptr_q <= '0;
+      wr_ptr_q <= '0;
+      count_q  <= '0;
+    end else begin
+      if (pop) rd_ptr_q <= rd_ptr_q + 1'b1;
+      if (push) wr_ptr_q <= wr_ptr_q + 1'b1;
+      if (push != pop) count_q <= push ? count_q + 1'b1 : count_q - 1'b1;
+    end
+  end
+
+  // Record storage, data only
+  always_ff @(posedge clk) begin
+    if (push) begin
+      store_q[wr_ptr_q].stamp <= stamp_q;
+      store_q[wr_ptr_q].fault <= take_event;
+    end
+  end
+
+  // Overflow flag and interrupt pulse
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      overflow_q <= 1'b0;
+      logged_q   <= 1'b0;
+    end else begin
+      if (drop) overflow_q <= 1'b1;
+      else if (regs_log_clear_overflow) overflow_q <= 1'b0;
+      logged_q <= take;
+    end
+  end
+
+  // Oldest record, zero when empty
+  always_comb begin
+    log_regs_stamp = '0;
+    log_regs_fault = '0;
+    if (count_q != '0) begin
+      log_regs_stamp = store_q[rd_ptr_q].stamp;
+      log_regs_fault = store_q[rd_ptr_q].fault;
+    end
+  end
+
+  assign log_regs_count    = count_q;
+  assign log_regs_overflow = overflow_q;
+  assign log_irq_logged    = logged_q;
+
+endmodule
