@@ -41,7 +41,9 @@ run_suite ram dv/common_tb/run.sh "$build/common_tb" "$seed"
 run_suite secded_code dv/code/run.sh "$build/code" "$seed"
 run_suite regs_header python3 scripts/gen_regs.py --check
 run_suite ctrl dv/ctrl/run.sh "$build/ctrl" "$seed"
+run_suite crc dv/crc/run.sh "$build/crc" "$seed"
 run_suite dma dv/dma/run.sh "$build/dma" "$seed"
+run_suite unload dv/dma/run_unload.sh "$build/unload" "$seed"
 run_suite core dv/core/run.sh "$build/core" "$build/vectors" "$seed"
 run_suite top dv/top/run.sh all "$seed"
 exit $status

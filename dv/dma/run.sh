@@ -1,0 +1,24 @@
+#!/usr/bin/env bash
+# Build and run the DMA engine testbench
+set -u
+build=${1:-build}/dma
+seed=${2:-1}
+mkdir -p "$build"
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root"
+echo "dma: building"
+if ! verilator --binary --timing --assert -Wall -j 0 --x-assign unique --x-initial unique --timescale 1ns/1ps \
+    --top-module tb_crn_dma --Mdir "$build/obj" \
+    rtl/lint/waivers.vlt dv/dma/waivers.vlt \
+    rtl/crn_pkg.sv rtl/common/crn_secded_enc.sv rtl/common/crn_secded_dec.sv \
+    rtl/common/crn_ram_1r1w.sv -f dv/macros/macros.f \
+    rtl/dma/crn_dma_rd.sv rtl/dma/crn_dma_wr.sv \
+    dv/chk/crn_dma_rd_chk.sv dv/chk/crn_dma_wr_chk.sv \
+    dv/dma/crn_axi_mem_model.sv dv/dma/tb_crn_dma.sv >"$build/build.log" 2>&1; then
+  grep -E "%(Error|Warning)" "$build/build.log" | head -30
+  echo "FAIL tb_crn_dma (build)"
+  exit 1
+fi
+echo "dma: running seed $seed"
+"$build/obj/Vtb_crn_dma" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" | tee "$build/run.log"
+grep -q "^PASS tb_crn_dma" "$build/run.log"

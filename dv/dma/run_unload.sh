@@ -1,0 +1,25 @@
+#!/usr/bin/env bash
+# Build and run the unload unit testbench
+set -u
+build=${1:-build}/unload
+seed=${2:-1}
+mkdir -p "$build"
+root=$(cd "$(dirname "$0")/../.." && pwd)
+cd "$root"
+echo "unload: generating vectors"
+python3 dv/dma/gen_unload_vectors.py --out "$build/unload_vectors.txt" --seed "$seed" || {
+  echo "FAIL tb_crn_unload (vector generation)"; exit 1; }
+echo "unload: building"
+if ! verilator --binary --timing --assert -Wall -j 0 --x-assign unique --x-initial unique \
+    --timescale 1ns/1ps --top-module tb_crn_unload --Mdir "$build/obj" \
+    rtl/lint/waivers.vlt dv/dma/waivers.vlt \
+    rtl/crn_pkg.sv rtl/rx/crn_crc32.sv rtl/rx/crn_unload.sv dv/chk/crn_unload_chk.sv \
+    dv/dma/tb_crn_unload.sv >"$build/build.log" 2>&1; then
+  grep -E "%(Error|Warning)" "$build/build.log" | head -30
+  echo "FAIL tb_crn_unload (build)"
+  exit 1
+fi
+echo "unload: running seed $seed"
+"$build/obj/Vtb_crn_unload" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+  +vectors="$build/unload_vectors.txt" | tee "$build/run.log"
+grep -q "^PASS tb_crn_unload" "$build/run.log"

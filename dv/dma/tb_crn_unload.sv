@@ -1,0 +1,477 @@
+// Unload unit testbench
+
+module tb_crn_unload;
+  import crn_pkg::*;
+
+  localparam int NUM_CORES = NUM_CORES_MAX;
+  localparam int CASE_TIMEOUT = 20000;
+  localparam int MAX_BEATS = 512;
+  localparam int RATE_LIMIT = 140;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #1 clk = ~clk;
+
+  // Assert reset before the first edge so that flops start in reset
+  initial #0.5 rst_n = 1'b0;
+
+  logic                                      disp_unld_valid;
+  logic                                      unld_disp_ready;
+  unld_job_t                                 disp_unld_job;
+  logic      [ NUM_CORES-1:0]                unld_core_start;
+  logic      [ NUM_CORES-1:0]                core_unld_valid;
+  logic      [ NUM_CORES-1:0]                unld_core_ready;
+  logic      [ NUM_CORES-1:0][    COL_W-1:0] core_unld_col;
+  logic      [ NUM_CORES-1:0][LANES_MAX-1:0] core_unld_dec;
+  logic      [ NUM_CORES-1:0][LANES_MAX-1:0] core_unld_hard;
+  logic      [ NUM_CORES-1:0][LANES_MAX-1:0] core_unld_erase;
+  logic      [ NUM_CORES-1:0]                core_disp_unld_done;
+  logic      [ NUM_CORES-1:0]                core_disp_unld_fault;
+  mem_id_e                                   core_disp_unld_mem    [NUM_CORES];
+  logic      [ NUM_CORES-1:0][         15:0] core_disp_unld_addr;
+  logic      [ NUM_CORES-1:0]                unld_core_release;
+  logic                                      unld_dma_wr_req_valid;
+  logic                                      dma_unld_wr_req_ready;
+  dma_req_t                                  unld_dma_wr_req;
+  logic                                      unld_dma_wr_valid;
+  logic                                      dma_unld_wr_ready;
+  logic      [AXI_DATA_W-1:0]                unld_dma_wr_data;
+  logic                                      dma_unld_wr_rsp_valid;
+  logic                                      dma_unld_wr_rsp_error;
+  logic                                      unld_rob_valid;
+  logic      [ROB_ADDR_W-1:0]                unld_rob_index;
+  cpl_rec_t                                  unld_rob_rec;
+  logic                                      rob_unld_ready;
+  logic                                      unld_disp_done;
+  logic      [    CORE_W-1:0]                unld_disp_core;
+
+  crn_unload #(
+      .NUM_CORES(NUM_CORES)
+  ) u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .disp_unld_valid      (disp_unld_valid),
+      .unld_disp_ready      (unld_disp_ready),
+      .disp_unld_job        (disp_unld_job),
+      .unld_core_start      (unld_core_start),
+      .core_unld_valid      (core_unld_valid),
+      .unld_core_ready      (unld_core_ready),
+      .core_unld_col        (core_unld_col),
+      .core_unld_dec        (core_unld_dec),
+      .core_unld_hard       (core_unld_hard),
+      .core_unld_erase      (core_unld_erase),
+      .core_disp_unld_done  (core_disp_unld_done),
+      .core_disp_unld_fault (core_disp_unld_fault),
+      .core_disp_unld_mem   (core_disp_unld_mem),
+      .core_disp_unld_addr  (core_disp_unld_addr),
+      .unld_core_release    (unld_core_release),
+      .unld_dma_wr_req_valid(unld_dma_wr_req_valid),
+      .dma_unld_wr_req_ready(dma_unld_wr_req_ready),
+      .unld_dma_wr_req      (unld_dma_wr_req),
+      .unld_dma_wr_valid    (unld_dma_wr_valid),
+      .dma_unld_wr_ready    (dma_unld_wr_ready),
+      .unld_dma_wr_data     (unld_dma_wr_data),
+      .dma_unld_wr_rsp_valid(dma_unld_wr_rsp_valid),
+      .dma_unld_wr_rsp_error(dma_unld_wr_rsp_error),
+      .unld_rob_valid       (unld_rob_valid),
+      .unld_rob_index       (unld_rob_index),
+      .unld_rob_rec         (unld_rob_rec),
+      .rob_unld_ready       (rob_unld_ready),
+      .unld_disp_done       (unld_disp_done),
+      .unld_disp_core       (unld_disp_core)
+  );
+
+  // Current case
+  int z, nb, mb, shorten, puncture, crc_en, whole, save, converged, iterations, unsat;
+  int fault, wr_error, core, exp_status, exp_crc_present, exp_crc_match;
+  int exp_corrected, exp_erasures, exp_bytes, exp_out_beats, exp_save_beats;
+  logic [31:0] tag;
+  logic [LANES_MAX-1:0] col_dec[COL_MAX];
+  logic [LANES_MAX-1:0] col_hard[COL_MAX];
+  logic [LANES_MAX-1:0] col_erase[COL_MAX];
+  logic [AXI_DATA_W-1:0] exp_out[MAX_BEATS];
+  logic [AXI_DATA_W-1:0] exp_save[MAX_BEATS];
+
+  // What the memory side saw
+  dma_req_t requests[$];
+  logic [AXI_DATA_W-1:0] beats_seen[$];
+  int rsp_delay[$];
+  int beats_owed = 0;
+  int responses_sent = 0;
+  bit record_seen = 0;
+  bit release_seen = 0;
+  bit done_seen = 0;
+  int case_errors = 0;
+  int passes = 0;
+  int start_cycle = 0;
+  int last_beat_cycle = 0;
+  int cycle = 0;
+  int case_index = 0;
+  bit full_rate = 0;
+
+  // Handshakes are sampled at the rising edge, and the testbench drives its
+  // inputs at the falling edge
+  int col_next = 0;
+  bit streaming = 0;
+  int done_countdown = -1;
+  bit col_taken = 0;
+  bit start_seen = 0;
+  int answered = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cycle++;
+      col_taken  = core_unld_valid[core] && unld_core_ready[core];
+      start_seen = unld_core_start[core] != 1'b0;
+      if (unld_dma_wr_req_valid && dma_unld_wr_req_ready) begin
+        requests.push_back(unld_dma_wr_req);
+        beats_owed += int'(unld_dma_wr_req.beats);
+      end
+      if (unld_dma_wr_valid && dma_unld_wr_ready) begin
+        beats_seen.push_back(unld_dma_wr_data);
+        if (beats_seen.size() == exp_out_beats) last_beat_cycle = cycle;
+      end
+      if (unld_rob_valid && rob_unld_ready) begin
+        record_seen = 1;
+        if (rsp_delay.size() != 0 || answered != requests.size()) begin
+          $display("ERROR record written before every write was answered");
+          case_errors++;
+        end
+        check_record();
+      end
+      if (unld_core_release != '0) begin
+        release_seen = 1;
+        if (unld_core_release != NUM_CORES'(1 << core)) begin
+          $display("ERROR release %b for core %0d", unld_core_release, core);
+          case_errors++;
+        end
+      end
+      if (unld_disp_done) begin
+        done_seen = 1;
+        if (int'(unld_disp_core) != core) begin
+          $display("ERROR done for core %0d, expected %0d", unld_disp_core, core);
+          case_errors++;
+        end
+      end
+    end
+  end
+
+  // Core model: stream the columns after every start pulse
+  always @(negedge clk) begin
+    core_disp_unld_done  = '0;
+    core_disp_unld_fault = '0;
+    if (rst_n) begin
+      if (streaming && col_taken) begin
+        col_next++;
+        if (col_next == nb) begin
+          streaming = 0;
+          if (passes == 1) done_countdown = $urandom_range(6);
+        end
+      end
+      col_taken = 0;
+      if (start_seen) begin
+        if (streaming) begin
+          $display("ERROR start pulse while columns are streaming");
+          case_errors++;
+        end
+        passes++;
+        streaming = 1;
+        col_next  = 0;
+        if (passes == 1) start_cycle = cycle;
+      end
+      start_seen = 0;
+      if (done_countdown == 0) begin
+        core_disp_unld_done[core]  = 1'b1;
+        core_disp_unld_fault[core] = fault != 0;
+      end
+      if (done_countdown >= 0) done_countdown--;
+      core_unld_valid = '0;
+      if (streaming && (full_rate || $urandom_range(9) != 0)) begin
+        core_unld_valid[core] = 1'b1;
+        core_unld_col[core]   = COL_W'(col_next);
+        core_unld_dec[core]   = col_dec[col_next];
+        core_unld_hard[core]  = col_hard[col_next];
+        core_unld_erase[core] = col_erase[col_next];
+      end
+    end
+  end
+
+  // Write client model: delayed answers and random readies
+  always @(negedge clk) begin
+    if (rst_n) begin
+      // Queue an answer when a request's last beat is in
+      if (answered < requests.size()) begin
+        int need;
+        need = 0;
+        for (int r = 0; r <= answered; r++) need += int'(requests[r].beats);
+        if (beats_seen.size() >= need) begin
+          rsp_delay.push_back($urandom_range(60, 5));
+          answered++;
+        end
+      end
+      dma_unld_wr_rsp_valid = 1'b0;
+      dma_unld_wr_rsp_error = 1'b0;
+      if (rsp_delay.size() > 0) begin
+        if (rsp_delay[0] == 0) begin
+          void'(rsp_delay.pop_front());
+          dma_unld_wr_rsp_valid = 1'b1;
+          dma_unld_wr_rsp_error = (wr_error != 0) && (responses_sent == 0);
+          responses_sent++;
+        end else begin
+          rsp_delay[0]--;
+        end
+      end
+      dma_unld_wr_req_ready = $urandom_range(3) != 0;
+      dma_unld_wr_ready = full_rate || $urandom_range(5) != 0;
+      rob_unld_ready = $urandom_range(2) != 0;
+    end
+  end
+
+  function automatic void expect_field(input string name, input longint got, input longint want);
+    if (got != want) begin
+      $display("ERROR case %0d %s %0d expected %0d", case_index, name, got, want);
+      case_errors++;
+    end
+  endfunction
+
+  function automatic void check_record();
+    expect_field("status", longint'(unld_rob_rec.status), exp_status);
+    expect_field("crc_present", longint'(unld_rob_rec.crc_present), exp_crc_present);
+    expect_field("crc_match", longint'(unld_rob_rec.crc_match), exp_crc_match);
+    expect_field("corrected", longint'(unld_rob_rec.corrected), exp_corrected);
+    expect_field("erasures", longint'(unld_rob_rec.erasures), exp_erasures);
+    expect_field("bytes_out", longint'(unld_rob_rec.bytes_out), exp_bytes);
+    expect_field("iterations", longint'(unld_rob_rec.iterations), iterations);
+    expect_field("unsat", longint'(unld_rob_rec.unsat), unsat);
+    expect_field("converged", longint'(unld_rob_rec.converged), converged);
+    expect_field("tag", longint'(unld_rob_rec.tag), longint'(tag));
+    expect_field("core", longint'(unld_rob_rec.core), core);
+    expect_field("desc_index", longint'(unld_rob_rec.desc_index), case_index);
+    expect_field("ring", longint'(unld_rob_rec.ring), case_index % NUM_RINGS);
+    expect_field("rob_index", longint'(unld_rob_index), case_index % ROB_RECORDS);
+    expect_field("retried", longint'(unld_rob_rec.retried), case_index % 2);
+    expect_field("code_id", longint'(unld_rob_rec.code_id), case_index % NUM_CODES);
+  endfunction
+
+  // Compare what reached memory with the expected images
+  task automatic check_memory(input logic [AXI_ADDR_W-1:0] addr_out,
+                              input logic [AXI_ADDR_W-1:0] addr_save);
+    int want_requests;
+    int errors;
+    want_requests = (exp_save_beats > 0) ? 2 : 1;
+    if (requests.size() != want_requests) begin
+      $display("ERROR case %0d made %0d write requests, expected %0d", case_index, requests.size(),
+               want_requests);
+      case_errors++;
+      return;
+    end
+    expect_field("output address", longint'(requests[0].addr), longint'(addr_out));
+    expect_field("output beats", longint'(requests[0].beats), exp_out_beats);
+    if (want_requests == 2) begin
+      expect_field("save address", longint'(requests[1].addr), longint'(addr_save));
+      expect_field("save beats", longint'(requests[1].beats), exp_save_beats);
+    end
+    expect_field("beats written", beats_seen.size(), exp_out_beats + exp_save_beats);
+    errors = 0;
+    for (int b = 0; b < beats_seen.size(); b++) begin
+      logic [AXI_DATA_W-1:0] want;
+      want = (b < exp_out_beats) ? exp_out[b] : exp_save[b-exp_out_beats];
+      if (beats_seen[b] !== want) begin
+        if (errors < 3)
+          $display(
+              "ERROR case %0d beat %0d\n  got  %h\n  want %h", case_index, b, beats_seen[b], want
+          );
+        errors++;
+      end
+    end
+    if (errors != 0) case_errors++;
+  endtask
+
+  initial begin
+    string path;
+    int file;
+    int count;
+    int passed;
+    int failed;
+    int waited;
+    logic [AXI_ADDR_W-1:0] addr_out;
+    logic [AXI_ADDR_W-1:0] addr_save;
+
+    void'($urandom(32'h0b10ad));
+    passed = 0;
+    failed = 0;
+    disp_unld_valid = 1'b0;
+    disp_unld_job = '0;
+    core_unld_valid = '0;
+    core_unld_col = '0;
+    core_unld_dec = '0;
+    core_unld_hard = '0;
+    core_unld_erase = '0;
+    core_disp_unld_done = '0;
+    core_disp_unld_fault = '0;
+    core_disp_unld_addr = '0;
+    for (int c = 0; c < NUM_CORES; c++) core_disp_unld_mem[c] = MEM_ACC;
+    dma_unld_wr_req_ready = 1'b0;
+    dma_unld_wr_ready = 1'b0;
+    dma_unld_wr_rsp_valid = 1'b0;
+    dma_unld_wr_rsp_error = 1'b0;
+    rob_unld_ready = 1'b0;
+    core = 0;
+
+    if (!$value$plusargs("vectors=%s", path)) path = "unload_vectors.txt";
+    file = $fopen(path, "r");
+    if (file == 0) begin
+      $display("FAIL tb_crn_unload: cannot open %s", path);
+      $finish;
+    end
+    void'($fscanf(file, "%d\n", count));
+    $display("Running %0d unload cases from %s", count, path);
+
+    repeat (4) @(negedge clk);
+    if (unld_disp_ready || unld_dma_wr_req_valid || unld_dma_wr_valid || unld_rob_valid) begin
+      $display("FAIL reset_quiet: a valid or ready is high in reset");
+      failed++;
+    end else begin
+      $display("PASS reset_quiet");
+      passed++;
+    end
+    rst_n = 1'b1;
+    repeat (2) @(negedge clk);
+
+    for (case_index = 0; case_index < count; case_index++) begin
+      // Read the case
+      if ($fscanf(
+              file,
+              "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d\n",
+              z,
+              nb,
+              mb,
+              shorten,
+              puncture,
+              crc_en,
+              whole,
+              save,
+              converged,
+              iterations,
+              unsat,
+              fault,
+              wr_error,
+              core,
+              tag
+          ) != 15) begin
+        $display("FAIL vector file ends early at case %0d", case_index);
+        failed++;
+        break;
+      end
+      for (int c = 0; c < nb; c++)
+      void'($fscanf(file, "%h %h %h\n", col_dec[c], col_hard[c], col_erase[c]));
+      void'($fscanf(
+          file,
+          "%d %d %d %d %d %d %d %d\n",
+          exp_status,
+          exp_crc_present,
+          exp_crc_match,
+          exp_corrected,
+          exp_erasures,
+          exp_bytes,
+          exp_out_beats,
+          exp_save_beats
+      ));
+      for (int b = 0; b < exp_out_beats; b++) void'($fscanf(file, "%h\n", exp_out[b]));
+      for (int b = 0; b < exp_save_beats; b++) void'($fscanf(file, "%h\n", exp_save[b]));
+
+      // Start the job
+      requests.delete();
+      beats_seen.delete();
+      rsp_delay.delete();
+      answered = 0;
+      responses_sent = 0;
+      record_seen = 0;
+      release_seen = 0;
+      done_seen = 0;
+      case_errors = 0;
+      passes = 0;
+      streaming = 0;
+      done_countdown = -1;
+      addr_out = 48'h0010_0000_0000 + AXI_ADDR_W'(case_index) * 48'h1_0000;
+      addr_save = 48'h0020_0000_0000 + AXI_ADDR_W'(case_index) * 48'h1_0000;
+      disp_unld_job = '0;
+      disp_unld_job.core = CORE_W'(core);
+      disp_unld_job.rob_index = ROB_ADDR_W'(case_index % ROB_RECORDS);
+      disp_unld_job.retried = case_index % 2 != 0;
+      disp_unld_job.job.kind = JOB_MEM;
+      disp_unld_job.job.ring = RING_W'(case_index % NUM_RINGS);
+      disp_unld_job.job.desc_index = RING_IDX_W'(case_index);
+      disp_unld_job.job.desc.tag = tag;
+      disp_unld_job.job.desc.addr_out = 64'(addr_out);
+      disp_unld_job.job.desc.addr_save = 64'(addr_save);
+      disp_unld_job.job.desc.ctrl.whole_codeword = whole != 0;
+      disp_unld_job.job.desc.ctrl.save_on_fail = save != 0;
+      disp_unld_job.code.code_id = CODE_ID_W'(case_index % NUM_CODES);
+      disp_unld_job.code.generation = GEN_W'(case_index);
+      disp_unld_job.code.z = Z_W'(z);
+      disp_unld_job.code.n_b = NB_W'(nb);
+      disp_unld_job.code.m_b = MB_W'(mb);
+      disp_unld_job.code.shorten = POS_W'(shorten);
+      disp_unld_job.code.puncture = POS_W'(puncture);
+      disp_unld_job.code.crc_en = crc_en != 0;
+      disp_unld_job.result.iterations = ITER_W'(iterations);
+      disp_unld_job.result.converged = converged != 0;
+      disp_unld_job.result.unsat = UNSAT_W'(unsat);
+      full_rate = case_index == 0;
+      disp_unld_valid = 1'b1;
+      while (!unld_disp_ready) @(negedge clk);
+      @(negedge clk);
+      disp_unld_valid = 1'b0;
+
+      // Wait for the record
+      waited = 0;
+      while (!(record_seen && done_seen) && waited < CASE_TIMEOUT) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (!record_seen || !done_seen || !release_seen) begin
+        $display("ERROR case %0d timed out (record %0d, release %0d, done %0d)", case_index,
+                 record_seen, release_seen, done_seen);
+        case_errors++;
+      end
+      check_memory(addr_out, addr_save);
+      // The first case runs with the core and the write path at full rate
+      if (case_index == 0) begin
+        if (nb == COL_MAX && z == LANES_MAX && last_beat_cycle - start_cycle <= RATE_LIMIT) begin
+          passed++;
+          $display(
+              "PASS unload_rate: %0d columns at Z=%0d in %0d cycles from start to last output beat, limit %0d",
+              nb, z, last_beat_cycle - start_cycle, RATE_LIMIT);
+        end else begin
+          failed++;
+          $display(
+              "FAIL unload_rate: %0d columns at Z=%0d in %0d cycles from start to last output beat, limit %0d",
+              nb, z, last_beat_cycle - start_cycle, RATE_LIMIT);
+        end
+      end
+      full_rate = 0;
+
+      if (case_errors == 0) begin
+        passed++;
+        $display(
+            "PASS case %0d: Z=%0d n_b=%0d S=%0d P=%0d crc=%0d whole=%0d status=%0d save=%0d beats",
+            case_index, z, nb, shorten, puncture, crc_en, whole, exp_status, exp_save_beats);
+      end else begin
+        failed++;
+        $display("FAIL case %0d: Z=%0d n_b=%0d S=%0d P=%0d crc=%0d whole=%0d", case_index, z, nb,
+                 shorten, puncture, crc_en, whole);
+      end
+      repeat ($urandom_range(5)) @(negedge clk);
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed == 0) $display("PASS tb_crn_unload");
+    else $display("FAIL tb_crn_unload");
+    $finish;
+  end
+
+endmodule
+
+bind crn_unload crn_unload_chk #(.NUM_CORES(NUM_CORES)) u_chk (.*);

@@ -1,0 +1,785 @@
+// Decoded frame unload
+
+module crn_unload
+  import crn_pkg::*;
+#(
+    parameter int NUM_CORES = NUM_CORES_MAX,
+    parameter bit ENABLE_STATS = 1'b1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Job from the dispatcher
+    input  logic      disp_unld_valid,
+    output logic      unld_disp_ready,
+    input  unld_job_t disp_unld_job,
+
+    // Core unload ports
+    output logic    [NUM_CORES-1:0]                unld_core_start,
+    input  logic    [NUM_CORES-1:0]                core_unld_valid,
+    output logic    [NUM_CORES-1:0]                unld_core_ready,
+    input  logic    [NUM_CORES-1:0][    COL_W-1:0] core_unld_col,
+    input  logic    [NUM_CORES-1:0][LANES_MAX-1:0] core_unld_dec,
+    input  logic    [NUM_CORES-1:0][LANES_MAX-1:0] core_unld_hard,
+    input  logic    [NUM_CORES-1:0][LANES_MAX-1:0] core_unld_erase,
+    input  logic    [NUM_CORES-1:0]                core_disp_unld_done,
+    input  logic    [NUM_CORES-1:0]                core_disp_unld_fault,
+    input  mem_id_e                                core_disp_unld_mem  [NUM_CORES],
+    input  logic    [NUM_CORES-1:0][         15:0] core_disp_unld_addr,
+    output logic    [NUM_CORES-1:0]                unld_core_release,
+
+    // DMA write client
+    output logic                      unld_dma_wr_req_valid,
+    input  logic                      dma_unld_wr_req_ready,
+    output dma_req_t                  unld_dma_wr_req,
+    output logic                      unld_dma_wr_valid,
+    input  logic                      dma_unld_wr_ready,
+    output logic     [AXI_DATA_W-1:0] unld_dma_wr_data,
+    input  logic                      dma_unld_wr_rsp_valid,
+    input  logic                      dma_unld_wr_rsp_error,
+
+    // Reorder buffer write
+    output logic                      unld_rob_valid,
+    output logic     [ROB_ADDR_W-1:0] unld_rob_index,
+    output cpl_rec_t                  unld_rob_rec,
+    input  logic                      rob_unld_ready,
+
+    // Job finished
+    output logic              unld_disp_done,
+    output logic [CORE_W-1:0] unld_disp_core
+);
+
+  localparam int BEAT_W = AXI_DATA_W;
+  localparam int WIDE_W = 2 * BEAT_W;
+  localparam int FILL_W = $clog2(BEAT_W);
+  localparam int WIDTH_W = FILL_W + 1;
+  localparam int DIFF_W = LEN_W + 1;
+  localparam int GROUP_W = 16;
+  localparam int GROUPS = LANES_MAX / GROUP_W;
+  localparam int GROUP_CNT_W = $clog2(GROUP_W + 1);
+  localparam int COL_CNT_W = $clog2(LANES_MAX + 1);
+  localparam int CRC_W = 32;
+  localparam int CRC_BYTES_W = $clog2(BEAT_BYTES + 1);
+  localparam int OUT_DEPTH = 16;
+  localparam int OUT_PTR_W = $clog2(OUT_DEPTH);
+  localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
+  localparam int PIPE_CNT_W = 4;
+  localparam int RSP_CNT_W = 2;
+  localparam int BEAT_IDX_W = BEATS_W;
+
+  typedef enum logic [3:0] {
+    UL_IDLE,
+    UL_SETUP,
+    UL_START,
+    UL_COLUMNS,
+    UL_DRAIN,
+    UL_DECIDE,
+    UL_SAVE_START,
+    UL_SAVE_COLUMNS,
+    UL_SAVE_DRAIN,
+    UL_RESPONSES,
+    UL_RECORD
+  } unload_state_e;
+
+  // Lengths of the job, in positions
+  typedef struct packed {
+    logic [LEN_W-1:0]      n;
+    logic [LEN_W-1:0]      k;
+    logic [LEN_W-1:0]      info;
+    logic [LEN_W-1:0]      out;
+    logic [LEN_W-1:0]      sent_end;
+    logic [LEN_W-1:0]      crc;
+    logic [BEAT_IDX_W-1:0] out_beats;
+  } job_lengths_t;
+
+  unload_state_e                 state_q;
+  unld_job_t                     job_q;
+  job_lengths_t                  len_q;
+  logic          [          2:0] setup_step_q;
+  logic                          running_q;
+  logic                          save_pass_q;
+  logic          [     NB_W-1:0] col_count_q;
+  logic                          cols_done;
+  logic                          col_take;
+  logic                          pipe_empty;
+  logic                          flush_pending_q;
+  logic                          erase_pending_q;
+  logic                          core_done_seen_q;
+  logic                          core_fault_seen_q;
+  logic                          crc_result_seen_q;
+  logic                          field_ready_q;
+  logic                          write_error_q;
+  logic          [RSP_CNT_W-1:0] rsp_pending_q;
+  logic                          req_valid_q;
+  logic                          good;
+  logic                          crc_match;
+  logic          [    CRC_W-1:0] crc_value_q;
+  logic          [    CRC_W-1:0] crc_field_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) running_q <= 1'b0;
+    else running_q <= 1'b1;
+  end
+
+  // Job register
+  assign unld_disp_ready = running_q && (state_q == UL_IDLE);
+
+  always_ff @(posedge clk) begin
+    if (disp_unld_valid && unld_disp_ready) job_q <= disp_unld_job;
+  end
+
+  // Job lengths over three setup cycles
+  logic [NB_W-1:0] info_cols;
+
+  assign info_cols = job_q.code.n_b - NB_W'(job_q.code.m_b);
+
+  always_ff @(posedge clk) begin
+    if (state_q == UL_SETUP) begin
+      case (setup_step_q)
+        3'd0: begin
+          len_q.n <= LEN_W'(job_q.code.n_b) * LEN_W'(job_q.code.z);
+          len_q.k <= LEN_W'(info_cols) * LEN_W'(job_q.code.z);
+        end
+        3'd1: begin
+          len_q.info     <= len_q.k - LEN_W'(job_q.code.shorten);
+          len_q.sent_end <= len_q.n - LEN_W'(job_q.code.puncture);
+        end
+        3'd2: begin
+          len_q.out <= job_q.job.desc.ctrl.whole_codeword ? len_q.n : len_q.info;
+          len_q.crc <= len_q.info - LEN_W'(CRC_W);
+        end
+        default: begin
+          len_q.out_beats <= BEAT_IDX_W'((len_q.out + LEN_W'(BEAT_W - 1)) >> FILL_W);
+        end
+      endcase
+    end
+  end
+
+  // Control
+  assign cols_done = col_count_q == job_q.code.n_b;
+  assign good = !core_fault_seen_q && job_q.result.converged && (!job_q.code.crc_en || crc_match);
+  assign crc_match = crc_value_q == crc_field_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q      <= UL_IDLE;
+      setup_step_q <= '0;
+      save_pass_q  <= 1'b0;
+    end else begin
+      case (state_q)
+        UL_IDLE: begin
+          if (disp_unld_valid && unld_disp_ready) begin
+            state_q      <= UL_SETUP;
+            setup_step_q <= '0;
+            save_pass_q  <= 1'b0;
+          end
+        end
+        UL_SETUP: begin
+          setup_step_q <= setup_step_q + 1'b1;
+          if (setup_step_q == 3'd3) state_q <= UL_START;
+        end
+        UL_START:        state_q <= UL_COLUMNS;
+        UL_COLUMNS:      if (cols_done) state_q <= UL_DRAIN;
+        UL_DRAIN: begin
+          if (pipe_empty && !flush_pending_q && core_done_seen_q && field_ready_q &&
+              (crc_result_seen_q || !job_q.code.crc_en))
+            state_q <= UL_DECIDE;
+        end
+        UL_DECIDE: begin
+          if (!good && job_q.job.desc.ctrl.save_on_fail) begin
+            state_q     <= UL_SAVE_START;
+            save_pass_q <= 1'b1;
+          end else begin
+            state_q <= UL_RESPONSES;
+          end
+        end
+        UL_SAVE_START:   state_q <= UL_SAVE_COLUMNS;
+        UL_SAVE_COLUMNS: if (cols_done) state_q <= UL_SAVE_DRAIN;
+        UL_SAVE_DRAIN:   if (pipe_empty && !erase_pending_q) state_q <= UL_RESPONSES;
+        UL_RESPONSES: begin
+          if (!req_valid_q && rsp_pending_q == '0 && !unld_dma_wr_valid) state_q <= UL_RECORD;
+        end
+        UL_RECORD:       if (rob_unld_ready) state_q <= UL_IDLE;
+        default:         state_q <= UL_IDLE;
+      endcase
+    end
+  end
+
+  // Core handshakes
+  logic [CORE_W-1:0] core_sel;
+
+  assign core_sel = job_q.core;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+    assign unld_core_start[c] = ((state_q == UL_START) || (state_q == UL_SAVE_START)) &&
+        (core_sel == CORE_W'(c));
+    assign unld_core_release[c] = (state_q == UL_RECORD) && rob_unld_ready &&
+        (core_sel == CORE_W'(c));
+  end
+
+  // Status of the core during the unload
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_done_seen_q  <= 1'b0;
+      core_fault_seen_q <= 1'b0;
+    end else if (state_q == UL_SETUP) begin
+      core_done_seen_q  <= 1'b0;
+      core_fault_seen_q <= 1'b0;
+    end else begin
+      if (core_disp_unld_done[core_sel]) core_done_seen_q <= 1'b1;
+      if (core_disp_unld_fault[core_sel]) core_fault_seen_q <= 1'b1;
+    end
+  end
+
+  // The dispatcher logs the fault location, and the column number only feeds the checker
+  logic unused_core_fields;
+
+  always_comb begin
+    unused_core_fields = ^core_unld_col;
+    for (int c = 0; c < NUM_CORES; c++)
+    unused_core_fields ^= ^{core_disp_unld_mem[c], core_disp_unld_addr[c]};
+  end
+
+  // Take a column while the output queue can hold what the pipeline makes
+  logic [ OUT_CNT_W-1:0] out_count_q;
+  logic [PIPE_CNT_W-1:0] pipe_count_q;
+  logic                  take_room;
+  logic                  col_phase;
+  logic                  save_take_q;
+
+  assign col_phase = ((state_q == UL_COLUMNS) || (state_q == UL_SAVE_COLUMNS)) && !cols_done;
+  assign take_room = save_pass_q ?
+      (32'(out_count_q) + 2 * 32'(pipe_count_q) + 2 <= OUT_DEPTH) && !save_take_q :
+      (32'(out_count_q) + 32'(pipe_count_q) + 2 <= OUT_DEPTH);
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_ready
+    assign unld_core_ready[c] = col_phase && take_room && (core_sel == CORE_W'(c));
+  end
+
+  assign col_take = core_unld_valid[core_sel] && unld_core_ready[core_sel];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      col_count_q <= '0;
+      save_take_q <= 1'b0;
+    end else begin
+      save_take_q <= col_take && save_pass_q;
+      if ((state_q == UL_START) || (state_q == UL_SAVE_START)) col_count_q <= '0;
+      else if (col_take) col_count_q <= col_count_q + 1'b1;
+    end
+  end
+
+  // Stage 1: column word and its first position
+  logic                 pipe_valid_s1;
+  logic                 pipe_last_s1;
+  logic [    LEN_W-1:0] pipe_base_s1;
+  logic [LANES_MAX-1:0] pipe_dec_s1;
+  logic [LANES_MAX-1:0] pipe_hard_s1;
+  logic [LANES_MAX-1:0] pipe_erase_s1;
+  logic [    LEN_W-1:0] col_base_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_valid_s1 <= 1'b0;
+      pipe_last_s1  <= 1'b0;
+      pipe_base_s1  <= '0;
+      col_base_q    <= '0;
+    end else begin
+      pipe_valid_s1 <= col_take;
+      if ((state_q == UL_START) || (state_q == UL_SAVE_START)) col_base_q <= '0;
+      else if (col_take) col_base_q <= col_base_q + LEN_W'(job_q.code.z);
+      if (col_take) begin
+        pipe_last_s1 <= col_count_q == job_q.code.n_b - 1'b1;
+        pipe_base_s1 <= col_base_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (col_take) begin
+      pipe_dec_s1   <= core_unld_dec[core_sel];
+      pipe_hard_s1  <= core_unld_hard[core_sel];
+      pipe_erase_s1 <= core_unld_erase[core_sel];
+    end
+  end
+
+  // Stage 2: distances from the column start to each boundary
+  logic                 pipe_valid_s2;
+  logic                 pipe_last_s2;
+  logic [   DIFF_W-1:0] dist_out_s2;
+  logic [   DIFF_W-1:0] dist_info_s2;
+  logic [   DIFF_W-1:0] dist_k_s2;
+  logic [   DIFF_W-1:0] dist_sent_s2;
+  logic [LANES_MAX-1:0] pipe_dec_s2;
+  logic [LANES_MAX-1:0] pipe_hard_s2;
+  logic [LANES_MAX-1:0] pipe_erase_s2;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_valid_s2 <= 1'b0;
+      pipe_last_s2  <= 1'b0;
+      dist_out_s2   <= '0;
+      dist_info_s2  <= '0;
+      dist_k_s2     <= '0;
+      dist_sent_s2  <= '0;
+    end else begin
+      pipe_valid_s2 <= pipe_valid_s1;
+      if (pipe_valid_s1) begin
+        pipe_last_s2 <= pipe_last_s1;
+        dist_out_s2  <= DIFF_W'(len_q.out) - DIFF_W'(pipe_base_s1);
+        dist_info_s2 <= DIFF_W'(len_q.info) - DIFF_W'(pipe_base_s1);
+        dist_k_s2    <= DIFF_W'(len_q.k) - DIFF_W'(pipe_base_s1);
+        dist_sent_s2 <= DIFF_W'(len_q.sent_end) - DIFF_W'(pipe_base_s1);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_valid_s1) begin
+      pipe_dec_s2   <= pipe_dec_s1;
+      pipe_hard_s2  <= pipe_hard_s1;
+      pipe_erase_s2 <= pipe_erase_s1;
+    end
+  end
+
+  // Stage 3: distances clipped to the column
+  function automatic logic [WIDTH_W-1:0] clip(input logic [DIFF_W-1:0] distance,
+                                              input logic [Z_W-1:0] z);
+    if (distance[DIFF_W-1]) return '0;
+    if (distance > DIFF_W'(z)) return WIDTH_W'(z);
+    return WIDTH_W'(distance);
+  endfunction
+
+  logic                 pipe_valid_s3;
+  logic                 pipe_last_s3;
+  logic [  WIDTH_W-1:0] width_out_s3;
+  logic [  WIDTH_W-1:0] width_info_s3;
+  logic [  WIDTH_W-1:0] width_k_s3;
+  logic [  WIDTH_W-1:0] width_sent_s3;
+  logic [LANES_MAX-1:0] pipe_dec_s3;
+  logic [LANES_MAX-1:0] pipe_hard_s3;
+  logic [LANES_MAX-1:0] pipe_erase_s3;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_valid_s3 <= 1'b0;
+      pipe_last_s3  <= 1'b0;
+      width_out_s3  <= '0;
+      width_info_s3 <= '0;
+      width_k_s3    <= '0;
+      width_sent_s3 <= '0;
+    end else begin
+      pipe_valid_s3 <= pipe_valid_s2;
+      if (pipe_valid_s2) begin
+        pipe_last_s3  <= pipe_last_s2;
+        width_out_s3  <= clip(dist_out_s2, job_q.code.z);
+        width_info_s3 <= clip(dist_info_s2, job_q.code.z);
+        width_k_s3    <= clip(dist_k_s2, job_q.code.z);
+        width_sent_s3 <= clip(dist_sent_s2, job_q.code.z);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_valid_s2) begin
+      pipe_dec_s3   <= pipe_dec_s2;
+      pipe_hard_s3  <= pipe_hard_s2;
+      pipe_erase_s3 <= pipe_erase_s2;
+    end
+  end
+
+  // Stage 4: lane masks, counted lanes and the output fill
+  function automatic logic [LANES_MAX-1:0] lanes_below(input logic [WIDTH_W-1:0] width);
+    logic [LANES_MAX-1:0] mask;
+    for (int i = 0; i < LANES_MAX; i++) mask[i] = WIDTH_W'(i) < width;
+    return mask;
+  endfunction
+
+  logic [LANES_MAX-1:0] out_mask;
+  logic [LANES_MAX-1:0] sent_mask;
+  logic [LANES_MAX-1:0] z_mask;
+  logic [WIDTH_W:0] fill_sum;
+  logic [FILL_W-1:0] fill_q;
+
+  assign out_mask = lanes_below(width_out_s3);
+  assign sent_mask = lanes_below(
+      width_sent_s3
+  ) & ~(lanes_below(
+      width_k_s3
+  ) & ~lanes_below(
+      width_info_s3
+  ));
+  assign z_mask = lanes_below(WIDTH_W'(job_q.code.z));
+  assign fill_sum = (WIDTH_W + 1)'(fill_q) + (WIDTH_W + 1)'(width_out_s3);
+
+  logic                 pipe_valid_s4;
+  logic                 pipe_last_s4;
+  logic                 pipe_emit_s4;
+  logic [   FILL_W-1:0] pipe_fill_s4;
+  logic [   FILL_W-1:0] pipe_fill_after_s4;
+  logic [LANES_MAX-1:0] pipe_data_s4;
+  logic [LANES_MAX-1:0] pipe_erase_s4;
+  logic [LANES_MAX-1:0] count_fixed_s4;
+  logic [LANES_MAX-1:0] count_erased_s4;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_valid_s4      <= 1'b0;
+      pipe_last_s4       <= 1'b0;
+      pipe_emit_s4       <= 1'b0;
+      pipe_fill_s4       <= '0;
+      pipe_fill_after_s4 <= '0;
+      fill_q             <= '0;
+    end else begin
+      pipe_valid_s4 <= pipe_valid_s3;
+      if (state_q == UL_START) fill_q <= '0;
+      else if (pipe_valid_s3 && !save_pass_q) fill_q <= fill_sum[FILL_W-1:0];
+      if (pipe_valid_s3) begin
+        pipe_last_s4       <= pipe_last_s3;
+        pipe_emit_s4       <= fill_sum[WIDTH_W:FILL_W] != '0;
+        pipe_fill_s4       <= save_pass_q ? '0 : fill_q;
+        pipe_fill_after_s4 <= fill_sum[FILL_W-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_valid_s3) begin
+      pipe_data_s4    <= save_pass_q ? pipe_hard_s3 & z_mask : pipe_dec_s3 & out_mask;
+      pipe_erase_s4   <= pipe_erase_s3 & z_mask;
+      count_fixed_s4  <= sent_mask & ~pipe_erase_s3 & (pipe_dec_s3 ^ pipe_hard_s3);
+      count_erased_s4 <= sent_mask & pipe_erase_s3;
+    end
+  end
+
+  // Stage 5: coarse shift and group counts
+  logic                                  pipe_valid_s5;
+  logic                                  pipe_last_s5;
+  logic                                  pipe_emit_s5;
+  logic [   FILL_W-3:0]                  pipe_fill_s5;
+  logic [   FILL_W-1:0]                  pipe_fill_after_s5;
+  logic [   WIDE_W-1:0]                  pipe_wide_s5;
+  logic [LANES_MAX-1:0]                  pipe_erase_s5;
+  logic [   GROUPS-1:0][GROUP_CNT_W-1:0] group_fixed_s5;
+  logic [   GROUPS-1:0][GROUP_CNT_W-1:0] group_erased_s5;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_valid_s5      <= 1'b0;
+      pipe_last_s5       <= 1'b0;
+      pipe_emit_s5       <= 1'b0;
+      pipe_fill_s5       <= '0;
+      pipe_fill_after_s5 <= '0;
+    end else begin
+      pipe_valid_s5 <= pipe_valid_s4;
+      if (pipe_valid_s4) begin
+        pipe_last_s5       <= pipe_last_s4;
+        pipe_emit_s5       <= pipe_emit_s4;
+        pipe_fill_s5       <= pipe_fill_s4[FILL_W-3:0];
+        pipe_fill_after_s5 <= pipe_fill_after_s4;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_valid_s4) begin
+      pipe_wide_s5  <= WIDE_W'(pipe_data_s4) << {pipe_fill_s4[FILL_W-1:FILL_W-2], 6'd0};
+      pipe_erase_s5 <= pipe_erase_s4;
+      for (int g = 0; g < GROUPS; g++) begin
+        group_fixed_s5[g]  <= GROUP_CNT_W'($countones(count_fixed_s4[g*GROUP_W+:GROUP_W]));
+        group_erased_s5[g] <= GROUP_CNT_W'($countones(count_erased_s4[g*GROUP_W+:GROUP_W]));
+      end
+    end
+  end
+
+  // Stage 6: fine shift and column counts
+  logic                 pipe_valid_s6;
+  logic                 pipe_last_s6;
+  logic                 pipe_emit_s6;
+  logic [   FILL_W-1:0] pipe_fill_after_s6;
+  logic [   WIDE_W-1:0] pipe_wide_s6;
+  logic [LANES_MAX-1:0] pipe_erase_s6;
+  logic [COL_CNT_W-1:0] col_fixed_s6;
+  logic [COL_CNT_W-1:0] col_erased_s6;
+  logic [COL_CNT_W-1:0] fixed_sum;
+  logic [COL_CNT_W-1:0] erased_sum;
+
+  always_comb begin
+    fixed_sum  = '0;
+    erased_sum = '0;
+    for (int g = 0; g < GROUPS; g++) begin
+      fixed_sum  = fixed_sum + COL_CNT_W'(group_fixed_s5[g]);
+      erased_sum = erased_sum + COL_CNT_W'(group_erased_s5[g]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pipe_valid_s6      <= 1'b0;
+      pipe_last_s6       <= 1'b0;
+      pipe_emit_s6       <= 1'b0;
+      pipe_fill_after_s6 <= '0;
+      col_fixed_s6       <= '0;
+      col_erased_s6      <= '0;
+    end else begin
+      pipe_valid_s6 <= pipe_valid_s5;
+      if (pipe_valid_s5) begin
+        pipe_last_s6       <= pipe_last_s5;
+        pipe_emit_s6       <= pipe_emit_s5;
+        pipe_fill_after_s6 <= pipe_fill_after_s5;
+        col_fixed_s6       <= fixed_sum;
+        col_erased_s6      <= erased_sum;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_valid_s5) begin
+      pipe_wide_s6  <= pipe_wide_s5 << pipe_fill_s5;
+      pipe_erase_s6 <= pipe_erase_s5;
+    end
+  end
+
+  // Stage 7: merge into the partial beat
+  logic [    BEAT_W-1:0] partial_q;
+  logic [    WIDE_W-1:0] merged;
+  logic                  out_push;
+  logic [    BEAT_W-1:0] out_push_data;
+  logic [    BEAT_W-1:0] erase_hold_q;
+  logic [BEAT_IDX_W-1:0] out_beat_idx_q;
+  logic [          31:0] fixed_total_q;
+  logic [          31:0] erased_total_q;
+
+  assign merged = pipe_wide_s6 | WIDE_W'(partial_q);
+
+  always_comb begin
+    out_push      = 1'b0;
+    out_push_data = merged[BEAT_W-1:0];
+    if (flush_pending_q) begin
+      out_push      = 1'b1;
+      out_push_data = partial_q;
+    end else if (erase_pending_q) begin
+      out_push      = 1'b1;
+      out_push_data = erase_hold_q;
+    end else if (pipe_valid_s6 && save_pass_q) begin
+      out_push      = 1'b1;
+      out_push_data = pipe_wide_s6[BEAT_W-1:0];
+    end else if (pipe_valid_s6 && pipe_emit_s6) begin
+      out_push = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      partial_q       <= '0;
+      flush_pending_q <= 1'b0;
+      erase_pending_q <= 1'b0;
+      out_beat_idx_q  <= '0;
+      fixed_total_q   <= '0;
+      erased_total_q  <= '0;
+    end else if (state_q == UL_SETUP) begin
+      partial_q       <= '0;
+      flush_pending_q <= 1'b0;
+      erase_pending_q <= 1'b0;
+      out_beat_idx_q  <= '0;
+      fixed_total_q   <= '0;
+      erased_total_q  <= '0;
+    end else begin
+      if (flush_pending_q) begin
+        flush_pending_q <= 1'b0;
+        partial_q       <= '0;
+      end
+      if (erase_pending_q) erase_pending_q <= 1'b0;
+      if (pipe_valid_s6 && save_pass_q) erase_pending_q <= 1'b1;
+      if (pipe_valid_s6 && !save_pass_q) begin
+        partial_q       <= pipe_emit_s6 ? merged[WIDE_W-1:BEAT_W] : merged[BEAT_W-1:0];
+        flush_pending_q <= pipe_last_s6 && (pipe_fill_after_s6 != '0);
+        fixed_total_q   <= fixed_total_q + 32'(col_fixed_s6);
+        erased_total_q  <= erased_total_q + 32'(col_erased_s6);
+      end
+      if (out_push && !save_pass_q) out_beat_idx_q <= out_beat_idx_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pipe_valid_s6 && save_pass_q) erase_hold_q <= pipe_erase_s6;
+  end
+
+  // Columns between acceptance and the merge
+  assign pipe_empty = pipe_count_q == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pipe_count_q <= '0;
+    else if (col_take != pipe_valid_s6)
+      pipe_count_q <= col_take ? pipe_count_q + 1'b1 : pipe_count_q - 1'b1;
+  end
+
+  // CRC over the payload beats
+  logic [ BEAT_IDX_W-1:0] crc_last_idx;
+  logic [CRC_BYTES_W-1:0] crc_last_bytes;
+  logic [ BEAT_IDX_W-1:0] field_idx;
+  logic                   crc_feed;
+  logic                   crc_done;
+  logic [      CRC_W-1:0] crc_value;
+
+  assign crc_last_idx = BEAT_IDX_W'((len_q.crc - 1'b1) >> FILL_W);
+  assign crc_last_bytes = CRC_BYTES_W'(((len_q.crc - 1'b1) >> 3) & LEN_W'(BEAT_BYTES - 1)) + 1'b1;
+  assign field_idx = BEAT_IDX_W'(len_q.crc >> FILL_W);
+  assign crc_feed = out_push && !save_pass_q && job_q.code.crc_en &&
+      (out_beat_idx_q <= crc_last_idx);
+
+  crn_crc32 u_crc (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .src_crc_valid(crc_feed),
+      .src_crc_first(out_beat_idx_q == '0),
+      .src_crc_last (out_beat_idx_q == crc_last_idx),
+      .src_crc_bytes(out_beat_idx_q == crc_last_idx ? crc_last_bytes : CRC_BYTES_W'(BEAT_BYTES)),
+      .src_crc_data (out_push_data),
+      .crc_src_done (crc_done),
+      .crc_src_value(crc_value)
+  );
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      crc_result_seen_q <= 1'b0;
+      crc_value_q       <= '0;
+    end else if (state_q == UL_SETUP) begin
+      crc_result_seen_q <= 1'b0;
+    end else if (crc_done) begin
+      crc_result_seen_q <= 1'b1;
+      crc_value_q       <= crc_value;
+    end
+  end
+
+  // Capture the two beats that can hold the CRC field
+  logic [BEAT_W-1:0] field_low_q;
+  logic [BEAT_W-1:0] field_high_q;
+  logic [ CRC_W-1:0] field_window;
+
+  always_ff @(posedge clk) begin
+    if (state_q == UL_SETUP) begin
+      field_low_q  <= '0;
+      field_high_q <= '0;
+    end else if (out_push && !save_pass_q) begin
+      if (out_beat_idx_q == field_idx) field_low_q <= out_push_data;
+      if (out_beat_idx_q == field_idx + 1'b1) field_high_q <= out_push_data;
+    end
+  end
+
+  assign field_window = CRC_W'({field_high_q, field_low_q} >> {len_q.crc[FILL_W-1:3], 3'd0});
+
+  // Extract the field once the output beats are all made
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      field_ready_q <= 1'b0;
+      crc_field_q   <= '0;
+    end else if (state_q != UL_DRAIN) begin
+      field_ready_q <= 1'b0;
+    end else if (pipe_empty && !flush_pending_q) begin
+      field_ready_q <= 1'b1;
+      crc_field_q   <= field_window;
+    end
+  end
+
+  // Output queue to the DMA
+  logic [   BEAT_W-1:0] out_mem      [OUT_DEPTH];
+  logic [OUT_PTR_W-1:0] out_wr_ptr_q;
+  logic [OUT_PTR_W-1:0] out_rd_ptr_q;
+  logic                 out_pop;
+
+  assign unld_dma_wr_valid = out_count_q != '0;
+  assign unld_dma_wr_data = out_mem[out_rd_ptr_q];
+  assign out_pop = unld_dma_wr_valid && dma_unld_wr_ready;
+
+  always_ff @(posedge clk) begin
+    if (out_push) out_mem[out_wr_ptr_q] <= out_push_data;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_wr_ptr_q <= '0;
+      out_rd_ptr_q <= '0;
+      out_count_q  <= '0;
+    end else begin
+      if (out_push) out_wr_ptr_q <= out_wr_ptr_q + 1'b1;
+      if (out_pop) out_rd_ptr_q <= out_rd_ptr_q + 1'b1;
+      if (out_push != out_pop) out_count_q <= out_push ? out_count_q + 1'b1 : out_count_q - 1'b1;
+    end
+  end
+
+  // Write requests, output at the start and the saved copy after the decision
+  logic req_take;
+
+  assign req_take = unld_dma_wr_req_valid && dma_unld_wr_req_ready;
+  assign unld_dma_wr_req_valid = req_valid_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_valid_q     <= 1'b0;
+      unld_dma_wr_req <= '0;
+    end else if (state_q == UL_START) begin
+      req_valid_q           <= 1'b1;
+      unld_dma_wr_req.addr  <= job_q.job.desc.addr_out[AXI_ADDR_W-1:0];
+      unld_dma_wr_req.beats <= len_q.out_beats;
+    end else if (state_q == UL_SAVE_START) begin
+      req_valid_q           <= 1'b1;
+      unld_dma_wr_req.addr  <= job_q.job.desc.addr_save[AXI_ADDR_W-1:0];
+      unld_dma_wr_req.beats <= BEATS_W'({job_q.code.n_b, 1'b0});
+    end else if (req_take) begin
+      req_valid_q <= 1'b0;
+    end
+  end
+
+  // Count answers still owed and keep any error
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsp_pending_q <= '0;
+      write_error_q <= 1'b0;
+    end else begin
+      if (req_take != dma_unld_wr_rsp_valid)
+        rsp_pending_q <= req_take ? rsp_pending_q + 1'b1 : rsp_pending_q - 1'b1;
+      if (state_q == UL_SETUP) write_error_q <= 1'b0;
+      else if (dma_unld_wr_rsp_valid && dma_unld_wr_rsp_error) write_error_q <= 1'b1;
+    end
+  end
+
+  // Completion record
+  status_e decode_status;
+  status_e status;
+
+  always_comb begin
+    if (!job_q.result.converged) decode_status = ST_DECODE_FAIL;
+    else if (job_q.code.crc_en && !crc_match) decode_status = ST_CRC_ERROR;
+    else decode_status = ST_OK;
+    if (core_fault_seen_q) status = ST_CORE_FAULT;
+    else if (write_error_q) status = ST_DMA_WRITE_ERROR;
+    else status = decode_status;
+  end
+
+  always_comb begin
+    unld_rob_rec             = '0;
+    unld_rob_rec.status      = status;
+    unld_rob_rec.iterations  = job_q.result.iterations;
+    unld_rob_rec.code_id     = job_q.code.code_id;
+    unld_rob_rec.generation  = job_q.code.generation;
+    unld_rob_rec.converged   = job_q.result.converged;
+    unld_rob_rec.crc_present = job_q.code.crc_en;
+    unld_rob_rec.crc_match   = job_q.code.crc_en && crc_match;
+    unld_rob_rec.tag         = job_q.job.desc.tag;
+    unld_rob_rec.desc_index  = job_q.job.desc_index;
+    unld_rob_rec.ring        = job_q.job.ring;
+    unld_rob_rec.core        = job_q.core;
+    unld_rob_rec.retried     = job_q.retried;
+    unld_rob_rec.unsat       = job_q.result.unsat;
+    unld_rob_rec.corrected   = ENABLE_STATS ? fixed_total_q : '0;
+    unld_rob_rec.erasures    = erased_total_q;
+    unld_rob_rec.bytes_out   = 32'(len_q.out_beats) * BEAT_BYTES;
+  end
+
+  assign unld_rob_valid = state_q == UL_RECORD;
+  assign unld_rob_index = job_q.rob_index;
+  assign unld_disp_done = (state_q == UL_RECORD) && rob_unld_ready;
+  assign unld_disp_core = job_q.core;
+
+endmodule
