@@ -411,7 +411,8 @@ WO (reads return 0).
      - CAPABILITY
      - RO
      - build
-     - [2:0] cores, [12:4] lanes, [16] encoder, [17] ARQ, [18] statistics
+     - [2:0] cores, [12:4] lanes, [16] encoder present, [17] ARQ combiner
+       present, [18] statistics (``ENABLE_STATS``)
    * - 0x0010
      - IRQ_STATUS
      - W1C

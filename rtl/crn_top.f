@@ -31,5 +31,6 @@ rtl/rx/crn_dispatch.sv
 rtl/rx/crn_ingress.sv
 rtl/rx/crn_mem_src.sv
 rtl/rx/crn_rob.sv
+rtl/rx/crn_unload.sv
 rtl/rx/crn_watchdog.sv
 rtl/crn_top.sv

@@ -15,7 +15,8 @@ module crn_tb_top;
   import crn_pkg::*;
 
   localparam int NUM_CORES = 4;
-  localparam logic [31:0] CAPABILITY_VALUE = 32'h0007_1004;
+  // Encoder and combiner are not in this release, so their bits read 0
+  localparam logic [31:0] CAPABILITY_VALUE = 32'h0004_1004;
 
   // Clock and cycle count
   logic        clk = 1'b0;
@@ -85,7 +86,9 @@ module crn_tb_top;
   logic [RING_W-1:0]     tx_tdest;
 
   // Design under test
-  crn_top u_dut (
+  crn_top #(
+      .NUM_CORES(NUM_CORES)
+  ) u_dut (
     .clk        (clk),
     .rst_n      (rst_n),
     .irq        (irq),

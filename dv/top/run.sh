@@ -8,7 +8,7 @@
 set -u
 
 ROOT=$(cd "$(dirname "$0")/../.." && pwd)
-BUILD=$ROOT/build/top
+BUILD=${CRN_TOP_BUILD:-$ROOT/build/top}
 BIN=$BUILD/obj/crn_tb
 TIME_LIMIT=${CRN_TOP_TIME_LIMIT:-3600}
 
@@ -16,7 +16,7 @@ TESTS="reset_regs single_line small_codes random_traffic decode_fail all_erasure
 drops bad_descriptor code_invalid dma_errors dr1_full_cq reset_traffic rx_mem abort_restart
 uc1_throughput uc2_latency"
 
-TB_FILES="dv/top/crn_tb_apb.sv dv/top/crn_tb_axi_mem.sv dv/top/crn_tb_rx_src.sv
+TB_FILES="-f dv/chk/chk.f dv/top/crn_tb_binds.sv dv/top/crn_tb_apb.sv dv/top/crn_tb_axi_mem.sv dv/top/crn_tb_rx_src.sv
 dv/top/crn_tb_tx_sink.sv dv/top/crn_tb_top.sv"
 
 # Collect the design file list
@@ -58,9 +58,10 @@ build() {
   echo "run.sh: building into build/top"
   # UNUSEDSIGNAL is waived inside the testbench files only, with its reason there.
   (cd "$ROOT" && verilator --binary --timing --assert -Wall -j 0 \
+      --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O1" \
       --x-assign unique --x-initial unique --timescale 1ns/100ps \
       --top-module crn_tb_top -Idv/top -Idv/macros -Irtl \
-      --Mdir "$BUILD/obj" -o crn_tb $design $TB_FILES) > "$BUILD/logs/build.log" 2>&1
+      rtl/lint/waivers.vlt dv/top/waivers.vlt --Mdir "$BUILD/obj" -o crn_tb $design $TB_FILES) > "$BUILD/logs/build.log" 2>&1
   local status=$?
   if [ $status -ne 0 ] || [ ! -x "$BIN" ]; then
     grep -E '%(Error|Warning)' "$BUILD/logs/build.log" | head -40

@@ -105,9 +105,6 @@ module crn_check_pipe
   localparam int MSG_CNT_W = MSG_ADDR_W + 1;
 
   // Ternary codes {sign, magnitude}
-  localparam logic [1:0] TERN_ZERO = 2'b00;
-  localparam logic [1:0] TERN_PLUS = 2'b01;
-  localparam logic [1:0] TERN_MINUS = 2'b11;
 
   // Stall causes
   localparam logic [1:0] CAUSE_COLUMN = 2'd0;
@@ -138,37 +135,7 @@ module crn_check_pipe
     logic [ITER_W-1:0]     iter;
   } entry_ctl_t;
 
-  // Entry fields kept in the layer buffer, same layout as in crn_check_update
-  typedef struct packed {
-    logic [COL_W-1:0]      col;
-    logic [SHIFT_W-1:0]    inv_shift;
-    logic [MSG_ADDR_W-1:0] msg_word;
-    logic [1:0]            slot;
-    logic                  eol;
-    logic                  iter_last;
-  } lbuf_side_t;
 
-
-  function automatic logic [1:0] ternary_of(input logic signed [5:0] value);
-    if (value == 6'sd0) return TERN_ZERO;
-    else if (value < 6'sd0) return TERN_MINUS;
-    else return TERN_PLUS;
-  endfunction
-
-  function automatic logic signed [5:0] value_of(input logic [1:0] code);
-    if (code == TERN_PLUS) return 6'sd1;
-    else if (code == TERN_MINUS) return -6'sd1;
-    else return 6'sd0;
-  endfunction
-
-  function automatic logic signed [5:0] channel_term(input logic [WEIGHT_W-1:0] weight,
-                                                     input logic hard, input logic erase);
-    logic signed [5:0] scaled;
-    scaled = $signed({4'b0000, weight});
-    if (erase) return 6'sd0;
-    else if (hard) return -scaled;
-    else return scaled;
-  endfunction
 
   logic clear;
   logic fault_seen_q;

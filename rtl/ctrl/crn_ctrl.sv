@@ -7,6 +7,7 @@ module crn_ctrl
     parameter int LANES = 256,
     parameter bit ENABLE_ENCODER = 1'b1,
     parameter bit ENABLE_ARQ = 1'b1,
+    parameter bit ENABLE_STATS = 1'b1,
     parameter int NUM_LOG_SOURCES = 4,
     localparam int ROB_COUNT_W = 6,
     localparam int CORE_MASK_W = 4
@@ -158,7 +159,8 @@ module crn_ctrl
       .NUM_CORES(NUM_CORES),
       .LANES(LANES),
       .ENABLE_ENCODER(ENABLE_ENCODER),
-      .ENABLE_ARQ(ENABLE_ARQ)
+      .ENABLE_ARQ(ENABLE_ARQ),
+      .ENABLE_STATS(ENABLE_STATS)
   ) u_regs (
       .clk(clk),
       .rst_n(rst_n),

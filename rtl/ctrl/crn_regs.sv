@@ -7,6 +7,7 @@ module crn_regs
     parameter int LANES = 256,
     parameter bit ENABLE_ENCODER = 1'b1,
     parameter bit ENABLE_ARQ = 1'b1,
+    parameter bit ENABLE_STATS = 1'b1,
     localparam int LOG2_W = 4,
     localparam int IRQ_W = 20,
     localparam int COUNT_W = 8,
@@ -175,7 +176,7 @@ module crn_regs
 
   // Capability value of this build
   localparam logic [APB_DATA_W-1:0] CAPABILITY = {
-    13'd0, 1'b0, ENABLE_ARQ, ENABLE_ENCODER, 3'd0, 9'(LANES), 1'b0, 3'(NUM_CORES)
+    13'd0, ENABLE_STATS, ENABLE_ARQ, ENABLE_ENCODER, 3'd0, 9'(LANES), 1'b0, 3'(NUM_CORES)
   };
 
   // Split the captured address

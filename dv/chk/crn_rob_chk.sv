@@ -1,0 +1,185 @@
+// Reorder buffer checker
+
+module crn_rob_chk
+  import crn_pkg::*;
+#(
+    parameter int RINGS = NUM_RINGS,
+    parameter int PER_RING = ROB_PER_RING,
+    parameter int REC_W = $bits(cpl_rec_t),
+    parameter int CREATORS = 2,
+    parameter int FILLERS = 3,
+    localparam int RING_BITS = (RINGS > 1) ? $clog2(RINGS) : 1,
+    localparam int SLOT_BITS = (PER_RING > 1) ? $clog2(PER_RING) : 1,
+    localparam int INDEX_W = RING_BITS + SLOT_BITS,
+    localparam int COUNT_W = SLOT_BITS + 1
+) (
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic [ CREATORS-1:0][    RINGS-1:0] creator_rob_alloc,
+    input logic [    RINGS-1:0]                rob_free,
+    input logic [    RINGS-1:0][SLOT_BITS-1:0] rob_tail_slot,
+    input logic [  FILLERS-1:0]                filler_rob_valid,
+    input logic [  FILLERS-1:0][  INDEX_W-1:0] filler_rob_index,
+    input logic [  FILLERS-1:0][    REC_W-1:0] filler_rob_rec,
+    input logic [  FILLERS-1:0]                rob_filler_ready,
+    input logic                                rob_cq_valid,
+    input logic                                cq_rob_ready,
+    input logic [RING_BITS-1:0]                rob_cq_ring,
+    input logic [    REC_W-1:0]                rob_cq_rec,
+    input logic                                rob_cq_discard,
+    input logic [    RINGS-1:0]                cq_rob_room,
+    input logic [    RINGS-1:0]                ring_rob_error,
+    input logic [    RINGS-1:0][  COUNT_W-1:0] rob_ring_count,
+    input logic                                rob_log_valid,
+    input logic                                log_rob_ready,
+    input logic                                rob_fill_done
+);
+
+  localparam int SEQ_W = SLOT_BITS + 2;
+
+  // Shadow of every live entry: its allocation number and record
+  logic [RINGS-1:0][    SEQ_W-1:0]            alloc_seq_q;
+  logic [RINGS-1:0][    SEQ_W-1:0]            retire_seq_q;
+  logic [RINGS-1:0][ PER_RING-1:0]            live_q;
+  logic [RINGS-1:0][ PER_RING-1:0]            filled_q;
+  logic [RINGS-1:0][ PER_RING-1:0][SEQ_W-1:0] slot_seq_q;
+  logic [RINGS-1:0][ PER_RING-1:0][REC_W-1:0] slot_rec_q;
+  logic [RINGS-1:0][SLOT_BITS-1:0]            head_q;
+  logic [RINGS-1:0]                           alloc_any;
+  logic                                       retire;
+
+  always_comb begin
+    alloc_any = '0;
+    for (int c = 0; c < CREATORS; c++) alloc_any = alloc_any | creator_rob_alloc[c];
+  end
+
+  assign retire = rob_cq_valid && cq_rob_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      alloc_seq_q  <= '0;
+      retire_seq_q <= '0;
+      live_q       <= '0;
+      filled_q     <= '0;
+      head_q       <= '0;
+    end else begin
+      for (int r = 0; r < RINGS; r++) begin
+        if (alloc_any[r]) begin
+          alloc_seq_q[r] <= alloc_seq_q[r] + 1'b1;
+          live_q[r][rob_tail_slot[r]] <= 1'b1;
+          slot_seq_q[r][rob_tail_slot[r]] <= alloc_seq_q[r];
+        end
+      end
+      for (int f = 0; f < FILLERS; f++) begin
+        if (filler_rob_valid[f] && rob_filler_ready[f]) begin
+          filled_q[filler_rob_index[f][INDEX_W-1-:RING_BITS]][filler_rob_index[f][SLOT_BITS-1:0]] <= 1'b1;
+          slot_rec_q[filler_rob_index[f][INDEX_W-1-:RING_BITS]][filler_rob_index[f][SLOT_BITS-1:0]] <= filler_rob_rec[f];
+        end
+      end
+      if (retire) begin
+        retire_seq_q[rob_cq_ring] <= retire_seq_q[rob_cq_ring] + 1'b1;
+        head_q[rob_cq_ring] <= head_q[rob_cq_ring] + 1'b1;
+        live_q[rob_cq_ring][head_q[rob_cq_ring]] <= 1'b0;
+        filled_q[rob_cq_ring][head_q[rob_cq_ring]] <= 1'b0;
+      end
+    end
+  end
+
+  // Allocation only into a free entry, one creator per ring
+  for (genvar r = 0; r < RINGS; r++) begin : g_ring
+    logic [CREATORS-1:0] creators;
+    for (genvar c = 0; c < CREATORS; c++) begin : g_creator
+      assign creators[c] = creator_rob_alloc[c][r];
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) alloc_any[r] |-> rob_free[r])
+    else $error("allocation in a full ring %0d", r);
+
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(creators))
+    else $error("two creators allocate in ring %0d", r);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rob_ring_count[r] == COUNT_W'(alloc_seq_q[r] - retire_seq_q[r]))
+    else $error("ring %0d count differs from allocations less retirements", r);
+
+    assert property (@(posedge clk) disable iff (!rst_n) rob_ring_count[r] <= COUNT_W'(PER_RING))
+    else $error("ring %0d holds more than its entries", r);
+  end
+
+  // Fill only a live entry, once
+  for (genvar f = 0; f < FILLERS; f++) begin : g_filler
+    assert property (@(posedge clk) disable iff (!rst_n)
+        filler_rob_valid[f] && rob_filler_ready[f] |->
+        live_q[filler_rob_index[f][INDEX_W-1-:RING_BITS]][filler_rob_index[f][SLOT_BITS-1:0]] &&
+        !filled_q[filler_rob_index[f][INDEX_W-1-:RING_BITS]][filler_rob_index[f][SLOT_BITS-1:0]])
+    else $error("filler %0d writes an entry that is not live or already filled", f);
+
+    assert property (@(posedge clk) disable iff (!rst_n) rob_filler_ready[f] |-> filler_rob_valid[f])
+    else $error("filler %0d granted without a request", f);
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(rob_filler_ready))
+  else $error("two fillers granted at once");
+
+  // Retire the oldest filled entry of a ring, in allocation order
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire |-> live_q[rob_cq_ring][head_q[rob_cq_ring]] && filled_q[rob_cq_ring][head_q[rob_cq_ring]])
+  else $error("retirement of an entry that is not filled");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire |-> slot_seq_q[rob_cq_ring][head_q[rob_cq_ring]] == retire_seq_q[rob_cq_ring])
+  else $error("retirement out of allocation order");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire && !rob_log_valid |-> rob_cq_rec == slot_rec_q[rob_cq_ring][head_q[rob_cq_ring]])
+  else $error("retired record differs from the one filled");
+
+  // Offer held until taken
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_cq_valid && !cq_rob_ready |=> rob_cq_valid && $stable(
+      rob_cq_ring
+  ) && $stable(
+      rob_cq_rec
+  ) && $stable(
+      rob_cq_discard
+  ))
+  else $error("completion offer changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_log_valid && !log_rob_ready |=> rob_log_valid)
+  else $error("log event dropped before it was taken");
+
+  // Unused inputs kept for the bind
+  logic unused;
+  assign unused = ^{ring_rob_error, rob_fill_done, cq_rob_room};
+
+endmodule
+
+bind crn_rob crn_rob_chk #(
+    .RINGS   (RINGS),
+    .PER_RING(PER_RING),
+    .REC_W   (REC_W),
+    .CREATORS(CREATORS),
+    .FILLERS (FILLERS)
+) u_rob_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .creator_rob_alloc(creator_rob_alloc),
+    .rob_free         (rob_free),
+    .rob_tail_slot    (rob_tail_slot),
+    .filler_rob_valid (filler_rob_valid),
+    .filler_rob_index (filler_rob_index),
+    .filler_rob_rec   (filler_rob_rec),
+    .rob_filler_ready (rob_filler_ready),
+    .rob_cq_valid     (rob_cq_valid),
+    .cq_rob_ready     (cq_rob_ready),
+    .rob_cq_ring      (rob_cq_ring),
+    .rob_cq_rec       (rob_cq_rec),
+    .rob_cq_discard   (rob_cq_discard),
+    .cq_rob_room      (cq_rob_room),
+    .ring_rob_error   (ring_rob_error),
+    .rob_ring_count   (rob_ring_count),
+    .rob_log_valid    (rob_log_valid),
+    .log_rob_ready    (log_rob_ready),
+    .rob_fill_done    (rob_fill_done)
+);

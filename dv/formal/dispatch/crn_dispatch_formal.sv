@@ -1,0 +1,301 @@
+// Dispatch progress proof harness
+
+module crn_dispatch_formal
+  import crn_pkg::*;
+#(
+    parameter int NUM_CORES = 2,
+    parameter int START_BOUND = 2,
+    localparam int BUFS = NUM_CORES * CHAN_BUFS
+) (
+    input logic                                             clk,
+    input logic                                             rst_n,
+    input logic         [    NUM_RINGS-1:0]                 ring_desc_valid,
+    input job_t         [    NUM_RINGS-1:0]                 ring_desc_job,
+    input ring_type_e   [    NUM_RINGS-1:0]                 ring_type,
+    input logic         [    NUM_RINGS-1:0]                 ring_accepting,
+    input logic         [    NUM_RINGS-1:0]                 rob_free,
+    input logic         [    NUM_RINGS-1:0][ROB_SLOT_W-1:0] rob_tail_slot,
+    input logic                                             rob_disp_ready,
+    input logic                                             unld_fill_in,
+    input logic                                             code_disp_valid,
+    input code_params_t                                     code_disp_params,
+    input logic                                             ingr_req_in,
+    input job_t                                             ingr_job_in,
+    input logic                                             ingr_loaded_in,
+    input logic                                             ingr_disp_load_valid,
+    input load_beat_t                                       ingr_disp_load_beat,
+    input logic                                             dma_disp_rd_req_ready,
+    input logic         [    NUM_CORES-1:0]                 core_ready_in,
+    input logic         [    NUM_CORES-1:0]                 core_done_in,
+    input core_result_t [    NUM_CORES-1:0]                 core_disp_result,
+    input logic         [    NUM_CORES-1:0]                 core_disp_unld_done,
+    input logic         [    NUM_CORES-1:0]                 core_disp_unld_fault,
+    input mem_id_e      [    NUM_CORES-1:0]                 core_disp_unld_mem,
+    input logic         [    NUM_CORES-1:0][          15:0] core_disp_unld_addr,
+    input logic                                             unld_disp_ready,
+    input logic         [NUM_CORES_MAX-1:0]                 regs_disp_core_return,
+    input logic         [NUM_CORES_MAX-1:0]                 regs_disp_core_remove,
+    input logic         [              7:0]                 regs_disp_fault_limit,
+    input logic         [             23:0]                 regs_disp_watchdog,
+    input logic                                             log_disp_ready
+);
+
+  // Dispatcher outputs
+  logic         [    NUM_RINGS-1:0]      disp_ring_pop;
+  logic         [    NUM_RINGS-1:0]      disp_rob_alloc;
+  logic                                  disp_rob_valid;
+  logic         [   ROB_ADDR_W-1:0]      disp_rob_index;
+  cpl_rec_t                              disp_rob_rec;
+  logic         [    CODE_ID_W-1:0]      disp_code_lookup_id;
+  logic                                  disp_code_job_start;
+  logic         [    CODE_ID_W-1:0]      disp_code_job_id;
+  logic         [        GEN_W-1:0]      disp_code_job_gen;
+  logic                                  disp_ingr_rsp_valid;
+  status_e                               disp_ingr_rsp_status;
+  code_params_t                          disp_ingr_rsp_code;
+  logic         [       CORE_W-1:0]      disp_ingr_rsp_core;
+  logic                                  disp_ingr_rsp_buffer;
+  logic                                  disp_ingr_in_service;
+  logic                                  disp_ingr_load_ready;
+  logic         [    NUM_CORES-1:0]      disp_core_load_valid;
+  load_beat_t                            disp_core_load_beat;
+  logic                                  disp_dma_rd_req_valid;
+  dma_req_t                              disp_dma_rd_req;
+  logic                                  disp_dma_rd_ready;
+  logic         [    NUM_CORES-1:0]      disp_core_start_valid;
+  core_job_t    [    NUM_CORES-1:0]      disp_core_job;
+  logic         [    NUM_CORES-1:0]      disp_core_kill;
+  logic                                  disp_unld_valid;
+  unld_job_t                             disp_unld_job;
+  logic         [NUM_CORES_MAX-1:0]      disp_regs_in_service;
+  logic         [NUM_CORES_MAX-1:0]      disp_regs_busy;
+  logic         [             31:0]      disp_regs_fault_counts;
+  logic                                  disp_regs_core_left;
+  logic                                  disp_log_valid;
+  fault_event_t                          disp_log_event;
+
+  // Environment state
+  logic                                  started = 1'b0;
+  logic                                  line_req_q;
+  logic                                  line_dest_valid_q;
+  logic         [       CORE_W-1:0]      line_core_q;
+  logic                                  line_buf_q;
+  logic         [    NUM_CORES-1:0]      core_busy_q;
+  logic         [         BUFS-1:0]      loaded_q;
+  logic         [    NUM_CORES-1:0][7:0] wait_q;
+  logic                                  ingr_disp_req_valid;
+  logic                                  ingr_disp_loaded;
+  logic         [    NUM_CORES-1:0]      core_disp_start_ready;
+  logic         [    NUM_CORES-1:0]      core_disp_done_valid;
+  logic         [    NUM_RINGS-1:0]      ring_aborting;
+  job_t                                  ingr_disp_req_job;
+  job_t                                  line_job_q;
+  logic         [              3:0]      live_q;
+  logic                                  rob_fill_done;
+  logic         [   ROB_ADDR_W-1:0]      rob_fill_index;
+  logic                                  disp_fill_q;
+  logic         [   ROB_ADDR_W-1:0]      disp_fill_index_q;
+  logic                                  unld_open_q;
+  logic         [   ROB_ADDR_W-1:0]      unld_index_q;
+
+  always @(posedge clk) started <= 1'b1;
+
+  // Line requests held until answered, loaded reported once per placement
+  assign ingr_disp_req_valid = line_req_q;
+  assign ingr_disp_req_job = line_job_q;
+  assign ingr_disp_loaded = ingr_loaded_in && line_dest_valid_q;
+  assign core_disp_start_ready = core_ready_in & ~core_busy_q;
+  assign core_disp_done_valid = core_done_in & core_busy_q;
+  assign ring_aborting = '0;
+
+  // Records enter the reorder buffer from the dispatcher or, for an unloaded
+  // job, at any later time from the unload unit
+  assign rob_fill_done = disp_fill_q || (unld_open_q && unld_fill_in);
+  assign rob_fill_index = disp_fill_q ? disp_fill_index_q : unld_index_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      disp_fill_q <= 1'b0;
+      unld_open_q <= 1'b0;
+    end else begin
+      disp_fill_q <= disp_rob_valid && rob_disp_ready;
+      if (disp_unld_valid && unld_disp_ready) unld_open_q <= 1'b1;
+      else if (!disp_fill_q && unld_fill_in) unld_open_q <= 1'b0;
+    end
+    disp_fill_index_q <= disp_rob_index;
+    if (disp_unld_valid && unld_disp_ready) unld_index_q <= disp_unld_job.rob_index;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      line_req_q        <= 1'b0;
+      line_dest_valid_q <= 1'b0;
+      line_core_q       <= '0;
+      line_buf_q        <= 1'b0;
+      core_busy_q       <= '0;
+      loaded_q          <= '0;
+    end else begin
+      if (!line_req_q && !line_dest_valid_q && ingr_req_in) begin
+        line_req_q <= 1'b1;
+        line_job_q <= ingr_job_in;
+      end
+      if (line_req_q && disp_ingr_rsp_valid) begin
+        line_req_q <= 1'b0;
+        if (disp_ingr_rsp_status == ST_OK) begin
+          line_dest_valid_q <= 1'b1;
+          line_core_q       <= disp_ingr_rsp_core;
+          line_buf_q        <= disp_ingr_rsp_buffer;
+        end
+      end
+      if (ingr_disp_loaded) begin
+        line_dest_valid_q <= 1'b0;
+        loaded_q[{line_core_q, line_buf_q}] <= 1'b1;
+      end
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (disp_core_start_valid[c] && core_disp_start_ready[c]) begin
+          core_busy_q[c] <= 1'b1;
+          loaded_q[2*c+disp_core_job[c].buffer] <= 1'b0;
+        end else if (core_disp_done_valid[c] || disp_core_kill[c]) begin
+          core_busy_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Reorder indices in use, limited to rings 0 and 1 and slots 0 and 1
+  function automatic logic [1:0] short_index(input logic [ROB_ADDR_W-1:0] index);
+    return {index[ROB_SLOT_W], index[0]};
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      live_q <= '0;
+    end else begin
+      for (int r = 0; r < 2; r++) begin
+        if (disp_rob_alloc[r]) live_q[{1'(r), rob_tail_slot[r][0]}] <= 1'b1;
+      end
+      if (!line_req_q && !line_dest_valid_q && ingr_req_in) begin
+        live_q[{ingr_job_in.ring[0], ingr_job_in.slot[0]}] <= 1'b1;
+      end
+      if (rob_fill_done) live_q[short_index(rob_fill_index)] <= 1'b0;
+    end
+  end
+
+  // Cycles an idle core waits while it holds a loaded frame
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_wait
+    always @(posedge clk) begin
+      if (!rst_n || loaded_q[2*c+:2] == '0 || !core_disp_start_ready[c] ||
+          disp_core_start_valid[c]) begin
+        wait_q[c] <= '0;
+      end else begin
+        wait_q[c] <= wait_q[c] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    if (!started) assume (!rst_n);
+    if (started) assume (rst_n);
+    // Jobs of rings 0 and 1 only, each on a reorder index not in use
+    for (int r = 2; r < NUM_RINGS; r++) assume (!ring_desc_valid[r]);
+    for (int r = 0; r < 2; r++) begin
+      assume (rob_tail_slot[r][ROB_SLOT_W-1:1] == '0);
+      assume (ring_desc_job[r].ring == RING_W'(r));
+      if (disp_rob_alloc[r]) assume (!live_q[{1'(r), rob_tail_slot[r][0]}]);
+    end
+    assume (!(disp_rob_alloc[0] && disp_rob_alloc[1]));
+    if (!line_req_q && !line_dest_valid_q && ingr_req_in) begin
+      assume (ingr_job_in.ring[RING_W-1:1] == '0);
+      assume (ingr_job_in.slot[ROB_SLOT_W-1:1] == '0);
+      assume (!live_q[{ingr_job_in.ring[0], ingr_job_in.slot[0]}]);
+      assume (disp_rob_alloc == '0);
+    end
+    // The line source only feeds its own placement
+    if (ingr_disp_load_valid) assume (line_dest_valid_q);
+    // Memory frames are not read in this proof
+    assume (!dma_disp_rd_req_ready);
+    // One unload at a time, as the unload unit takes them
+    if (unld_open_q) assume (!unld_disp_ready);
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        assert (wait_q[c] < 8'(START_BOUND));
+      end
+    end
+  end
+
+  crn_dispatch #(
+      .NUM_CORES(NUM_CORES)
+  ) u_dispatch (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ring_desc_valid       (ring_desc_valid),
+      .ring_desc_job         (ring_desc_job),
+      .disp_ring_pop         (disp_ring_pop),
+      .ring_type             (ring_type),
+      .ring_accepting        (ring_accepting),
+      .ring_aborting         (ring_aborting),
+      .rob_free              (rob_free),
+      .rob_tail_slot         (rob_tail_slot),
+      .disp_rob_alloc        (disp_rob_alloc),
+      .disp_rob_valid        (disp_rob_valid),
+      .rob_disp_ready        (rob_disp_ready),
+      .disp_rob_index        (disp_rob_index),
+      .disp_rob_rec          (disp_rob_rec),
+      .rob_fill_done         (rob_fill_done),
+      .rob_fill_index        (rob_fill_index),
+      .disp_code_lookup_id   (disp_code_lookup_id),
+      .code_disp_valid       (code_disp_valid),
+      .code_disp_params      (code_disp_params),
+      .disp_code_job_start   (disp_code_job_start),
+      .disp_code_job_id      (disp_code_job_id),
+      .disp_code_job_gen     (disp_code_job_gen),
+      .ingr_disp_req_valid   (ingr_disp_req_valid),
+      .ingr_disp_req_job     (ingr_disp_req_job),
+      .disp_ingr_rsp_valid   (disp_ingr_rsp_valid),
+      .disp_ingr_rsp_status  (disp_ingr_rsp_status),
+      .disp_ingr_rsp_code    (disp_ingr_rsp_code),
+      .disp_ingr_rsp_core    (disp_ingr_rsp_core),
+      .disp_ingr_rsp_buffer  (disp_ingr_rsp_buffer),
+      .ingr_disp_loaded      (ingr_disp_loaded),
+      .disp_ingr_in_service  (disp_ingr_in_service),
+      .ingr_disp_load_valid  (ingr_disp_load_valid),
+      .disp_ingr_load_ready  (disp_ingr_load_ready),
+      .ingr_disp_load_beat   (ingr_disp_load_beat),
+      .disp_core_load_valid  (disp_core_load_valid),
+      .disp_core_load_beat   (disp_core_load_beat),
+      .disp_dma_rd_req_valid (disp_dma_rd_req_valid),
+      .dma_disp_rd_req_ready (dma_disp_rd_req_ready),
+      .disp_dma_rd_req       (disp_dma_rd_req),
+      .dma_disp_rd_valid     (1'b0),
+      .disp_dma_rd_ready     (disp_dma_rd_ready),
+      .dma_disp_rd_data      ('0),
+      .disp_core_start_valid (disp_core_start_valid),
+      .core_disp_start_ready (core_disp_start_ready),
+      .disp_core_job         (disp_core_job),
+      .core_disp_done_valid  (core_disp_done_valid),
+      .core_disp_result      (core_disp_result),
+      .core_disp_unld_done   (core_disp_unld_done),
+      .core_disp_unld_fault  (core_disp_unld_fault),
+      .core_disp_unld_mem    (core_disp_unld_mem),
+      .core_disp_unld_addr   (core_disp_unld_addr),
+      .disp_core_kill        (disp_core_kill),
+      .disp_unld_valid       (disp_unld_valid),
+      .unld_disp_ready       (unld_disp_ready),
+      .disp_unld_job         (disp_unld_job),
+      .regs_disp_core_return (regs_disp_core_return),
+      .regs_disp_core_remove (regs_disp_core_remove),
+      .disp_regs_in_service  (disp_regs_in_service),
+      .disp_regs_busy        (disp_regs_busy),
+      .disp_regs_fault_counts(disp_regs_fault_counts),
+      .disp_regs_core_left   (disp_regs_core_left),
+      .regs_disp_fault_limit (regs_disp_fault_limit),
+      .regs_disp_watchdog    (regs_disp_watchdog),
+      .disp_log_valid        (disp_log_valid),
+      .disp_log_event        (disp_log_event),
+      .log_disp_ready        (log_disp_ready)
+  );
+
+endmodule

@@ -1,0 +1,227 @@
+// Reorder buffer proof harness
+
+module crn_rob_formal
+  import crn_pkg::*;
+#(
+    parameter int RINGS = 2,
+    parameter int PER_RING = 4,
+    parameter int REC_W = 4,
+    parameter int SLICE_W = 4,
+    parameter int CREATORS = 2,
+    parameter int FILLERS = 2,
+    parameter int RETIRE_BOUND = 12,
+    localparam int RING_BITS = $clog2(RINGS),
+    localparam int SLOT_BITS = $clog2(PER_RING),
+    localparam int INDEX_W = RING_BITS + SLOT_BITS,
+    localparam int COUNT_W = SLOT_BITS + 1,
+    localparam int SEQ_W = SLOT_BITS + 2
+) (
+    input logic                              clk,
+    input logic                              rst_n,
+    input logic [ CREATORS-1:0][  RINGS-1:0] creator_rob_alloc,
+    input logic [  FILLERS-1:0]              filler_rob_valid,
+    input logic [  FILLERS-1:0][INDEX_W-1:0] filler_rob_index,
+    input logic [  FILLERS-1:0][  REC_W-1:0] filler_rob_rec,
+    input logic [    RINGS-1:0]              cq_rob_room,
+    input logic [    RINGS-1:0]              ring_rob_error,
+    input logic                              cq_rob_ready,
+    input logic                              log_rob_ready,
+    input logic [RING_BITS-1:0]              chosen_ring_in,
+    input logic [    SEQ_W-1:0]              chosen_seq_in,
+    input logic [    REC_W-1:0]              chosen_rec_in
+);
+
+  logic         [    RINGS-1:0]                rob_free;
+  logic         [    RINGS-1:0][SLOT_BITS-1:0] rob_tail_slot;
+  logic         [  FILLERS-1:0]                rob_filler_ready;
+  logic                                        rob_fill_done;
+  logic         [  INDEX_W-1:0]                rob_fill_index;
+  logic                                        rob_cq_valid;
+  logic         [RING_BITS-1:0]                rob_cq_ring;
+  logic         [    REC_W-1:0]                rob_cq_rec;
+  logic                                        rob_cq_discard;
+  logic         [    RINGS-1:0]                rob_ring_empty;
+  logic         [    RINGS-1:0][  COUNT_W-1:0] rob_ring_count;
+  logic                                        rob_code_job_done;
+  logic         [CODE_ID_W-1:0]                rob_code_job_id;
+  logic         [    GEN_W-1:0]                rob_code_job_gen;
+  logic                                        rob_log_valid;
+  fault_event_t                                rob_log_event;
+
+  crn_rob #(
+      .RINGS   (RINGS),
+      .PER_RING(PER_RING),
+      .REC_W   (REC_W),
+      .CREATORS(CREATORS),
+      .FILLERS (FILLERS),
+      .SLICE_W (SLICE_W)
+  ) u_rob (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .creator_rob_alloc(creator_rob_alloc),
+      .rob_free         (rob_free),
+      .rob_tail_slot    (rob_tail_slot),
+      .filler_rob_valid (filler_rob_valid),
+      .filler_rob_index (filler_rob_index),
+      .filler_rob_rec   (filler_rob_rec),
+      .rob_filler_ready (rob_filler_ready),
+      .rob_fill_done    (rob_fill_done),
+      .rob_fill_index   (rob_fill_index),
+      .cq_rob_room      (cq_rob_room),
+      .ring_rob_error   (ring_rob_error),
+      .rob_cq_valid     (rob_cq_valid),
+      .cq_rob_ready     (cq_rob_ready),
+      .rob_cq_ring      (rob_cq_ring),
+      .rob_cq_rec       (rob_cq_rec),
+      .rob_cq_discard   (rob_cq_discard),
+      .rob_ring_empty   (rob_ring_empty),
+      .rob_ring_count   (rob_ring_count),
+      .rob_code_job_done(rob_code_job_done),
+      .rob_code_job_id  (rob_code_job_id),
+      .rob_code_job_gen (rob_code_job_gen),
+      .rob_log_valid    (rob_log_valid),
+      .rob_log_event    (rob_log_event),
+      .log_rob_ready    (log_rob_ready)
+  );
+
+  // Environment shadow of live and filled entries
+  logic                                started = 1'b0;
+  logic [    RINGS-1:0][    SEQ_W-1:0] alloc_seq_q;
+  logic [    RINGS-1:0][    SEQ_W-1:0] retire_seq_q;
+  logic [    RINGS-1:0][SLOT_BITS-1:0] head_q;
+  logic [    RINGS-1:0][ PER_RING-1:0] live_q;
+  logic [    RINGS-1:0][ PER_RING-1:0] filled_q;
+  logic [    RINGS-1:0]                alloc_any;
+  logic                                retire;
+
+  // Chosen job, fixed at reset
+  logic [RING_BITS-1:0]                chosen_ring_q;
+  logic [    SEQ_W-1:0]                chosen_seq_q;
+  logic [    REC_W-1:0]                chosen_rec_q;
+  logic                                chosen_live_q;
+  logic                                chosen_filled_q;
+  logic [SLOT_BITS-1:0]                chosen_slot_q;
+  logic [          4:0]                chosen_wait_q;
+  logic                                chosen_alloc;
+  logic                                chosen_retire;
+  logic                                chosen_is_head;
+
+  always @(posedge clk) started <= 1'b1;
+
+  always_comb begin
+    alloc_any = '0;
+    for (int c = 0; c < CREATORS; c++) alloc_any = alloc_any | creator_rob_alloc[c];
+  end
+
+  assign retire = rob_cq_valid && cq_rob_ready;
+  assign chosen_alloc = alloc_any[chosen_ring_q] && alloc_seq_q[chosen_ring_q] == chosen_seq_q;
+  assign chosen_retire = retire && rob_cq_ring == chosen_ring_q &&
+      retire_seq_q[chosen_ring_q] == chosen_seq_q;
+  assign chosen_is_head = chosen_live_q && retire_seq_q[chosen_ring_q] == chosen_seq_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      alloc_seq_q     <= '0;
+      retire_seq_q    <= '0;
+      head_q          <= '0;
+      live_q          <= '0;
+      filled_q        <= '0;
+      chosen_ring_q   <= chosen_ring_in;
+      chosen_seq_q    <= chosen_seq_in;
+      chosen_rec_q    <= chosen_rec_in;
+      chosen_live_q   <= 1'b0;
+      chosen_filled_q <= 1'b0;
+      chosen_slot_q   <= '0;
+      chosen_wait_q   <= '0;
+    end else begin
+      for (int r = 0; r < RINGS; r++) begin
+        if (alloc_any[r]) begin
+          alloc_seq_q[r] <= alloc_seq_q[r] + 1'b1;
+          live_q[r][rob_tail_slot[r]] <= 1'b1;
+        end
+      end
+      for (int f = 0; f < FILLERS; f++) begin
+        if (filler_rob_valid[f] && rob_filler_ready[f]) begin
+          filled_q[filler_rob_index[f][INDEX_W-1-:RING_BITS]][filler_rob_index[f][SLOT_BITS-1:0]] <= 1'b1;
+          if (chosen_live_q && filler_rob_index[f] == {chosen_ring_q, chosen_slot_q})
+            chosen_filled_q <= 1'b1;
+        end
+      end
+      if (retire) begin
+        retire_seq_q[rob_cq_ring] <= retire_seq_q[rob_cq_ring] + 1'b1;
+        head_q[rob_cq_ring] <= head_q[rob_cq_ring] + 1'b1;
+        live_q[rob_cq_ring][head_q[rob_cq_ring]] <= 1'b0;
+        filled_q[rob_cq_ring][head_q[rob_cq_ring]] <= 1'b0;
+      end
+      if (chosen_alloc && !chosen_live_q) begin
+        chosen_live_q <= 1'b1;
+        chosen_slot_q <= rob_tail_slot[chosen_ring_q];
+      end
+      if (chosen_retire) begin
+        chosen_live_q   <= 1'b0;
+        chosen_filled_q <= 1'b0;
+      end
+      // Cycles the chosen job waits as a filled head with room
+      if (chosen_is_head && chosen_filled_q && cq_rob_room[chosen_ring_q] && !chosen_retire) begin
+        chosen_wait_q <= chosen_wait_q + 1'b1;
+      end else begin
+        chosen_wait_q <= '0;
+      end
+    end
+  end
+
+  // Environment rules
+  always_comb begin
+    if (!started) assume (!rst_n);
+    if (started) assume (rst_n);
+    for (int r = 0; r < RINGS; r++) begin
+      if (alloc_any[r]) assume (rob_free[r]);
+      for (int c = 0; c < CREATORS; c++) begin
+        for (int d = c + 1; d < CREATORS; d++) begin
+          assume (!(creator_rob_alloc[c][r] && creator_rob_alloc[d][r]));
+        end
+      end
+    end
+    for (int f = 0; f < FILLERS; f++) begin
+      if (filler_rob_valid[f]) begin
+        assume (live_q[filler_rob_index[f][INDEX_W-1-:RING_BITS]][filler_rob_index[f][SLOT_BITS-1:0]]);
+        assume (!filled_q[filler_rob_index[f][INDEX_W-1-:RING_BITS]][filler_rob_index[f][SLOT_BITS-1:0]]);
+        if (chosen_live_q && filler_rob_index[f] == {chosen_ring_q, chosen_slot_q}) begin
+          assume (filler_rob_rec[f] == chosen_rec_q);
+        end
+      end
+      for (int g = f + 1; g < FILLERS; g++) begin
+        assume (!(filler_rob_valid[f] && filler_rob_valid[g] &&
+                  filler_rob_index[f] == filler_rob_index[g]));
+      end
+    end
+`ifdef ROB_PROGRESS
+    assume (cq_rob_ready);
+    assume (log_rob_ready);
+`endif
+  end
+
+  // Properties
+  always_comb begin
+    if (rst_n) begin
+      for (int r = 0; r < RINGS; r++) begin
+        assert (rob_ring_count[r] == COUNT_W'(alloc_seq_q[r] - retire_seq_q[r]));
+        assert (rob_ring_count[r] <= COUNT_W'(PER_RING));
+        assert (rob_ring_empty[r] == (rob_ring_count[r] == '0));
+      end
+      if (retire) begin
+        assert (live_q[rob_cq_ring][head_q[rob_cq_ring]]);
+        assert (filled_q[rob_cq_ring][head_q[rob_cq_ring]]);
+      end
+      // The chosen job leaves exactly at its place in its ring, with its record
+      if (chosen_retire) begin
+        assert (chosen_live_q && chosen_filled_q);
+        assert (rob_cq_rec == chosen_rec_q);
+      end
+`ifdef ROB_PROGRESS
+      assert (chosen_wait_q < 5'(RETIRE_BOUND));
+`endif
+    end
+  end
+
+endmodule

@@ -1,0 +1,18 @@
+# Reorder buffer at 2 rings of 4 entries: every job leaves once, in ring order, with its record
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang --top crn_rob_formal crn_pkg.sv crn_ram_1r1w.sv crn_secded_enc.sv crn_secded_dec.sv crn_rob.sv crn_rob_formal.sv
+prep -top crn_rob_formal
+
+[files]
+../../../rtl/crn_pkg.sv
+../../../rtl/common/crn_ram_1r1w.sv
+../../../rtl/common/crn_secded_enc.sv
+../../../rtl/common/crn_secded_dec.sv
+../../../rtl/rx/crn_rob.sv
+crn_rob_formal.sv

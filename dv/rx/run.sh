@@ -1,0 +1,96 @@
+#!/usr/bin/env bash
+# Build and run the receive path testbenches
+#
+# Usage: dv/rx/run.sh [BUILD] [SEED]
+set -u
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+mkdir -p "${1:-build/rxtests}"
+build=$(cd "${1:-build/rxtests}" && pwd)
+seed=${2:-1}
+time_limit=${CRN_RX_TIME_LIMIT:-600}
+cd "$root"
+
+passed=0
+failed=0
+
+pass() {
+  echo "PASS $1"
+  passed=$((passed + 1))
+}
+
+fail() {
+  echo "FAIL $1: $2"
+  failed=$((failed + 1))
+}
+
+# Design files from the top-level list, without the top itself
+if [ ! -f rtl/crn_top.f ] || [ ! -f dv/macros/macros.f ]; then
+  fail derate "file list missing"
+  fail rx_path "file list missing"
+  fail rx_abort "file list missing"
+  echo "$passed passed, $failed failed"
+  exit 1
+fi
+grep -v '^rtl/crn_top\.sv$' rtl/crn_top.f >"$build/rtl.f"
+
+# Build one testbench, return non-zero on any warning or error
+build_tb() {
+  local top=$1
+  shift
+  echo "rx: building $top"
+  if ! verilator --binary --timing --assert -Wall -j 0 \
+      --x-assign unique --x-initial unique --timescale 1ns/1ps \
+      --top-module "$top" --Mdir "$build/$top" \
+      rtl/lint/waivers.vlt dv/rx/waivers.vlt \
+      -f dv/macros/macros.f -f "$build/rtl.f" "$@" >"$build/$top.build.log" 2>&1; then
+    grep -E "%(Error|Warning)" "$build/$top.build.log" | head -20
+    return 1
+  fi
+}
+
+# Run one test, pass only on its PASS line and a clean exit
+run_tb() {
+  local name=$1
+  local top=$2
+  shift 2
+  local log=$build/$name.log
+  echo "rx: running $name, seed $seed"
+  # Indent the simulator output so that only this script's result lines start a line
+  (cd "$build" && timeout "$time_limit" "$build/$top/V$top" \
+    +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" "$@") 2>&1 | tee "$log" | sed -u 's/^/  /'
+  local rc=${PIPESTATUS[0]}
+  if [ $rc -eq 124 ]; then
+    fail "$name" "time-out after $time_limit s"
+  elif [ $rc -ne 0 ]; then
+    fail "$name" "simulator exit $rc"
+  elif grep -q "^FAIL" "$log" || ! grep -q "^PASS $name\$" "$log"; then
+    fail "$name" "see $log"
+  else
+    pass "$name"
+  fi
+}
+
+# Gearbox against the reference model's de-rate function
+echo "rx: generating gearbox vectors"
+if ! python3 dv/rx/gen_derate_vectors.py --out "$build/derate.txt" >"$build/derate_vectors.log" 2>&1; then
+  tail -5 "$build/derate_vectors.log"
+  fail derate "vector generation"
+elif ! build_tb tb_crn_derate dv/chk/crn_derate_chk.sv dv/rx/tb_crn_derate.sv; then
+  fail derate "build, see $build/tb_crn_derate.build.log"
+else
+  run_tb derate tb_crn_derate +vectors="$build/derate.txt"
+fi
+
+# Ingress, dispatcher and reorder buffer with behavioural neighbours
+if ! build_tb tb_crn_rx dv/chk/crn_rob_chk.sv dv/chk/crn_dispatch_chk.sv dv/chk/crn_ingress_chk.sv \
+    dv/chk/crn_mem_src_chk.sv dv/chk/crn_derate_chk.sv dv/rx/tb_crn_rx.sv; then
+  fail rx_path "build, see $build/tb_crn_rx.build.log"
+  fail rx_abort "build, see $build/tb_crn_rx.build.log"
+else
+  run_tb rx_path tb_crn_rx
+  run_tb rx_abort tb_crn_rx +abort
+fi
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,695 @@
+// Receive path testbench
+
+module tb_crn_rx;
+  import crn_pkg::*;
+
+  localparam int NC = 2;
+  localparam int LINE_RING = 0;
+  localparam int MEM_RING = 1;
+  localparam int TX_RING = 2;
+  localparam int USED_RINGS = 3;
+  localparam int LINE_FRAMES = 60;
+  localparam int MEM_JOBS = 40;
+  localparam int TX_JOBS = 20;
+  localparam int ABORT_FRAME = 30;
+  localparam int BAD_EVERY = 5;
+  localparam int INVALID_EVERY = 7;
+  localparam int HANG_EVERY = 9;
+  localparam int WAIT_CYCLES = 200_000;
+
+  // Code 1 is the only valid code, E = 192 - 10 - 20 = 162 bits in three beats
+  localparam logic [CODE_ID_W-1:0] GOOD_CODE = CODE_ID_W'(1);
+  localparam logic [CODE_ID_W-1:0] BAD_CODE = CODE_ID_W'(9);
+  localparam logic [GEN_W-1:0] GOOD_GEN = GEN_W'(3);
+  localparam logic [ITER_W-1:0] MAX_ITER = ITER_W'(10);
+  localparam int LINE_BEATS = 3;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Error counts, one per checking process
+  int   ring_errors;
+  int   code_errors;
+  int   core_errors;
+  int   cq_errors;
+  int   end_errors;
+
+  // Test selection
+  logic abort_test;
+  logic trace;
+  logic abort_q;
+
+  initial begin
+    abort_test = $test$plusargs("abort");
+    trace = $test$plusargs("trace");
+  end
+
+  // Ring model, 0 line, 1 memory, 2 transmit, the rest empty
+  logic       [NUM_RINGS-1:0]                 ring_desc_valid;
+  job_t       [NUM_RINGS-1:0]                 ring_desc_job;
+  logic       [NUM_RINGS-1:0]                 ingr_ring_pop;
+  logic       [NUM_RINGS-1:0]                 disp_ring_pop;
+  ring_type_e [NUM_RINGS-1:0]                 ring_type;
+  logic       [NUM_RINGS-1:0]                 ring_accepting;
+  logic       [NUM_RINGS-1:0]                 ring_aborting;
+  logic       [NUM_RINGS-1:0]                 ingr_regs_drop;
+  logic       [NUM_RINGS-1:0][RING_IDX_W-1:0] consumer_q;
+  logic       [NUM_RINGS-1:0][RING_IDX_W-1:0] producer;
+
+  function automatic logic bad_descriptor(int index);
+    return index % BAD_EVERY == 2;
+  endfunction
+
+  function automatic logic invalid_code(int index);
+    return index % INVALID_EVERY == 3;
+  endfunction
+
+  // Descriptor of a ring entry, a function of its ring and index only
+  function automatic job_t make_job(int ring, logic [RING_IDX_W-1:0] index);
+    job_t job;
+    job = '0;
+    job.kind = (ring == LINE_RING) ? JOB_LINE : (ring == MEM_RING) ? JOB_MEM : JOB_TX;
+    job.ring = RING_W'(ring);
+    job.desc_index = index;
+    job.desc.tag = {16'(ring), index};
+    job.desc.ctrl.max_iter = MAX_ITER;
+    job.desc.ctrl.code_id = invalid_code(int'(index)) ? BAD_CODE : GOOD_CODE;
+    job.desc.addr_in = 64'h2000;
+    job.desc.addr_out = bad_descriptor(int'(index)) ? 64'h1001 : 64'h1000;
+    return job;
+  endfunction
+
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      ring_type[r] = (r == MEM_RING) ? RING_RX_MEM : (r == TX_RING) ? RING_TX : RING_RX_LINE;
+      ring_desc_valid[r] = r < USED_RINGS && consumer_q[r] != producer[r];
+      ring_desc_job[r] = make_job(r, consumer_q[r]);
+      ring_aborting[r] = abort_q && r < TX_RING;
+      ring_accepting[r] = r < USED_RINGS && !ring_aborting[r];
+    end
+  end
+
+  // Consume descriptors on pops
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      consumer_q <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        if (ingr_ring_pop[r] || disp_ring_pop[r]) consumer_q[r] <= consumer_q[r] + 1'b1;
+      end
+    end
+  end
+
+  // Reorder buffer, fillers 0 unload, 1 dispatcher, 2 ingress
+  localparam int FILLERS = 3;
+
+  logic         [ NUM_RINGS-1:0]                 rob_free;
+  logic         [ NUM_RINGS-1:0]                 rob_ring_empty;
+  logic         [ NUM_RINGS-1:0][ROB_SLOT_W-1:0] rob_tail_slot;
+  logic         [ NUM_RINGS-1:0][           5:0] rob_ring_count;
+  logic         [           1:0][ NUM_RINGS-1:0] creator_rob_alloc;
+  logic         [   FILLERS-1:0]                 filler_rob_valid;
+  logic         [   FILLERS-1:0]                 rob_filler_ready;
+  logic         [   FILLERS-1:0][ROB_ADDR_W-1:0] filler_rob_index;
+  cpl_rec_t     [   FILLERS-1:0]                 filler_rob_rec;
+  logic                                          rob_fill_done;
+  logic         [ROB_ADDR_W-1:0]                 rob_fill_index;
+  logic                                          rob_cq_valid;
+  logic                                          cq_rob_ready;
+  logic                                          rob_cq_discard;
+  logic         [    RING_W-1:0]                 rob_cq_ring;
+  cpl_rec_t                                      rob_cq_rec;
+  logic                                          rob_code_job_done;
+  logic         [ CODE_ID_W-1:0]                 rob_code_job_id;
+  logic         [     GEN_W-1:0]                 rob_code_job_gen;
+  logic                                          rob_log_valid;
+  fault_event_t                                  rob_log_event;
+
+  crn_rob u_rob (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .creator_rob_alloc(creator_rob_alloc),
+      .rob_free         (rob_free),
+      .rob_tail_slot    (rob_tail_slot),
+      .filler_rob_valid (filler_rob_valid),
+      .filler_rob_index (filler_rob_index),
+      .filler_rob_rec   (filler_rob_rec),
+      .rob_filler_ready (rob_filler_ready),
+      .rob_fill_done    (rob_fill_done),
+      .rob_fill_index   (rob_fill_index),
+      .cq_rob_room      ('1),
+      .ring_rob_error   ('0),
+      .rob_cq_valid     (rob_cq_valid),
+      .cq_rob_ready     (cq_rob_ready),
+      .rob_cq_ring      (rob_cq_ring),
+      .rob_cq_rec       (rob_cq_rec),
+      .rob_cq_discard   (rob_cq_discard),
+      .rob_ring_empty   (rob_ring_empty),
+      .rob_ring_count   (rob_ring_count),
+      .rob_code_job_done(rob_code_job_done),
+      .rob_code_job_id  (rob_code_job_id),
+      .rob_code_job_gen (rob_code_job_gen),
+      .rob_log_valid    (rob_log_valid),
+      .rob_log_event    (rob_log_event),
+      .log_rob_ready    (1'b1)
+  );
+
+  // Code table model, code 1 valid at generation 3
+  logic         [CODE_ID_W-1:0] disp_code_lookup_id;
+  logic                         code_disp_valid;
+  code_params_t                 code_disp_params;
+  logic                         disp_code_job_start;
+  logic         [CODE_ID_W-1:0] disp_code_job_id;
+  logic         [    GEN_W-1:0] disp_code_job_gen;
+  int                           snapshots;
+  int                           releases;
+
+  always_ff @(posedge clk) begin
+    code_disp_valid <= disp_code_lookup_id == GOOD_CODE;
+    code_disp_params <= '0;
+    code_disp_params.code_id <= disp_code_lookup_id;
+    code_disp_params.generation <= GOOD_GEN;
+    code_disp_params.z <= Z_W'(32);
+    code_disp_params.n_b <= NB_W'(6);
+    code_disp_params.m_b <= MB_W'(3);
+    code_disp_params.shorten <= POS_W'(10);
+    code_disp_params.puncture <= POS_W'(20);
+  end
+
+  // Count code snapshots and their releases
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snapshots = 0;
+      releases = 0;
+      code_errors = 0;
+    end else begin
+      if (disp_code_job_start) snapshots++;
+      if (rob_code_job_done) begin
+        releases++;
+        if (rob_code_job_id != GOOD_CODE || rob_code_job_gen != GOOD_GEN) begin
+          code_errors++;
+          $display("code release of code %0d generation %0d", rob_code_job_id, rob_code_job_gen);
+        end
+      end
+    end
+  end
+
+  // Ingress and dispatcher
+  logic                              rx_tvalid;
+  logic                              rx_tready;
+  logic                              rx_tlast;
+  logic         [STREAM_W-1:0]       rx_tdata;
+  logic         [STREAM_W-1:0]       rx_tuser;
+  logic         [  RING_W-1:0]       rx_tdest;
+  logic                              ingr_disp_req_valid;
+  job_t                              ingr_disp_req_job;
+  logic                              disp_ingr_rsp_valid;
+  status_e                           disp_ingr_rsp_status;
+  code_params_t                      disp_ingr_rsp_code;
+  logic         [  CORE_W-1:0]       disp_ingr_rsp_core;
+  logic                              disp_ingr_rsp_buffer;
+  logic                              ingr_disp_loaded;
+  logic                              disp_ingr_in_service;
+  logic                              ingr_disp_load_valid;
+  logic                              disp_ingr_load_ready;
+  load_beat_t                        ingr_disp_load_beat;
+  logic         [      NC-1:0]       disp_core_load_valid;
+  load_beat_t                        disp_core_load_beat;
+  logic                              disp_dma_rd_req_valid;
+  logic                              dma_disp_rd_req_ready;
+  dma_req_t                          disp_dma_rd_req;
+  logic                              dma_disp_rd_valid;
+  logic                              disp_dma_rd_ready;
+  dma_rd_data_t                      dma_disp_rd_data;
+  logic         [      NC-1:0]       disp_core_start_valid;
+  logic         [      NC-1:0]       core_disp_start_ready;
+  core_job_t    [      NC-1:0]       disp_core_job;
+  logic         [      NC-1:0]       core_disp_done_valid;
+  core_result_t [      NC-1:0]       core_disp_result;
+  logic         [      NC-1:0]       core_disp_unld_done;
+  logic         [      NC-1:0]       core_disp_unld_fault;
+  mem_id_e      [      NC-1:0]       core_disp_unld_mem;
+  logic         [      NC-1:0][15:0] core_disp_unld_addr;
+  logic         [      NC-1:0]       disp_core_kill;
+  logic                              disp_unld_valid;
+  logic                              unld_disp_ready;
+  unld_job_t                         disp_unld_job;
+  logic         [         3:0]       disp_regs_in_service;
+  logic         [         3:0]       disp_regs_busy;
+  logic         [        31:0]       disp_regs_fault_counts;
+  logic                              disp_regs_core_left;
+  logic         [        23:0]       regs_disp_watchdog;
+  logic                              disp_log_valid;
+  fault_event_t                      disp_log_event;
+
+  crn_ingress u_ingress (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .rx_tvalid           (rx_tvalid),
+      .rx_tready           (rx_tready),
+      .rx_tdata            (rx_tdata),
+      .rx_tuser            (rx_tuser),
+      .rx_tdest            (rx_tdest),
+      .rx_tlast            (rx_tlast),
+      .ring_desc_valid     (ring_desc_valid),
+      .ring_desc_job       (ring_desc_job),
+      .ingr_ring_pop       (ingr_ring_pop),
+      .ring_type           (ring_type),
+      .ring_accepting      (ring_accepting),
+      .ring_aborting       (ring_aborting),
+      .ingr_regs_drop      (ingr_regs_drop),
+      .rob_free            (rob_free),
+      .rob_tail_slot       (rob_tail_slot),
+      .ingr_rob_alloc      (creator_rob_alloc[0]),
+      .ingr_rob_valid      (filler_rob_valid[2]),
+      .rob_ingr_ready      (rob_filler_ready[2]),
+      .ingr_rob_index      (filler_rob_index[2]),
+      .ingr_rob_rec        (filler_rob_rec[2]),
+      .disp_ingr_in_service(disp_ingr_in_service),
+      .ingr_disp_req_valid (ingr_disp_req_valid),
+      .ingr_disp_req_job   (ingr_disp_req_job),
+      .disp_ingr_rsp_valid (disp_ingr_rsp_valid),
+      .disp_ingr_rsp_status(disp_ingr_rsp_status),
+      .disp_ingr_rsp_code  (disp_ingr_rsp_code),
+      .disp_ingr_rsp_core  (disp_ingr_rsp_core),
+      .disp_ingr_rsp_buffer(disp_ingr_rsp_buffer),
+      .ingr_disp_loaded    (ingr_disp_loaded),
+      .ingr_disp_load_valid(ingr_disp_load_valid),
+      .disp_ingr_load_ready(disp_ingr_load_ready),
+      .ingr_disp_load_beat (ingr_disp_load_beat)
+  );
+
+  crn_dispatch #(
+      .NUM_CORES(NC)
+  ) u_dispatch (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ring_desc_valid       (ring_desc_valid),
+      .ring_desc_job         (ring_desc_job),
+      .disp_ring_pop         (disp_ring_pop),
+      .ring_type             (ring_type),
+      .ring_accepting        (ring_accepting),
+      .ring_aborting         (ring_aborting),
+      .rob_free              (rob_free),
+      .rob_tail_slot         (rob_tail_slot),
+      .disp_rob_alloc        (creator_rob_alloc[1]),
+      .disp_rob_valid        (filler_rob_valid[1]),
+      .rob_disp_ready        (rob_filler_ready[1]),
+      .disp_rob_index        (filler_rob_index[1]),
+      .disp_rob_rec          (filler_rob_rec[1]),
+      .rob_fill_done         (rob_fill_done),
+      .rob_fill_index        (rob_fill_index),
+      .disp_code_lookup_id   (disp_code_lookup_id),
+      .code_disp_valid       (code_disp_valid),
+      .code_disp_params      (code_disp_params),
+      .disp_code_job_start   (disp_code_job_start),
+      .disp_code_job_id      (disp_code_job_id),
+      .disp_code_job_gen     (disp_code_job_gen),
+      .ingr_disp_req_valid   (ingr_disp_req_valid),
+      .ingr_disp_req_job     (ingr_disp_req_job),
+      .disp_ingr_rsp_valid   (disp_ingr_rsp_valid),
+      .disp_ingr_rsp_status  (disp_ingr_rsp_status),
+      .disp_ingr_rsp_code    (disp_ingr_rsp_code),
+      .disp_ingr_rsp_core    (disp_ingr_rsp_core),
+      .disp_ingr_rsp_buffer  (disp_ingr_rsp_buffer),
+      .ingr_disp_loaded      (ingr_disp_loaded),
+      .disp_ingr_in_service  (disp_ingr_in_service),
+      .ingr_disp_load_valid  (ingr_disp_load_valid),
+      .disp_ingr_load_ready  (disp_ingr_load_ready),
+      .ingr_disp_load_beat   (ingr_disp_load_beat),
+      .disp_core_load_valid  (disp_core_load_valid),
+      .disp_core_load_beat   (disp_core_load_beat),
+      .disp_dma_rd_req_valid (disp_dma_rd_req_valid),
+      .dma_disp_rd_req_ready (dma_disp_rd_req_ready),
+      .disp_dma_rd_req       (disp_dma_rd_req),
+      .dma_disp_rd_valid     (dma_disp_rd_valid),
+      .disp_dma_rd_ready     (disp_dma_rd_ready),
+      .dma_disp_rd_data      (dma_disp_rd_data),
+      .disp_core_start_valid (disp_core_start_valid),
+      .core_disp_start_ready (core_disp_start_ready),
+      .disp_core_job         (disp_core_job),
+      .core_disp_done_valid  (core_disp_done_valid),
+      .core_disp_result      (core_disp_result),
+      .core_disp_unld_done   (core_disp_unld_done),
+      .core_disp_unld_fault  (core_disp_unld_fault),
+      .core_disp_unld_mem    (core_disp_unld_mem),
+      .core_disp_unld_addr   (core_disp_unld_addr),
+      .disp_core_kill        (disp_core_kill),
+      .disp_unld_valid       (disp_unld_valid),
+      .unld_disp_ready       (unld_disp_ready),
+      .disp_unld_job         (disp_unld_job),
+      .regs_disp_core_return ('0),
+      .regs_disp_core_remove ('0),
+      .disp_regs_in_service  (disp_regs_in_service),
+      .disp_regs_busy        (disp_regs_busy),
+      .disp_regs_fault_counts(disp_regs_fault_counts),
+      .disp_regs_core_left   (disp_regs_core_left),
+      .regs_disp_fault_limit (8'd4),
+      .regs_disp_watchdog    (regs_disp_watchdog),
+      .disp_log_valid        (disp_log_valid),
+      .disp_log_event        (disp_log_event),
+      .log_disp_ready        (1'b1)
+  );
+
+  // Memory model, one request at a time, beat b of a request carries b / 2
+  int mem_beats_left_q;
+  int mem_beat_q;
+
+  assign dma_disp_rd_req_ready = mem_beats_left_q == 0;
+  assign dma_disp_rd_valid = mem_beats_left_q != 0;
+
+  always_comb begin
+    dma_disp_rd_data = '0;
+    dma_disp_rd_data.data = AXI_DATA_W'(mem_beat_q / 2);
+    dma_disp_rd_data.last = mem_beats_left_q == 1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mem_beats_left_q <= 0;
+      mem_beat_q <= 0;
+    end else if (disp_dma_rd_req_valid && dma_disp_rd_req_ready) begin
+      mem_beats_left_q <= int'(disp_dma_rd_req.beats);
+      mem_beat_q <= 0;
+    end else if (dma_disp_rd_valid && disp_dma_rd_ready) begin
+      mem_beats_left_q <= mem_beats_left_q - 1;
+      mem_beat_q <= mem_beat_q + 1;
+    end
+  end
+
+  // Core models, check the column order per buffer, decode a while, then wait for the unload
+  int            last_col_q     [NC] [2];
+  int            run_left_q     [NC];
+  int            jobs_started;
+  logic [NC-1:0] core_busy_q;
+  logic [NC-1:0] core_hang_q;
+  logic [NC-1:0] run_buffer_q;
+  logic [NC-1:0] unld_release_q;
+
+  assign core_disp_start_ready = ~core_busy_q;
+  assign core_disp_unld_done = '0;
+  assign core_disp_unld_fault = '0;
+  assign core_disp_unld_mem = '{default: MEM_ACC};
+  assign core_disp_unld_addr = '0;
+
+  always_comb begin
+    for (int c = 0; c < NC; c++) begin
+      core_disp_result[c] = '0;
+      core_disp_result[c].iterations = ITER_W'(4);
+      core_disp_result[c].converged = 1'b1;
+      core_disp_done_valid[c] = core_busy_q[c] && run_left_q[c] == 1 && !core_hang_q[c];
+    end
+  end
+
+  // Every ninth job hangs until the watchdog kills it
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_busy_q <= '0;
+      core_hang_q <= '0;
+      jobs_started = 0;
+      core_errors  = 0;
+      for (int c = 0; c < NC; c++) begin
+        run_left_q[c] <= 0;
+        last_col_q[c][0] <= 0;
+        last_col_q[c][1] <= 0;
+      end
+    end else begin
+      for (int c = 0; c < NC; c++) begin
+        if (disp_core_load_valid[c]) begin
+          if (disp_core_load_beat.col != '0 &&
+              int'(disp_core_load_beat.col) != last_col_q[c][disp_core_load_beat.buffer] + 1) begin
+            core_errors++;
+            $display("core %0d buffer %0d: column %0d after %0d", c, disp_core_load_beat.buffer,
+                     disp_core_load_beat.col, last_col_q[c][disp_core_load_beat.buffer]);
+          end
+          last_col_q[c][disp_core_load_beat.buffer] <= int'(disp_core_load_beat.col);
+          if (core_busy_q[c] && disp_core_load_beat.buffer == run_buffer_q[c]) begin
+            core_errors++;
+            $display("core %0d: load into the buffer being decoded", c);
+          end
+        end
+        if (disp_core_start_valid[c] && core_disp_start_ready[c]) begin
+          jobs_started++;
+          core_busy_q[c]  <= 1'b1;
+          run_left_q[c]   <= 20 + int'($urandom_range(30));
+          run_buffer_q[c] <= disp_core_job[c].buffer;
+          core_hang_q[c]  <= jobs_started % HANG_EVERY == 0;
+          if (disp_core_job[c].code.generation != GOOD_GEN || disp_core_job[c].max_iter != MAX_ITER) begin
+            core_errors++;
+            $display("core %0d: job with generation %0d and %0d iterations", c,
+                     disp_core_job[c].code.generation, disp_core_job[c].max_iter);
+          end
+        end else if (disp_core_kill[c]) begin
+          core_busy_q[c] <= 1'b0;
+          core_hang_q[c] <= 1'b0;
+        end else if (core_busy_q[c] && run_left_q[c] > 1) begin
+          run_left_q[c] <= run_left_q[c] - 1;
+        end else if (core_disp_done_valid[c]) begin
+          run_left_q[c] <= 0;
+        end
+        if (unld_release_q[c]) core_busy_q[c] <= 1'b0;
+      end
+    end
+  end
+
+  // Unload model, take a job, write its record some cycles later, then release the core
+  logic      unld_busy_q;
+  unld_job_t unld_job_q;
+  int        unld_wait_q;
+
+  assign unld_disp_ready = !unld_busy_q;
+  assign filler_rob_valid[0] = unld_busy_q && unld_wait_q == 0;
+  assign filler_rob_index[0] = unld_job_q.rob_index;
+
+  always_comb begin
+    filler_rob_rec[0] = '0;
+    filler_rob_rec[0].status = ST_OK;
+    filler_rob_rec[0].tag = unld_job_q.job.desc.tag;
+    filler_rob_rec[0].desc_index = unld_job_q.job.desc_index;
+    filler_rob_rec[0].ring = unld_job_q.job.ring;
+    filler_rob_rec[0].code_id = unld_job_q.code.code_id;
+    filler_rob_rec[0].generation = unld_job_q.code.generation;
+    filler_rob_rec[0].core = unld_job_q.core;
+    filler_rob_rec[0].iterations = unld_job_q.result.iterations;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unld_busy_q <= 1'b0;
+      unld_release_q <= '0;
+      unld_wait_q <= 0;
+    end else begin
+      unld_release_q <= '0;
+      if (disp_unld_valid && unld_disp_ready) begin
+        unld_busy_q <= 1'b1;
+        unld_job_q  <= disp_unld_job;
+        unld_wait_q <= 10 + int'($urandom_range(10));
+      end else if (unld_busy_q && unld_wait_q > 0) begin
+        unld_wait_q <= unld_wait_q - 1;
+      end else if (filler_rob_valid[0] && rob_filler_ready[0]) begin
+        unld_busy_q <= 1'b0;
+        for (int c = 0; c < NC; c++) begin
+          if (unld_job_q.core == CORE_W'(c)) unld_release_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Completion queue, each ring retires in descriptor order with the expected status
+  int      done_count       [NUM_RINGS];
+  int      core_faults_seen;
+  int      aborted_seen;
+  status_e line_status      [int];
+
+  always_ff @(posedge clk) cq_rob_ready <= $urandom_range(3) != 0;
+
+  function automatic status_e expected_status(int ring, int index);
+    if (ring == TX_RING) return ST_UNSUPPORTED;
+    if (bad_descriptor(index)) return ST_BAD_DESCRIPTOR;
+    if (invalid_code(index)) return ST_CODE_INVALID;
+    if (ring == LINE_RING && line_status.exists(index)) return line_status[index];
+    return ST_OK;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cq_errors = 0;
+      core_faults_seen = 0;
+      aborted_seen = 0;
+      for (int r = 0; r < NUM_RINGS; r++) done_count[r] = 0;
+    end else if (rob_cq_valid && cq_rob_ready) begin
+      int      ring;
+      int      index;
+      job_t    job;
+      status_e expected;
+      ring = int'(rob_cq_ring);
+      index = done_count[ring];
+      job = make_job(ring, RING_IDX_W'(index));
+      expected = expected_status(ring, index);
+      if (rob_cq_rec.desc_index != RING_IDX_W'(index) || rob_cq_rec.tag != job.desc.tag) begin
+        cq_errors++;
+        $display("ring %0d completion %0d out of order (index %0d)", ring, index,
+                 rob_cq_rec.desc_index);
+      end
+
+      // A good job can end in a core fault, and a receive job in an abort
+      if (rob_cq_rec.status != expected &&
+          !(expected == ST_OK && rob_cq_rec.status == ST_CORE_FAULT) &&
+          !(abort_q && ring < TX_RING && rob_cq_rec.status == ST_ABORTED)) begin
+        cq_errors++;
+        $display("ring %0d job %0d: status %0d expected %0d", ring, index, rob_cq_rec.status,
+                 expected);
+      end
+      if (rob_cq_rec.status == ST_CORE_FAULT) core_faults_seen++;
+      if (rob_cq_rec.status == ST_ABORTED) aborted_seen++;
+      done_count[ring]++;
+    end
+  end
+
+  // Reorder entries only on rings that have descriptors
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int r = USED_RINGS; r < NUM_RINGS; r++) begin
+        if (creator_rob_alloc[0][r] || creator_rob_alloc[1][r]) begin
+          ring_errors++;
+          $display("%t reorder entry taken on empty ring %0d", $time, r);
+        end
+      end
+    end
+  end
+
+  // Optional trace of fills, retirements and memory reads
+  always @(posedge clk) begin
+    if (rst_n && trace) begin
+      for (int f = 0; f < FILLERS; f++) begin
+        if (filler_rob_valid[f] && rob_filler_ready[f]) begin
+          $display("%t fill %0d index %h status %0d ring %0d desc %0d", $time, f,
+                   filler_rob_index[f], filler_rob_rec[f].status, filler_rob_rec[f].ring,
+                   filler_rob_rec[f].desc_index);
+        end
+      end
+      if (rob_cq_valid && cq_rob_ready) begin
+        $display("%t retire ring %0d desc %0d status %0d", $time, rob_cq_ring,
+                 rob_cq_rec.desc_index, rob_cq_rec.status);
+      end
+      if (disp_dma_rd_req_valid && dma_disp_rd_req_ready) begin
+        $display("%t memory read of %0d beats", $time, disp_dma_rd_req.beats);
+      end
+    end
+  end
+
+  // Inputs change just after the rising edge and are sampled at the falling edge,
+  // so the testbench never reads a ready that the edge has already updated
+  task automatic drive_edge();
+    @(posedge clk);
+    #0.1;
+  endtask
+
+  // Send one line frame, optionally aborting the rings after its first beat
+  task automatic send_frame(int beats, logic abort_after_first);
+    for (int b = 0; b < beats; b++) begin
+      rx_tvalid = 1'b1;
+      rx_tdata  = {$urandom, $urandom};
+      rx_tuser  = '0;
+      rx_tdest  = RING_W'(LINE_RING);
+      rx_tlast  = b == beats - 1;
+      @(negedge clk);
+      while (!rx_tready) @(negedge clk);
+      drive_edge();
+      rx_tvalid = 1'b0;
+      if (abort_after_first && b == 0) abort_q = 1'b1;
+      while ($urandom_range(3) == 0) drive_edge();
+    end
+  endtask
+
+  function automatic logic all_retired();
+    return done_count[LINE_RING] == int'(consumer_q[LINE_RING]) &&
+        done_count[MEM_RING] == int'(consumer_q[MEM_RING]) && done_count[TX_RING] == TX_JOBS &&
+        (abort_q || (done_count[LINE_RING] == LINE_FRAMES && done_count[MEM_RING] == MEM_JOBS));
+  endfunction
+
+  initial begin
+    int    seed;
+    string name;
+    if (!$value$plusargs("seed=%d", seed)) seed = 5;
+    void'($urandom(seed));
+    name = abort_test ? "rx_abort" : "rx_path";
+    rst_n = 1'b0;
+    abort_q = 1'b0;
+    ring_errors = 0;
+    end_errors = 0;
+    rx_tvalid = 1'b0;
+    rx_tlast = 1'b0;
+    rx_tdata = '0;
+    rx_tuser = '0;
+    rx_tdest = '0;
+    producer = '0;
+    regs_disp_watchdog = 24'd200;
+    repeat (4) @(posedge clk);
+    rst_n = 1'b1;
+    drive_edge();
+
+    // Post the memory and transmit descriptors
+    producer[MEM_RING] = RING_IDX_W'(MEM_JOBS);
+    producer[TX_RING]  = RING_IDX_W'(TX_JOBS);
+
+    // Send line frames, every fourth one short or long
+    for (int f = 0; f < LINE_FRAMES; f++) begin
+      int beats;
+      if (abort_test && f > ABORT_FRAME) break;
+      if (f % 4 == 3) beats = (f % 8 == 3) ? LINE_BEATS - 1 : LINE_BEATS + 2;
+      else beats = LINE_BEATS;
+      if (bad_descriptor(f)) line_status[f] = ST_BAD_DESCRIPTOR;
+      else if (invalid_code(f)) line_status[f] = ST_CODE_INVALID;
+      else if (beats != LINE_BEATS) line_status[f] = ST_LENGTH_ERROR;
+      producer[LINE_RING] = producer[LINE_RING] + 1'b1;
+      drive_edge();
+      send_frame(beats, abort_test && f == ABORT_FRAME);
+      if (f % 10 == 9) $display("%0d line frames sent", f + 1);
+    end
+
+    // Wait for every completion
+    for (int t = 0; t < WAIT_CYCLES && !all_retired(); t++) @(posedge clk);
+    repeat (100) @(posedge clk);
+
+    $display(
+        "completions: line %0d memory %0d transmit %0d, core faults %0d, snapshots %0d, releases %0d",
+        done_count[LINE_RING], done_count[MEM_RING], done_count[TX_RING], core_faults_seen,
+        snapshots, releases);
+    $display("fault counts %h, cores left %0d, aborted %0d", disp_regs_fault_counts,
+             disp_regs_core_left, aborted_seen);
+    if (!all_retired()) begin
+      end_errors++;
+      $display("missing completions");
+    end
+    if (rob_ring_empty != '1) begin
+      end_errors++;
+      $display("reorder buffer not empty");
+    end
+    if (snapshots != releases) begin
+      end_errors++;
+      $display("code snapshots %0d released %0d", snapshots, releases);
+    end
+    if (core_faults_seen == 0 && !abort_q) begin
+      end_errors++;
+      $display("watchdog never fired");
+    end
+    if (abort_test && aborted_seen == 0) begin
+      end_errors++;
+      $display("abort left no aborted completion");
+    end
+    if (ring_errors + code_errors + core_errors + cq_errors + end_errors == 0)
+      $display("PASS %s", name);
+    else
+      $display(
+          "FAIL %s (%0d errors)",
+          name,
+          ring_errors + code_errors + core_errors + cq_errors + end_errors
+      );
+    $finish;
+  end
+
+endmodule

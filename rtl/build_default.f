@@ -1,0 +1,1 @@
+-f rtl/crn_top.f

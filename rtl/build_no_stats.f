@@ -1,0 +1,2 @@
++define+CRN_ENABLE_STATS=0
+-f rtl/crn_top.f

@@ -1,0 +1,427 @@
+// Reorder buffer
+
+module crn_rob
+  import crn_pkg::*;
+#(
+    parameter int RINGS = NUM_RINGS,
+    parameter int PER_RING = ROB_PER_RING,
+    parameter int REC_W = $bits(cpl_rec_t),
+    parameter int CREATORS = 2,
+    parameter int FILLERS = 3,
+    // Proofs use a narrow record and slice
+    parameter int SLICE_W = 64,
+    localparam int RING_BITS = (RINGS > 1) ? $clog2(RINGS) : 1,
+    localparam int SLOT_BITS = (PER_RING > 1) ? $clog2(PER_RING) : 1,
+    localparam int INDEX_W = RING_BITS + SLOT_BITS,
+    localparam int COUNT_W = SLOT_BITS + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Allocation at job creation
+    input  logic [CREATORS-1:0][    RINGS-1:0] creator_rob_alloc,
+    output logic [   RINGS-1:0]                rob_free,
+    output logic [   RINGS-1:0][SLOT_BITS-1:0] rob_tail_slot,
+
+    // Record fill
+    input  logic [FILLERS-1:0]              filler_rob_valid,
+    input  logic [FILLERS-1:0][INDEX_W-1:0] filler_rob_index,
+    input  logic [FILLERS-1:0][  REC_W-1:0] filler_rob_rec,
+    output logic [FILLERS-1:0]              rob_filler_ready,
+    output logic                            rob_fill_done,
+    output logic [INDEX_W-1:0]              rob_fill_index,
+
+    // Retirement to the completion queues
+    input  logic [    RINGS-1:0]              cq_rob_room,
+    input  logic [    RINGS-1:0]              ring_rob_error,
+    output logic                              rob_cq_valid,
+    input  logic                              cq_rob_ready,
+    output logic [RING_BITS-1:0]              rob_cq_ring,
+    output logic [    REC_W-1:0]              rob_cq_rec,
+    output logic                              rob_cq_discard,
+    output logic [    RINGS-1:0]              rob_ring_empty,
+    output logic [    RINGS-1:0][COUNT_W-1:0] rob_ring_count,
+
+    // Code generation bookkeeping
+    output logic                 rob_code_job_done,
+    output logic [CODE_ID_W-1:0] rob_code_job_id,
+    output logic [    GEN_W-1:0] rob_code_job_gen,
+
+    // Fault log
+    output logic         rob_log_valid,
+    output fault_event_t rob_log_event,
+    input  logic         log_rob_ready
+);
+
+  localparam int RECORDS = RINGS * PER_RING;
+  localparam int CHECK_W = $clog2(SLICE_W + $clog2(SLICE_W) + 1) + 1;
+  localparam int SLICES = (REC_W + SLICE_W - 1) / SLICE_W;
+  localparam int PAD_W = SLICES * SLICE_W;
+  localparam int WORD_W = SLICES * (SLICE_W + CHECK_W);
+  localparam bit FULL_RECORD = (REC_W == $bits(cpl_rec_t));
+
+  // Ring queue pointers
+  logic         [     RINGS-1:0][SLOT_BITS-1:0] head_slot_q;
+  logic         [     RINGS-1:0][SLOT_BITS-1:0] tail_slot_q;
+  logic         [     RINGS-1:0][  COUNT_W-1:0] entry_count_q;
+  logic         [     RINGS-1:0][ PER_RING-1:0] entry_filled_q;
+  logic         [     RINGS-1:0]                alloc_any;
+  logic         [     RINGS-1:0]                retire_ring;
+
+  // Fill path
+  logic         [   FILLERS-1:0]                fill_grant;
+  logic         [   FILLERS-1:0]                fill_rotate_q;
+  logic                                         fill_valid_s1_q;
+  logic         [   INDEX_W-1:0]                fill_index_s1_q;
+  logic         [     REC_W-1:0]                fill_rec_s1_q;
+  logic         [     PAD_W-1:0]                fill_pad_s1;
+  logic         [    WORD_W-1:0]                ram_wdata;
+
+  // Retire path
+  logic         [     RINGS-1:0]                retire_candidate;
+  logic         [     RINGS-1:0]                retire_pick;
+  logic         [     RINGS-1:0]                retire_rotate_q;
+  logic                                         retire_issue;
+  logic                                         retire_busy_q;
+  logic                                         read_valid_s1_q;
+  logic         [   INDEX_W-1:0]                read_index_s1_q;
+  logic                                         read_discard_s1_q;
+  logic         [   INDEX_W-1:0]                read_index;
+  logic         [    WORD_W-1:0]                ram_rdata;
+  logic         [     PAD_W-1:0]                read_pad;
+  logic         [    SLICES-1:0]                slice_corrected;
+  logic         [    SLICES-1:0]                slice_uncorrectable;
+  logic         [     REC_W-1:0]                read_rec;
+  logic                                         out_valid_q;
+  logic         [ RING_BITS-1:0]                out_ring_q;
+  logic         [     REC_W-1:0]                out_rec_q;
+  logic                                         out_discard_q;
+  logic                                         out_code_used_q;
+  logic         [ CODE_ID_W-1:0]                out_code_id_q;
+  logic         [     GEN_W-1:0]                out_code_gen_q;
+  logic                                         retire_handshake;
+  logic                                         read_code_used;
+  logic         [ CODE_ID_W-1:0]                read_code_id;
+  logic         [     GEN_W-1:0]                read_code_gen;
+  logic         [RING_IDX_W-1:0]                read_desc_index;
+
+  // Log register
+  logic                                         log_valid_q;
+  fault_event_t                                 log_event_q;
+
+  // Round-robin pick, lowest index at or after the rotation mask
+  function automatic logic [FILLERS-1:0] pick_filler(input logic [FILLERS-1:0] request,
+                                                     input logic [FILLERS-1:0] after);
+    logic [FILLERS-1:0] masked;
+    logic [FILLERS-1:0] grant;
+    masked = request & after;
+    grant  = '0;
+    if (masked != '0) begin
+      grant = masked & (~masked + 1'b1);
+    end else begin
+      grant = request & (~request + 1'b1);
+    end
+    return grant;
+  endfunction
+
+  function automatic logic [RINGS-1:0] pick_ring(input logic [RINGS-1:0] request,
+                                                 input logic [RINGS-1:0] after);
+    logic [RINGS-1:0] masked;
+    logic [RINGS-1:0] grant;
+    masked = request & after;
+    grant  = '0;
+    if (masked != '0) begin
+      grant = masked & (~masked + 1'b1);
+    end else begin
+      grant = request & (~request + 1'b1);
+    end
+    return grant;
+  endfunction
+
+  // Rotation mask past a one-hot grant
+  function automatic logic [FILLERS-1:0] after_filler(input logic [FILLERS-1:0] grant);
+    return ~((grant - 1'b1) | grant);
+  endfunction
+
+  function automatic logic [RINGS-1:0] after_ring(input logic [RINGS-1:0] grant);
+    return ~((grant - 1'b1) | grant);
+  endfunction
+
+  function automatic logic [RING_BITS-1:0] ring_number(input logic [RINGS-1:0] onehot);
+    logic [RING_BITS-1:0] number;
+    number = '0;
+    for (int r = 0; r < RINGS; r++) begin
+      if (onehot[r]) number = number | RING_BITS'(r);
+    end
+    return number;
+  endfunction
+
+  // Allocation
+  always_comb begin
+    alloc_any = '0;
+    for (int c = 0; c < CREATORS; c++) alloc_any = alloc_any | creator_rob_alloc[c];
+  end
+
+  for (genvar r = 0; r < RINGS; r++) begin : g_ring_status
+    assign rob_free[r]       = entry_count_q[r] != COUNT_W'(PER_RING);
+    assign rob_tail_slot[r]  = tail_slot_q[r];
+    assign rob_ring_empty[r] = entry_count_q[r] == '0;
+    assign rob_ring_count[r] = entry_count_q[r];
+  end
+
+  // Retirement of a ring head
+  assign retire_handshake = out_valid_q && cq_rob_ready;
+  always_comb begin
+    retire_ring = '0;
+    if (retire_handshake) retire_ring[out_ring_q] = 1'b1;
+  end
+
+  // Update ring pointers and counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      head_slot_q   <= '0;
+      tail_slot_q   <= '0;
+      entry_count_q <= '0;
+    end else begin
+      for (int r = 0; r < RINGS; r++) begin
+        if (alloc_any[r]) tail_slot_q[r] <= tail_slot_q[r] + 1'b1;
+        if (retire_ring[r]) head_slot_q[r] <= head_slot_q[r] + 1'b1;
+        if (alloc_any[r] != retire_ring[r]) begin
+          entry_count_q[r] <= alloc_any[r] ? entry_count_q[r] + 1'b1 : entry_count_q[r] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Arbitrate the fill port
+  assign fill_grant = pick_filler(filler_rob_valid, fill_rotate_q);
+  assign rob_filler_ready = fill_grant;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_rotate_q <= '1;
+    end else if (fill_grant != '0) begin
+      fill_rotate_q <= after_filler(fill_grant);
+    end
+  end
+
+  // Register the granted record
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_valid_s1_q <= 1'b0;
+    end else begin
+      fill_valid_s1_q <= fill_grant != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fill_grant != '0) begin
+      for (int f = 0; f < FILLERS; f++) begin
+        if (fill_grant[f]) begin
+          fill_index_s1_q <= filler_rob_index[f];
+          fill_rec_s1_q   <= filler_rob_rec[f];
+        end
+      end
+    end
+  end
+
+  assign rob_fill_done = fill_valid_s1_q;
+  assign rob_fill_index = fill_index_s1_q;
+
+  // Encode slices
+  assign fill_pad_s1 = PAD_W'(fill_rec_s1_q);
+  for (genvar s = 0; s < SLICES; s++) begin : g_encode
+    logic [CHECK_W-1:0] slice_check;
+    crn_secded_enc #(
+        .DATA_W(SLICE_W)
+    ) u_enc (
+        .secded_data_in  (fill_pad_s1[s*SLICE_W+:SLICE_W]),
+        .secded_check_out(slice_check)
+    );
+    assign ram_wdata[s*(SLICE_W+CHECK_W)+:SLICE_W+CHECK_W] = {
+      slice_check, fill_pad_s1[s*SLICE_W+:SLICE_W]
+    };
+  end
+
+  // Filled flags, set on write and cleared on retirement
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_filled_q <= '0;
+    end else begin
+      for (int r = 0; r < RINGS; r++) begin
+        for (int s = 0; s < PER_RING; s++) begin
+          if (retire_ring[r] && head_slot_q[r] == SLOT_BITS'(s)) begin
+            entry_filled_q[r][s] <= 1'b0;
+          end else if (fill_valid_s1_q && fill_index_s1_q == INDEX_W'(r * (1 << SLOT_BITS) + s)) begin
+            entry_filled_q[r][s] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Record RAM
+  crn_ram_1r1w #(
+      .DEPTH(RECORDS),
+      .WIDTH(WORD_W)
+  ) u_records (
+      .clk        (clk),
+      .ram_rd_en  (retire_issue),
+      .ram_rd_addr(read_index[$clog2(RECORDS)-1:0]),
+      .ram_rdata  (ram_rdata),
+      .ram_wr_en  (fill_valid_s1_q),
+      .ram_wr_addr(fill_index_s1_q[$clog2(RECORDS)-1:0]),
+      .ram_wdata  (ram_wdata)
+  );
+
+  // Choose a ring to retire, one record in flight at a time
+  for (genvar r = 0; r < RINGS; r++) begin : g_candidate
+    assign retire_candidate[r] = entry_count_q[r] != '0 && entry_filled_q[r][head_slot_q[r]] &&
+        (cq_rob_room[r] || ring_rob_error[r]);
+  end
+
+  assign retire_pick  = pick_ring(retire_candidate, retire_rotate_q);
+  assign retire_issue = !retire_busy_q && !log_valid_q && retire_candidate != '0;
+  assign read_index   = {ring_number(retire_pick), head_slot_q[ring_number(retire_pick)]};
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      retire_rotate_q <= '1;
+      retire_busy_q   <= 1'b0;
+    end else begin
+      if (retire_issue) begin
+        retire_rotate_q <= after_ring(retire_pick);
+        retire_busy_q   <= 1'b1;
+      end else if (retire_handshake) begin
+        retire_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_valid_s1_q <= 1'b0;
+    end else begin
+      read_valid_s1_q <= retire_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (retire_issue) begin
+      read_index_s1_q   <= read_index;
+      read_discard_s1_q <= ring_rob_error[ring_number(retire_pick)];
+    end
+  end
+
+  // Check and correct slices
+  for (genvar s = 0; s < SLICES; s++) begin : g_decode
+    crn_secded_dec #(
+        .DATA_W(SLICE_W)
+    ) u_dec (
+        .secded_data_in      (ram_rdata[s*(SLICE_W+CHECK_W)+:SLICE_W]),
+        .secded_check_in     (ram_rdata[s*(SLICE_W+CHECK_W)+SLICE_W+:CHECK_W]),
+        .secded_data_out     (read_pad[s*SLICE_W+:SLICE_W]),
+        .secded_corrected    (slice_corrected[s]),
+        .secded_uncorrectable(slice_uncorrectable[s])
+    );
+  end
+
+  // Keep what is readable of a damaged record
+  if (FULL_RECORD) begin : g_fields
+    // Only the code fields of the unmasked record are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    cpl_rec_t             raw_rec;
+    logic     [PAD_W-1:0] kept_pad;
+    /* verilator lint_on UNUSEDSIGNAL */
+    cpl_rec_t             kept_rec;
+
+    assign raw_rec = cpl_rec_t'(read_pad[REC_W-1:0]);
+
+    always_comb begin
+      kept_pad = read_pad;
+      for (int s = 0; s < SLICES; s++) begin
+        if (slice_uncorrectable[s]) kept_pad[s*SLICE_W+:SLICE_W] = '0;
+      end
+      kept_rec = cpl_rec_t'(kept_pad[REC_W-1:0]);
+      // A readable status that ranks above ECC_ERROR is kept
+      if (slice_uncorrectable != '0) begin
+        if (slice_uncorrectable[0] || raw_rec.status inside {ST_OK, ST_DECODE_FAIL, ST_CRC_ERROR}) begin
+          kept_rec.status = ST_ECC_ERROR;
+        end
+        kept_rec.ring = RING_W'(read_index_s1_q[INDEX_W-1-:RING_BITS]);
+      end
+    end
+
+    // Fields of the low slice, which holds status, code and generation
+    assign read_rec        = REC_W'(kept_rec);
+    assign read_code_used  = !slice_uncorrectable[0] && raw_rec.generation != '0;
+    assign read_code_id    = raw_rec.code_id;
+    assign read_code_gen   = raw_rec.generation;
+    assign read_desc_index = kept_rec.desc_index;
+  end else begin : g_plain
+    assign read_rec        = read_pad[REC_W-1:0];
+    assign read_code_used  = 1'b0;
+    assign read_code_id    = '0;
+    assign read_code_gen   = '0;
+    assign read_desc_index = '0;
+  end
+
+  // Hold the offer until the completion queue takes it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_valid_q <= 1'b0;
+    end else begin
+      if (read_valid_s1_q) out_valid_q <= 1'b1;
+      else if (retire_handshake) out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_s1_q) begin
+      out_ring_q      <= read_index_s1_q[INDEX_W-1-:RING_BITS];
+      out_rec_q       <= read_rec;
+      out_discard_q   <= read_discard_s1_q;
+      out_code_used_q <= read_code_used;
+      out_code_id_q   <= read_code_id;
+      out_code_gen_q  <= read_code_gen;
+    end
+  end
+
+  assign rob_cq_valid      = out_valid_q;
+  assign rob_cq_ring       = out_ring_q;
+  assign rob_cq_rec        = out_rec_q;
+  assign rob_cq_discard    = out_discard_q;
+
+  // Release the code generation with the record
+  assign rob_code_job_done = retire_handshake && out_code_used_q;
+  assign rob_code_job_id   = out_code_id_q;
+  assign rob_code_job_gen  = out_code_gen_q;
+
+  // Log corrected and uncorrectable records
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_valid_q <= 1'b0;
+    end else begin
+      if (read_valid_s1_q && (slice_corrected != '0 || slice_uncorrectable != '0)) begin
+        log_valid_q <= 1'b1;
+      end else if (log_rob_ready) begin
+        log_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (read_valid_s1_q && !log_valid_q) begin
+      log_event_q.kind       <= (slice_uncorrectable != '0) ? FK_RAM_UNCORR : FK_RAM_CORRECTED;
+      log_event_q.source     <= MEM_ROB;
+      log_event_q.core       <= '0;
+      log_event_q.addr       <= 16'(read_index_s1_q);
+      log_event_q.ring       <= RING_W'(read_index_s1_q[INDEX_W-1-:RING_BITS]);
+      log_event_q.desc_index <= read_desc_index;
+    end
+  end
+
+  assign rob_log_valid = log_valid_q;
+  assign rob_log_event = log_event_q;
+
+endmodule
