@@ -3,7 +3,7 @@
 BUILD ?= build
 SEED ?= 1
 
-.PHONY: ci lint test elab formal model coverage mutants montecarlo vectors synth pnr clean
+.PHONY: ci lint test elab elab-all formal model coverage mutants montecarlo vectors synth pnr clean
 
 ci:
 	@rm -f $(BUILD)/results/*.txt
@@ -23,6 +23,9 @@ test:
 
 elab:
 	@scripts/elab.sh $(BUILD)
+
+elab-all:
+	@ELAB_BUILDS="default no_encoder no_arq no_stats" scripts/elab.sh $(BUILD)
 
 formal:
 	@dv/formal/run.sh $(BUILD)/formal

@@ -18,7 +18,7 @@ macros=""
 for f in "$platform"/fakeram*.lib "$platform"/fakeregfile*.lib; do
   macros="$macros read_liberty -lib $f;"
 done
-for name in default no_encoder no_arq no_stats; do
+for name in ${ELAB_BUILDS:-default}; do
   echo "elab: $name"
   script="$out/elab_$name.ys"
   cat >"$script" <<YS

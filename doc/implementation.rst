@@ -1,0 +1,256 @@
+Implementation
+==============
+
+Caroni-LDPC is synthesized and laid out with the OpenROAD flow scripts on the
+ASAP7 PDK at 600 MHz (1667 ps, the ASAP7 time unit being the picosecond). One
+flow configuration (``syn/config.mk``) and one set of constraints
+(``syn/constraints.sdc``) serve every block. The top module and the lane count
+are parameters of the run, so the full design, a single decoder core and the
+shared units are built from the same files.
+
+Two make targets drive the flow:
+
+- ``make synth`` synthesizes the full-size design and times the netlist at the
+  slow corner.
+- ``make pnr`` places and routes blocks one by one through detailed routing
+  and times them at the slow and fast corners with extracted parasitics. The
+  decoder core is routed at a reduced ``LANES`` because a 256-lane core does not
+  route within the memory of a 24 GB machine.
+
+Setup
+-----
+
+The flow must be installed and ``FLOW_HOME`` must point at its ``flow``
+folder. Yosys (with the slang front end) and OpenROAD must be on ``PATH``.
+Platform files are read from ``$FLOW_HOME/platforms/asap7`` at run time and are
+never copied into the repository. A check that cannot run (missing tool, file
+list or source) ends with a ``FAIL`` line.
+
+Running
+-------
+
+Both scripts take the build folder as their only argument (``build/synth``
+and ``build/pnr`` from make) and read the run selection from the environment.
+
+.. list-table::
+   :header-rows: 1
+
+   * - variable
+     - default
+     - meaning
+   * - ``DESIGN``
+     - ``crn_top``
+     - top module synthesized by ``make synth``
+   * - ``LANES``
+     - 256
+     - lanes per decoder core, passed to the top module as a parameter
+   * - ``FILELIST``
+     - ``rtl/crn_top.f`` (``rtl/core/core.f`` for ``crn_dec_core``)
+     - source list, one path a line relative to the repository
+   * - ``PATH_COUNT``
+     - 10
+     - paths and register groups listed in the synthesis summary
+   * - ``PNR_BLOCKS``
+     - the core at 32 lanes and every shared unit
+     - blocks laid out by ``make pnr``, each as ``module`` or ``module:LANES``
+   * - ``PNR_TIMEOUT_HOURS``
+     - 4
+     - limit for the flow of one block, after which the block fails
+
+For example, the decoder core alone at full size is timed with::
+
+   DESIGN=crn_dec_core LANES=256 syn/run_synth.sh build/synth
+
+and a single block is laid out with::
+
+   PNR_BLOCKS=crn_dec_core:32 make pnr
+
+The default block list is the decoder core at 32 lanes followed by
+``crn_ctrl``, ``crn_dma_rd``, ``crn_dma_wr``, ``crn_code_table``,
+``crn_code_store``, ``crn_ingress``, ``crn_dispatch`` and ``crn_rob``, each at
+its default parameters. The blocks run one after another to keep the memory
+of the run within the machine.
+
+Every run writes ``result.txt`` in its build folder with one ``PASS`` or
+``FAIL`` line per block. ``make synth`` fails when the worst setup slack at the
+slow corner is negative. ``make pnr`` fails a block that has an unrouted net, a
+router DRC violation, or negative setup or hold slack at either corner.
+
+Flow configuration
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - setting
+     - value
+     - reason
+   * - ``SYNTH_HDL_FRONTEND``
+     - ``slang``
+     - the RTL uses SystemVerilog packages and packed structs
+   * - ``SYNTH_ARGS``
+     - ``-noabc``
+     - logic is mapped once, by the flow's own ABC pass against the Liberty
+       cells
+   * - ``ADDER_MAP_FILE``
+     - empty
+     - adders go through the generic mapping
+   * - ``CORNER``, ``CORNERS``
+     - ``WC``, ``WC BC``
+     - optimization at the slow corner, sign-off at both
+   * - ``CORE_UTILIZATION``
+     - 40 percent
+     - room for the RAM macros and their halos
+   * - ``PLACE_DENSITY``
+     - 0.60
+     - platform default
+   * - ``MACRO_PLACE_HALO``
+     - 2 by 2 um
+     - keeps standard cells clear of macro pins
+
+The flow refuses arrays over 4,096 bits, so the RAM wrappers
+(``crn_ram_1p`` and ``crn_ram_1r1w``) tile larger arrays onto the platform
+``fakeram7`` and ``fakeregfile`` macros. All twelve shapes the wrappers can pick
+are listed in ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. Their Liberty views
+are single-corner, so the same views are used at both corners.
+
+Constraints
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - constraint
+     - value
+   * - clock ``clk``
+     - 1667 ps, ideal with 350 ps latency before clock tree synthesis
+   * - virtual clock ``clk_io``
+     - 1667 ps with 350 ps latency, reference for every port delay
+   * - input delay, maximum and minimum
+     - 500 ps and 20 ps on every input except ``clk`` and ``rst_n``
+   * - output delay, maximum and minimum
+     - 500 ps and 0 ps on every output
+   * - input drive
+     - ``BUFx2_ASAP7_75t_R``
+   * - output load
+     - 2 fF
+
+Every block port is driven or sampled by a flop in a neighbouring unit, so
+each side gets 30 percent of the period. That flop hangs on the same clock
+tree, so the port delays are taken from a virtual clock that carries the
+expected insertion delay of the tree (350 ps, while the tree of a 32-lane core
+spans 340 to 530 ps at the slow corner). If the ports were timed against the clock at the pin instead, every
+input would receive a chain of hold buffers once the tree is built, and those
+chains would then fail setup. The reset is handled in two ways:
+
+- In ``crn_top``, ``rst_n`` comes straight from the pad and is released
+  through ``crn_rst_sync``, so the port is a false path. This is the only
+  timing exception.
+- Every other block receives the synchronized reset, which is timed as
+  recovery and removal with the same budget as a data input.
+
+Before placement the reset is one unbuffered net to every flop, so the
+synthesis timing run disables recovery and removal checks and times data pins
+only. The layout run times them.
+
+Results
+-------
+
+The synthesis summary (``summary_<module>_lanes<LANES>.txt``) gives the cell
+count and two sets of figures at the slow corner, both with an ideal clock and
+no wire load. The first is for the netlist as synthesized. Synthesis leaves
+nets of high fanout (RAM enables in particular) on small drivers, so the
+second set is taken after ``repair_design``, the slew and load repair that the
+floorplan step also runs, and ``make synth`` judges that second set. Each set
+lists the worst slack, the total negative slack, the worst paths, and the
+worst path of each register group among the 5,000 worst endpoints, with the
+logic levels between the launching flop or port and the endpoint.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - ``LANES``
+     - target
+     - cells
+     - WNS WC (ps)
+     - TNS WC (ps)
+     - WNS BC (ps)
+     - result
+   * - ``crn_dec_core``, as synthesized
+     - 256
+     - ``make synth`` with ``DESIGN=crn_dec_core``
+     - 358,910
+     - -476.1
+     - -10,588.9
+     - not timed
+     - 147 failing endpoints
+   * - ``crn_dec_core``, after ``repair_design``
+     - 256
+     - ``make synth`` with ``DESIGN=crn_dec_core``
+     - 358,910
+     - 0 (worst slack +104.3)
+     - 0
+     - not timed
+     - pass
+   * - ``crn_dec_core``, routed
+     - 32
+     - ``make pnr``
+     - 52,262 after synthesis
+     - not measured
+     - not measured
+     - not measured
+     - detailed routing not yet completed
+   * - ``crn_top``
+     - 256
+     - ``make synth``
+     - not measured
+     - not measured
+     - not measured
+     - not measured
+
+Known timing problems
+---------------------
+
+The 256-lane decoder core meets 600 MHz before placement only after its RAM
+enables are buffered, and its worst paths keep about 100 ps of margin for
+wires. The worst register groups are listed below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - start
+     - end
+     - slack as synthesized (ps)
+     - slack after repair (ps)
+     - levels
+   * - ``u_layer_seq.seq_pipe_entry``
+     - channel RAM read-fresh flags in ``u_core_mem.g_chan``
+     - -476.1
+     - 104.3
+     - 20
+   * - ``u_layer_seq.seq_pipe_entry``
+     - channel RAM chip enables in ``u_core_mem.g_chan``
+     - -430.8
+     - 138.0
+     - 19
+   * - ``u_layer_seq.seq_pipe_entry``
+     - accumulator RAM read-fresh flag in ``u_core_mem.u_acc_ram``
+     - -97.0
+     - 379.4
+     - 17
+   * - input ``unld_core_ready``
+     - channel RAM chip enables in ``u_core_mem.g_chan``
+     - -16.7
+     - 443.4
+     - 8
+
+The first three share one cause. The issue decision of ``crn_check_pipe``
+(``issue_p0``) combines the column scoreboard lookup and the message, buffer
+and iteration hazard checks on the entry just read from the layer sequencer.
+In the same cycle it drives the read enables of the channel and accumulator
+RAMs through the port-sharing logic of ``crn_dec_core``, and each enable fans
+out to every macro of its array. Once placed, a 256-lane core spreads these
+macros over a large area, so the remaining margin is unlikely to cover the
+wires. Registering the RAM enables, or taking the hazard checks a stage
+earlier, removes the risk.
