@@ -79,7 +79,7 @@ def main():
     table = pathlib.Path(args.table)
     existing = table.read_text().splitlines() if table.exists() else ["id\tunit\tkind\tfile\tline\told\tnew\ttest"]
     taken = {(row.split("\t")[3], row.split("\t")[4]) for row in existing[1:]}
-    next_id = len(existing)
+    next_id = max([int(row.split("\t")[0][1:]) for row in existing[1:]] + [0]) + 1
 
     rows = candidate_lines([pathlib.Path(f) for f in args.files])
     order = shuffled(rows, args.seed + args.unit)

@@ -97,6 +97,7 @@ module tb_crn_ctrl;
       .LANES(LANES),
       .ENABLE_ENCODER(1'b1),
       .ENABLE_ARQ(1'b0),
+      .ENABLE_STATS(1'b0),
       .NUM_LOG_SOURCES(NUM_LOG_SOURCES)
   ) dut (
       .clk(clk),

@@ -421,7 +421,16 @@ module tb_crn_unload;
       disp_unld_job.result.unsat = UNSAT_W'(unsat);
       full_rate = case_index == 0;
       disp_unld_valid = 1'b1;
-      while (!unld_disp_ready) @(negedge clk);
+      waited = 0;
+      while (!unld_disp_ready && waited < CASE_TIMEOUT) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (!unld_disp_ready) begin
+        $display("FAIL case %0d: unload never ready for a job within %0d cycles", case_index,
+                 CASE_TIMEOUT);
+        failed++;
+      end
       @(negedge clk);
       disp_unld_valid = 1'b0;
 

@@ -1,0 +1,258 @@
+Mutation testing
+================
+
+A mutant is a copy of the source tree in which exactly one RTL line has been
+changed by a simple operator fault, such as ``==`` turned into ``!=`` or a
+``!`` dropped. Each mutant is a deliberate test bug. It is applied only to a
+copy under the build folder, never to the product, and it is run against the
+unit test named for it. The test must fail on the mutant, which shows that the
+test would catch a fault of that kind on that line.
+
+The mutant table
+----------------
+
+The mutants are listed in ``dv/mutants/mutants.tsv``, one row each with the
+unit, whether the line is control or data logic, the file and line, the old
+text, the new text and the test that must catch it. The rows are drawn by
+``scripts/mutants.py``, which takes every candidate line of the unit's files,
+shuffles them once with ``shuf`` from a fixed seed, takes equal numbers of
+control and data lines, and applies the first operator from a fixed list that
+fits the line. A draw names the unit, its test, the number of rows and the
+unit's source files:
+
+.. code-block:: bash
+
+   python3 scripts/mutants.py --unit UNIT --test TEST --count N FILE...
+
+The table is committed before any run. Later draws only add rows. A row leaves
+the table only if its mutant does not build or its line no longer exists, and
+the reason is given here. The specification's target is 30 rows across the
+units. Rows M01 to M15 cover the decoder core and the code memory, M16 to M25
+the DMA engine, the unload unit and the control block, and the remaining units
+are drawn when their own tests pass.
+
+Running the mutants
+-------------------
+
+You run every row with ``make mutants``, or a subset with the runner directly:
+
+.. code-block:: bash
+
+   scripts/mutants.sh build/mutants            # every row
+   scripts/mutants.sh build/mutants code       # the code memory rows
+   MUTANT_IDS="M04 M09" scripts/mutants.sh build/mutants
+
+For each row the runner copies ``rtl``, ``dv``, ``scripts`` and the
+``Makefile`` into ``build/mutants/<id>/tree``. It then finds the old text in
+the named file, as the exact stripped line nearest to the recorded line number
+because the number can drift as the file is edited, and puts the new text in
+its place. The copy must differ from the working tree in exactly one line
+(``mutant.diff`` holds the diff). The row's test then runs inside the copy
+with its own build folder, and its output goes to ``test.log``. The decoder
+core vectors are written once by the reference model and shared by every core
+mutant.
+
+Before the mutants, the runner runs each test once on an unmutated copy
+(``BASELINE_core``, ``BASELINE_code`` and so on). A kill only counts when the
+same test passes on the product. A failing baseline fails the run, and every
+kill by that test counts as a failure.
+
+.. list-table::
+   :header-rows: 1
+
+   * - variable
+     - default
+     - meaning
+   * - ``MUTANT_JOBS``
+     - 4
+     - mutants run at once, each limited to its share of the CPUs
+   * - ``MUTANT_TIMEOUT``
+     - 2400
+     - wall-clock limit of one test run in seconds
+   * - ``MUTANT_IDS``
+     - every row
+     - space-separated row ids to run
+   * - ``SEED``
+     - 1
+     - simulation seed passed to the tests
+
+Every row ends in one of the results below. The runner prints one ``PASS`` or
+``FAIL`` line per row and closes with ``N passed, M failed``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - meaning
+     - counted as
+   * - ``KILLED``
+     - the test ran and reported a failure, including its cycle watchdog or a
+       bound checker's assertion
+     - pass
+   * - ``SURVIVED``
+     - the test passed on the mutant
+     - fail
+   * - ``TIMEOUT``
+     - the wall-clock limit ended the test, which is no kill
+     - fail
+   * - ``ERROR``
+     - the copy differed in more than one line, or the test gave no verdict
+     - fail
+   * - ``NOT_BUILT``
+     - the mutated copy did not compile, which is no kill
+     - listed, the row leaves the table
+   * - ``LINE_GONE``
+     - the old text is no longer in the file
+     - listed, the row leaves the table
+
+The runner writes ``build/mutants/results.tsv`` and updates the committed
+record ``dv/mutants/results.tsv`` with the rows that ran. The record keeps
+the first failing check of each kill, so you can see what caught it.
+
+Results
+-------
+
+The table below is the last run of M01 to M15 (``make mutants``, seed 1).
+Every row built, and every line was found at its recorded number. The line of M05 lies
+in the ``value_of`` function, which has moved from ``crn_check_pipe`` into the
+shared package, and its row follows it. Both baselines passed
+(236 checks on the decoder core, 39 on the code memory).
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - kind
+     - fault
+     - result
+     - first failing check
+   * - M01
+     - control
+     - decode and unload reads enable the other channel buffer
+     - killed
+     - ``z16_mb3_et0_iterations``, unsatisfied check count differs from the
+       model
+   * - M02
+     - control
+     - copy port reads enable the other channel buffer
+     - killed
+     - ``z16_mb3_et0_full``, copy port words differ from the loaded frame
+   * - M03
+     - control
+     - channel parity event needs both sources at once
+     - killed
+     - ``uc1_fixed10_0_fault_chan``, no channel parity event logged
+   * - M04
+     - data
+     - unload finishes only while a sweep word is being checked
+     - killed
+     - ``z16_mb3_et0_iterations``, unload did not finish
+   * - M05
+     - data
+     - ternary message value wrong for the zero and minus codes
+     - killed
+     - ``z16_mb3_et0_iterations``, unsatisfied check count differs from the
+       model
+   * - M06
+     - control
+     - message parity sweep starts only after one is done
+     - killed
+     - ``uc1_fixed10_0_fault_msg_sweep``, no flip was read
+   * - M07
+     - control
+     - unload column count compared inverted
+     - killed
+     - ``z16_mb3_et0_iterations``, unload did not finish
+   * - M08
+     - data
+     - early termination on a changed iteration
+     - killed
+     - ``z16_mb3_et0_iterations``, converged flag differs from the model
+   * - M09
+     - data
+     - sweep reads issued outside the sweep
+     - killed
+     - ``z16_mb3_et0_iterations``, unload did not finish
+   * - M10
+     - data
+     - layer buffer hazard inverted
+     - killed
+     - ``z16_mb3_et0`` cycle watchdog (no end of decode), then assertion
+       ``core_load_other_buffer``
+   * - M11
+     - control
+     - validator walk takes every entry but the last as the last
+     - killed
+     - ``validate valid_z16_mb3``
+   * - M12
+     - control
+     - validator walk takes entries outside the stream state
+     - killed
+     - assertion ``a_finishes`` in the code check checker
+   * - M13
+     - data
+     - parity column flagged on a zero shift instead of a nonzero one
+     - killed
+     - ``validate valid_z16_mb3``
+   * - M14
+     - data
+     - degree-one parity column check inverted
+     - killed
+     - ``validate valid_z16_mb3``
+   * - M15
+     - control
+     - end-of-layer count rule marks only after an earlier mark
+     - killed
+     - ``validate rule3_extra_end``
+
+Rows M16 to M25 were run with ``MUTANT_TIMEOUT=300`` against their unit
+tests (``dv/dma/run.sh``, ``dv/dma/run_unload.sh``, ``dv/ctrl/run.sh``),
+whose baselines take under three minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - result
+     - note
+   * - M16
+     - killed
+     - assertion ``ar_page`` in the read engine checker
+   * - M17
+     - survived
+     - see below
+   * - M18
+     - killed
+     - assertion ``data_stable`` in the read engine checker
+   * - M19
+     - time-out
+     - the unload testbench waits without a cycle limit, see below
+   * - M20
+     - not built
+     - the narrowed cast leaves a width warning, which ``-Wall`` makes an
+       error, so the row leaves the table
+   * - M21 to M25
+     - not counted
+     - the control testbench fails ``reset_values`` on the product, so these
+       kills prove nothing until it passes
+
+Survivors
+---------
+
+M17 survives. It marks an uncorrectable staging-buffer ECC error on the
+burst slots of every other client of the write engine instead of its own.
+It is not equivalent, because the error then reaches the wrong requester, but
+the DMA testbench never injects a staging-buffer ECC error during a write. A
+new test is needed that flips a staging bit under one client while another
+client writes and checks which response carries the error.
+
+M19 ends in a time-out, which is no kill. Its column counter counts down, so
+the unit never takes the next job, and the testbench waits for its ready with
+no cycle limit. A
+cycle watchdog in the unload testbench would turn this into a kill.
+
+A survivor is handled in one of two ways. Either a new test is added in the unit's test folder that fails on the
+mutant and passes on the product, or the mutant is proved equivalent to the
+product with ``eqy`` or ``mcy`` on its module, and the proof is kept beside
+the table. At most two survivors may be waived, each with its reason given in
+this section.

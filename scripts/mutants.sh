@@ -1,0 +1,303 @@
+#!/usr/bin/env bash
+# Mutant runner
+set -u
+# Usage: scripts/mutants.sh [build folder] [UNIT...]
+# Environment: MUTANT_JOBS (default 4), MUTANT_TIMEOUT in seconds (default 2400),
+# MUTANT_IDS (space-separated row ids, default every row), SEED (default 1)
+root=$(cd "$(dirname "$0")/.." && pwd)
+out=${1:-$root/build/mutants}
+shift || true
+units=("$@")
+jobs=${MUTANT_JOBS:-4}
+limit=${MUTANT_TIMEOUT:-2400}
+only=${MUTANT_IDS:-}
+seed=${SEED:-1}
+table=$root/dv/mutants/mutants.tsv
+record=$root/dv/mutants/results.tsv
+mkdir -p "$out"
+out=$(cd "$out" && pwd)
+cd "$root"
+
+if [ ! -s "$table" ]; then
+  echo "FAIL no mutant table at $table"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# Split the cores between the mutants in flight. nproc honours OMP_NUM_THREADS,
+# so this also caps the per-case simulations that each test script starts.
+cores=$(nproc 2>/dev/null || echo 2)
+share=$((cores / jobs))
+[ "$share" -lt 1 ] && share=1
+
+# Pick the rows
+selected() {
+  local id=$1 unit=$2 u
+  if [ -n "$only" ] && [[ " $only " != *" $id "* ]]; then
+    return 1
+  fi
+  [ ${#units[@]} -eq 0 ] && return 0
+  for u in "${units[@]}"; do
+    [ "$u" = "$unit" ] && return 0
+  done
+  return 1
+}
+
+rows=()
+while IFS=$'\t' read -r id unit kind file line old new test; do
+  [ "$id" = id ] && continue
+  [ -z "$id" ] && continue
+  selected "$id" "$unit" && rows+=("$id")
+done <"$table"
+if [ ${#rows[@]} -eq 0 ]; then
+  echo "FAIL no mutant rows selected"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+echo "mutants: ${#rows[@]} rows, $jobs at a time, $limit s limit each, seed $seed"
+
+# Field of one row, by id and column number
+field() {
+  awk -F '\t' -v id="$1" -v col="$2" '$1 == id { print $col; exit }' "$table"
+}
+
+# Copy the working tree without build output or history
+copy_tree() {
+  local dest=$1
+  rm -rf "$dest"
+  mkdir -p "$dest"
+  cp -a rtl dv scripts Makefile "$dest"/
+  find "$dest" -name __pycache__ -type d -prune -exec rm -rf {} +
+}
+
+# Arguments of each unit test script
+test_args() {
+  local test=$1 dir=$2
+  case "$test" in
+    dv/core/run.sh) echo "$dir/build $out/vectors $seed" ;;
+    dv/code/run.sh | dv/dma/run.sh | dv/dma/run_unload.sh | dv/ctrl/run.sh | dv/rx/run.sh) echo "$dir/build $seed" ;;
+    *) return 1 ;;
+  esac
+}
+
+# Vectors from the reference model, shared by every core mutant
+need_vectors=0
+for id in "${rows[@]}"; do
+  [ "$(field "$id" 8)" = dv/core/run.sh ] && need_vectors=1
+done
+if [ "$need_vectors" -eq 1 ] && [ ! -s "$out/vectors/cases.txt" ]; then
+  echo "mutants: writing core vectors to $out/vectors"
+  if ! python3 dv/model/gen_core_vectors.py --out "$out/vectors" >"$out/vectors.log" 2>&1; then
+    tail -5 "$out/vectors.log"
+    echo "FAIL vectors, see $out/vectors.log"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+fi
+
+# Apply one row to a copy: nearest exact match of the stripped old text
+apply_mutant() {
+  python3 - "$@" <<'EOF'
+import sys, pathlib
+path, line, old, new = pathlib.Path(sys.argv[1]), int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = path.read_text().split("\n")
+hits = [i for i, text in enumerate(lines) if text.strip() == old]
+if not hits:
+    print("line gone")
+    sys.exit(3)
+index = min(hits, key=lambda i: (abs(i + 1 - line), i))
+text = lines[index]
+indent = text[: len(text) - len(text.lstrip())]
+lines[index] = indent + new
+path.write_text("\n".join(lines))
+print(f"line {index + 1} (table {line})")
+EOF
+}
+
+# Run one row in its own copy and write its result file
+run_one() {
+  local id=$1
+  local unit kind file line old new test dir result evidence args start rc changed where
+  unit=$(field "$id" 2)
+  kind=$(field "$id" 3)
+  file=$(field "$id" 4)
+  line=$(field "$id" 5)
+  old=$(field "$id" 6)
+  new=$(field "$id" 7)
+  test=$(field "$id" 8)
+  dir=$out/$id
+  start=$(date +%s)
+  rm -rf "$dir/build" "$dir/result.tsv" "$dir/mutant.diff"
+  mkdir -p "$dir"
+
+  finish() {
+    printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$kind" "$1" "$(($(date +%s) - start))" "$2" \
+      >"$dir/result.tsv"
+    echo "mutant $id: $1 after $(($(date +%s) - start)) s${2:+, $2}"
+  }
+
+  copy_tree "$dir/tree"
+  if [[ $id == BASELINE_* ]]; then
+    where="unmutated"
+  else
+    if ! where=$(apply_mutant "$dir/tree/$file" "$line" "$old" "$new"); then
+      finish LINE_GONE "$file: $old"
+      return
+    fi
+    changed=$(diff "$file" "$dir/tree/$file" | grep -c '^[<>]')
+    if [ "$changed" -ne 2 ]; then
+      finish ERROR "$changed changed lines instead of one"
+      return
+    fi
+    diff "$file" "$dir/tree/$file" >"$dir/mutant.diff"
+  fi
+
+  if ! args=$(test_args "$test" "$dir"); then
+    finish ERROR "unknown test command $test"
+    return
+  fi
+  echo "mutant $id: $unit $kind, $file $where, running $test"
+  # shellcheck disable=SC2086
+  (cd "$dir/tree" && OMP_NUM_THREADS=$share timeout -k 60 "$limit" bash "$test" $args) \
+    >"$dir/test.log" 2>&1
+  rc=$?
+
+  # Prefer a failing check over a summary line that only points at a log
+  evidence=$(grep -E '^FAIL' "$dir/test.log" | grep -v -m 1 ' (see ')
+  [ -z "$evidence" ] && evidence=$(grep -m 1 -E '^FAIL' "$dir/test.log")
+  if [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
+    finish TIMEOUT "wall-clock limit of $limit s"
+  elif grep -qE '^FAIL (build|[A-Za-z0-9_]+ \(?build\b)' "$dir/test.log"; then
+    finish NOT_BUILT "$(grep -m 1 -E '^FAIL (build|[A-Za-z0-9_]+ \(?build\b)' "$dir/test.log")"
+  elif [ "$rc" -ne 0 ] && [ -z "$evidence" ] && grep -q 'Assertion failed' "$dir/test.log"; then
+    # A checker stopped the simulation before any verdict line
+    finish KILLED "$(grep -m 1 'Assertion failed' "$dir/test.log" | sed -e 's/^\[[0-9]*\] //')"
+  elif ! grep -qE '^[0-9]+ passed, [0-9]+ failed' "$dir/test.log"; then
+    finish ERROR "no result line (exit $rc), see $dir/test.log"
+  elif [ "$rc" -ne 0 ] && [ -n "$evidence" ]; then
+    # Add the first failed check or assertion behind it
+    local detail
+    detail=$(find "$dir/build" -name '*.log' | sort | xargs grep -l -x -F "$evidence" 2>/dev/null | head -1)
+    [ -z "$detail" ] && detail=$dir/test.log
+    detail=$(awk -v fail="$evidence" '
+      $0 == fail { print first; exit }
+      /^(PASS|FAIL)/ { first = "" }
+      /^  error|Assertion failed/ && first == "" { first = $0 }' "$detail" |
+      sed -e 's/^ *//' -e 's/^\[[0-9]*\] //')
+    if [ -z "$detail" ]; then
+      # Fall back to the log that the failure points at, then to any log
+      local named
+      named=$(sed -n 's/.*see \([^ )]*\.log\).*/\1/p' <<<"$evidence")
+      detail=$( (cat "$named"; find "$dir/build" -name '*.log' | sort | xargs cat) 2>/dev/null |
+        grep -m 1 -E '^  error|Assertion failed' | sed -e 's/^ *//' -e 's/^\[[0-9]*\] //')
+    fi
+    [ -n "$detail" ] && detail=" [$detail]"
+    finish KILLED "${evidence//$out\//}$detail"
+  elif [ "$rc" -eq 0 ] && [ -z "$evidence" ]; then
+    finish SURVIVED "$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$dir/test.log" | tail -1)"
+  else
+    finish ERROR "exit $rc against the log's verdict, see $dir/test.log"
+  fi
+}
+
+# One unmutated run per test command shows that the test passes on the product
+baselines=()
+declare -A base_unit base_test
+for id in "${rows[@]}"; do
+  test=$(field "$id" 8)
+  unit=$(field "$id" 2)
+  [[ " ${base_test[*]} " == *" $test "* ]] && continue
+  base_unit[BASELINE_$unit]=$unit
+  base_test[BASELINE_$unit]=$test
+  baselines+=("BASELINE_$unit")
+done
+
+# Stand-in table rows for the baselines
+base_field() {
+  case "$2" in
+    2) echo "${base_unit[$1]}" ;;
+    8) echo "${base_test[$1]}" ;;
+    *) echo - ;;
+  esac
+}
+
+# Run baselines first, then every row, at most $jobs at a time
+for id in "${baselines[@]}" "${rows[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  if [[ $id == BASELINE_* ]]; then
+    (field() { base_field "$1" "$2"; }; run_one "$id") &
+  else
+    run_one "$id" &
+  fi
+done
+wait
+
+# Tally: a kill passes, a survivor, time-out or error fails
+passed=0
+failed=0
+excluded=()
+broken_tests=""
+summary=$out/results.tsv
+{
+  echo "# Written by scripts/mutants.sh from dv/mutants/mutants.tsv, seed $seed"
+  printf 'id\tunit\tkind\tresult\tseconds\tevidence\n'
+} >"$summary"
+echo "mutants: results"
+for id in "${baselines[@]}" "${rows[@]}"; do
+  if [ ! -s "$out/$id/result.tsv" ]; then
+    printf '%s\t-\t-\tERROR\t0\tno result\n' "$id" >"$out/$id/result.tsv"
+  fi
+  cat "$out/$id/result.tsv" >>"$summary"
+  result=$(cut -f 4 "$out/$id/result.tsv")
+  if [[ $id == BASELINE_* ]]; then
+    if [ "$result" = SURVIVED ]; then
+      echo "PASS $id: test passes on the unmutated tree"
+      passed=$((passed + 1))
+    else
+      echo "FAIL $id: $result on the unmutated tree, see $out/$id/test.log"
+      failed=$((failed + 1))
+      broken_tests+=" ${base_test[$id]} "
+    fi
+    continue
+  fi
+  case "$result" in
+    KILLED)
+      # A kill by a test that fails on the product proves nothing
+      if [[ $broken_tests == *" $(field "$id" 8) "* ]]; then
+        echo "FAIL $id killed, but its test also fails on the unmutated tree"
+        failed=$((failed + 1))
+      else
+        echo "PASS $id killed"
+        passed=$((passed + 1))
+      fi
+      ;;
+    NOT_BUILT | LINE_GONE)
+      echo "---- $id $result, leaves the table"
+      excluded+=("$id")
+      ;;
+    *)
+      echo "FAIL $id $result"
+      failed=$((failed + 1))
+      ;;
+  esac
+done
+[ ${#excluded[@]} -gt 0 ] && echo "mutants: not counted: ${excluded[*]}"
+
+# Keep the committed record of the rows that ran, and the other rows' last result
+{
+  head -2 "$summary"
+  {
+    if [ -s "$record" ]; then
+      grep -v -E $'^(#|id\t)' "$record" | while IFS=$'\t' read -r id rest; do
+        [ -s "$out/$id/result.tsv" ] && [[ " ${baselines[*]} ${rows[*]} " == *" $id "* ]] && continue
+        printf '%s\t%s\n' "$id" "$rest"
+      done
+    fi
+    tail -n +3 "$summary"
+  } | sort -t $'\t' -k 1,1
+} >"$record.new" && mv "$record.new" "$record"
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
