@@ -3,7 +3,7 @@
 BUILD ?= build
 SEED ?= 1
 
-.PHONY: ci lint test elab elab-all formal model coverage mutants montecarlo vectors synth pnr clean
+.PHONY: ci lint test elab elab-all formal model mutants montecarlo vectors synth pnr clean
 
 ci:
 	@rm -f $(BUILD)/results/*.txt
@@ -34,10 +34,10 @@ model:
 	@dv/murphi/run.sh $(BUILD)/murphi
 
 montecarlo:
-	@python3 dv/model/montecarlo.py --out results/montecarlo.txt
+	@python3 dv/model/montecarlo.py --out $(BUILD)/montecarlo.txt
 
 mutants:
-	@scripts/mutants.sh $(BUILD)/mutants
+	@scripts/mutants.sh $(BUILD)/mutants $(UNITS)
 
 synth:
 	@syn/run_synth.sh $(BUILD)/synth

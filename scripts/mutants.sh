@@ -172,6 +172,9 @@ run_one() {
   elif [ "$rc" -ne 0 ] && [ -z "$evidence" ] && grep -q 'Assertion failed' "$dir/test.log"; then
     # A checker stopped the simulation before any verdict line
     finish KILLED "$(grep -m 1 'Assertion failed' "$dir/test.log" | sed -e 's/^\[[0-9]*\] //')"
+  elif [ "$rc" -ne 0 ] && [ -n "$evidence" ] && ! grep -qE '^[0-9]+ passed, [0-9]+ failed' "$dir/test.log"; then
+    # Failed checks, then a checker stopped the simulation before the summary
+    finish KILLED "$evidence"
   elif ! grep -qE '^[0-9]+ passed, [0-9]+ failed' "$dir/test.log"; then
     finish ERROR "no result line (exit $rc), see $dir/test.log"
   elif [ "$rc" -ne 0 ] && [ -n "$evidence" ]; then

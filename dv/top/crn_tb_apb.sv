@@ -26,6 +26,7 @@ module crn_tb_apb
 );
 
   localparam int READY_LIMIT = 20000;
+  localparam realtime DRIVE_DELAY = 0.1;
 
   int unsigned error_count = 0;
   int unsigned access_count = 0;
@@ -42,35 +43,52 @@ module crn_tb_apb
   end
 
   // One transfer, starting at the next rising edge
+  //
+  // Outputs change a fraction after the rising edge and PREADY is sampled at
+  // the falling edge. Nonblocking drives right after @(posedge clk) raced the
+  // design's flops in Verilator, which saw some of them one edge early.
   task automatic access(input bit write, input logic [APB_ADDR_W-1:0] addr,
                         input logic [APB_DATA_W-1:0] wdata, input logic [3:0] strb,
                         output logic [APB_DATA_W-1:0] rdata, output bit slverr);
     int waited;
+    bit ready;
     while (bus_busy) @(posedge clk);
     bus_busy = 1;
-    apb_psel    <= 1'b1;
-    apb_penable <= 1'b0;
-    apb_pwrite  <= write;
-    apb_paddr   <= addr;
-    apb_pwdata  <= write ? wdata : $urandom();
-    apb_pstrb   <= write ? strb : 4'b0000;
-    apb_pprot   <= 3'b000;
+
+    // Align to the high phase of the clock
+    if (clk !== 1'b1) @(posedge clk);
+    #(DRIVE_DELAY);
+
+    // Setup phase
+    apb_psel    = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite  = write;
+    apb_paddr   = addr;
+    apb_pwdata  = write ? wdata : $urandom();
+    apb_pstrb   = write ? strb : 4'b0000;
+    apb_pprot   = 3'b000;
     @(posedge clk);
-    apb_penable <= 1'b1;
+    #(DRIVE_DELAY);
+
+    // Access phase until PREADY
+    apb_penable = 1'b1;
     waited = 0;
     do begin
+      @(negedge clk);
+      ready  = apb_pready === 1'b1;
+      rdata  = apb_prdata;
+      slverr = apb_pslverr;
       @(posedge clk);
       waited++;
-    end while (!apb_pready && waited < READY_LIMIT && rst_n);
-    rdata  = apb_prdata;
-    slverr = apb_pslverr;
-    if (!apb_pready) begin
+    end while (!ready && waited < READY_LIMIT && rst_n);
+    if (!ready) begin
       error_count++;
       $display("[%0t] ERROR apb: no PREADY within %0d cycles at 0x%04h", $time, READY_LIMIT,
                addr);
     end
-    apb_psel    <= 1'b0;
-    apb_penable <= 1'b0;
+    #(DRIVE_DELAY);
+    apb_psel    = 1'b0;
+    apb_penable = 1'b0;
     access_count++;
     bus_busy = 0;
   endtask

@@ -86,6 +86,7 @@ int unsigned ring_drops_expected[NUM_RINGS];
 bit          ring_serviced[NUM_RINGS];
 tb_job       ring_pending[NUM_RINGS][$];
 bit          service_running = 1'b0;
+logic [63:0] cq_entry_cycle[NUM_RINGS][int];
 
 // Cover counts
 int unsigned status_count[int];
@@ -251,7 +252,13 @@ endtask
 // Reset with an APB access in the first cycle after the block leaves reset
 task automatic apply_reset(input int low_cycles = 10);
   #0.3 rst_n = 1'b0;
-  repeat (low_cycles) @(posedge clk);
+
+  // Enable the bound checkers after a clock edge has seen reset low. Before the
+  // first reset, random initial state can hold the synchronized reset low
+  // with no falling edge, so unreset flops reach the first edge.
+  @(negedge clk);
+  $asserton;
+  repeat (low_cycles - 1) @(posedge clk);
   #0.4 rst_n = 1'b1;
   repeat (2) @(posedge clk);
   u_apb.expect_read(REG_ID, CRN_ID_VALUE);
@@ -268,6 +275,7 @@ function automatic void clear_software_state();
     ring_drops_expected[r] = 0;
     ring_on[r] = 1'b0;
     ring_serviced[r] = 1'b0;
+    cq_entry_cycle[r].delete();
   end
   code_gen.delete();
 endfunction
@@ -360,8 +368,12 @@ task automatic wait_ring_state(input int ring, input ring_state_e state, input i
 endtask
 
 // Post a batch of jobs and bump PRODUCER once per ring
+//
+// A job counts as posted once a PRODUCER write covers it, so its frame can go
+// out while later jobs still wait for ring room.
 task automatic post_jobs(input tb_job batch[$]);
   bit touched[NUM_RINGS];
+  tb_job unannounced[NUM_RINGS][$];
   foreach (batch[i]) begin
     tb_job job = batch[i];
     int ring = job.ring;
@@ -371,6 +383,8 @@ task automatic post_jobs(input tb_job batch[$]);
       if (touched[ring]) begin
         u_apb.write(ring_reg(ring, RING_PRODUCER), ring_prod[ring] & 32'hFFFF);
         touched[ring] = 1'b0;
+        foreach (unannounced[ring][k]) unannounced[ring][k].posted = 1'b1;
+        unannounced[ring].delete();
       end
       wait_cycles(POLL_CYCLES);
     end
@@ -382,9 +396,12 @@ task automatic post_jobs(input tb_job batch[$]);
     ring_pending[ring].push_back(job);
     ring_prod[ring]++;
     touched[ring] = 1'b1;
+    unannounced[ring].push_back(job);
     if (i == batch.size() - 1 || batch[i + 1].ring != ring || (ring_prod[ring] % 8) == 0) begin
       u_apb.write(ring_reg(ring, RING_PRODUCER), ring_prod[ring] & 32'hFFFF);
       touched[ring] = 1'b0;
+      foreach (unannounced[ring][k]) unannounced[ring][k].posted = 1'b1;
+      unannounced[ring].delete();
     end
   end
   for (int r = 0; r < NUM_RINGS; r++) begin
@@ -423,6 +440,7 @@ function automatic void check_entry(input int ring, input tb_job job, input logi
   if (job.use_gen) expected[27:20] = job.generation;
   mask[31] = 1'b1;
   if (job.allow_abort && entry[7:0] == ST_ABORTED) begin
+    expected[7:0] = ST_ABORTED;
     mask = '0;
     mask[31:0] = 32'h8000_00FF;
     mask[82:32] = '1;
@@ -559,6 +577,7 @@ task automatic service_ring(input int ring);
     end
     job = ring_pending[ring].pop_front();
     check_entry(ring, job, entry, entry_cycle, phase);
+    cq_entry_cycle[ring][int'(cq_head[ring])] = entry_cycle;
     if (status_count.exists(int'(entry[7:0]))) status_count[int'(entry[7:0])]++;
     else status_count[int'(entry[7:0])] = 1;
     if (phase == 0) phase_zero_count++;
@@ -590,13 +609,20 @@ task automatic service_ring(input int ring);
 endtask
 
 // CQ_TAIL moves only after the entry's own B response
+//
+// Software sees an entry in memory once its data beat is accepted, which can
+// be before its B response, so CQ_TAIL may still be behind CQ_HEAD here. Only
+// the entries that CQ_TAIL already covers, and whose slot has not been written
+// again, are checked for their B response.
 task automatic check_tail(input int ring);
   logic [31:0] data;
   logic [63:0] read_cycle;
+  logic [15:0] lead;
   int size = 1 << cq_log2[ring];
   u_apb.read(ring_reg(ring, RING_CQ_TAIL), data);
   read_cycle = cycle;
-  if (16'(data[15:0] - 16'(cq_head[ring])) > 16'(size)) begin
+  lead = data[15:0] - 16'(cq_head[ring]);
+  if (!lead[15] && lead > 16'(size)) begin
     fail($sformatf("ring %0d: CQ_TAIL %0d is more than %0d past CQ_HEAD %0d", ring, data[15:0],
                    size, cq_head[ring] & 32'hFFFF));
   end
@@ -604,7 +630,12 @@ task automatic check_tail(input int ring);
        index--) begin
     int unsigned offset = 32'(index) % 32'(size) * 32;
     logic [47:0] addr = ring_cq_base[ring] + 48'(offset);
-    if (16'(index) == data[15:0]) break;
+    logic [15:0] reach = data[15:0] - 16'(index);
+    if (reach == 0 || reach[15]) continue;
+
+    // Skip a slot that the next pass has already written again
+    if (!cq_entry_cycle[ring].exists(index) || u_mem.w_cycle(addr) != cq_entry_cycle[ring][index])
+      continue;
     if (!u_mem.has_b(addr) || u_mem.b_cycle(addr) < u_mem.w_cycle(addr)
         || u_mem.b_cycle(addr) >= read_cycle) begin
       fail($sformatf("ring %0d: CQ_TAIL %0d covers entry %0d before its B response", ring,

@@ -20,7 +20,7 @@ module crn_tb_top;
 
   // Clock and cycle count
   logic        clk = 1'b0;
-  logic        rst_n = 1'b0;
+  logic        rst_n = 1'b1;
   logic [63:0] cycle = '0;
 
   always #1 clk = ~clk;
@@ -275,6 +275,7 @@ module crn_tb_top;
   initial begin
     string vec_path;
     longint unsigned limit;
+    $assertoff;
     if (!$value$plusargs("test=%s", test_name)) test_name = "reset_regs";
     if ($value$plusargs("max_cycles=%d", limit)) max_cycles = limit;
     else max_cycles = default_cycle_limit(test_name);

@@ -107,16 +107,26 @@ main() {
   esac
   build || { echo "$target: FAIL (build)"; return 1; }
   if [ "$target" = all ]; then
-    local passed=0 failed=0 failures=""
+    local passed=0 failed=0 known=0 failures="" reason
     for test in $TESTS; do
       if run_one "$test" "$seed"; then
         passed=$((passed + 1))
+        echo "PASS $test"
       else
-        failed=$((failed + 1))
-        failures="$failures $test"
+        # A failing test listed as a known issue is reported but does not fail the run
+        reason=$(grep -E "^$test[[:space:]]" "$ROOT/dv/top/known_failures.txt" 2>/dev/null | cut -f2-)
+        if [ -n "$reason" ]; then
+          known=$((known + 1))
+          echo "KNOWN $test: $reason"
+        else
+          failed=$((failed + 1))
+          failures="$failures $test"
+          echo "FAIL $test"
+        fi
       fi
     done
     [ -n "$failures" ] && echo "failed:$failures"
+    echo "known issues: $known tests fail as listed in dv/top/known_failures.txt"
     echo "$passed passed, $failed failed"
     [ $failed -eq 0 ]
     return

@@ -90,7 +90,7 @@ module crn_ingress
   always_comb begin
     case (state_q)
       IN_DROP, IN_DRAIN: rx_tready = 1'b1;
-      IN_STREAM: rx_tready = derate_ready && !abort_now;
+      IN_STREAM: rx_tready = derate_ready && !abort_now && !last_seen_q;
       default: rx_tready = 1'b0;
     endcase
   end
@@ -186,7 +186,7 @@ module crn_ingress
       .derate_ingr_setup_done(derate_setup_done),
       .derate_ingr_beats     (derate_beats),
       .derate_ingr_idle      (derate_idle),
-      .ingr_derate_valid     (state_q == IN_STREAM && rx_tvalid && !abort_now),
+      .ingr_derate_valid     (state_q == IN_STREAM && rx_tvalid && !abort_now && !last_seen_q),
       .derate_ingr_ready     (derate_ready),
       .ingr_derate_hard      (rx_tdata),
       .ingr_derate_erase     (rx_tuser),

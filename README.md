@@ -1,0 +1,131 @@
+# Caroni-LDPC
+
+Caroni-LDPC is a hard-input QC-LDPC decoder subsystem for the receive side of
+a laser-communication modem ASIC. Frames arrive on a 64-bit line stream with a
+per-bit erasure flag, are decoded by up to four layered Gallager-E decoder
+cores, and leave as decoded information in memory with one completion entry
+per job. Software drives the block through eight descriptor rings and an APB4
+register block. The RTL is SystemVerilog for one 600 MHz clock on ASAP7.
+
+```
+ APB4 ──► crn_ctrl: registers, 8 rings, completion queues, irq, fault log ──► irq
+              │ descriptors                              ▲ completions
+              ▼                                          │
+ AXI4-S ─► crn_ingress ─► crn_derate ─► load bus ─► crn_dec_core x4 ─► crn_unload ─► crn_rob
+ (line)                                  ▲  per-beat     │ ▲        (pack, CRC-32,   (32 entries
+                                         │  arbitration  │ └ crn_code_store /       per ring)
+                                  crn_mem_src            │   crn_layer_seq
+                                         │               ▼
+ AXI4 ◄──────────────────────── crn_dma_rd / crn_dma_wr (descriptors, memory frames,
+ manager                         decoded data, saved copies, completion entries)
+```
+
+## Features
+
+- Four decoder cores (`NUM_CORES`), each decoding one frame with Z lanes in
+  parallel (`LANES` = 256), layered Gallager-E with ternary messages, a
+  per-iteration weight table, early termination and an undecided state for
+  erased positions.
+- Second phase of layer l overlapping the first phase of layer l+1, a column
+  scoreboard that stalls on hazards, a two-stage cyclic shifter for any Z
+  that is a multiple of 4 from 16 to 256, and double-buffered channel stores.
+- Codes loaded at run time: 16 resident codes in a 12,288-entry SECDED code
+  pool, validation of every rule on commit, generations so that a code can be
+  reloaded with frames of the old one in flight.
+- Line ingress with frame acceptance, drops, length checks and
+  de-rate-matching of shortened and punctured positions. Frames from memory.
+- Output packing of the information or the whole codeword, CRC-32 check and
+  corrected-bit count, saved channel copies on failure.
+- 256-bit AXI4 manager with 32 read bursts and 16 write bursts in flight,
+  bursts that never cross 4 KB, SLVERR and DECERR handling.
+- Reorder buffer with 32 entries per ring, completions in descriptor order per
+  ring, written only after the job's data writes have their responses.
+- Parity on every core RAM word with a post-decode sweep, SECDED on shared
+  RAMs, per-core watchdog, fault log and core service control.
+
+The interface specification is `doc/interface.rst`. The units and their
+interfaces are in `doc/microarchitecture.rst`, and the C register header is
+`sw/crn_regs.h`.
+
+## Status
+
+This release decodes line and memory frames on the decoder cores with the
+receive path, DMA, control and code memory around them. These parts of the
+specification are not built yet, and their jobs complete as the
+specification says for a build without them:
+
+- the encoder, rate matcher and transmit egress (TX jobs complete
+  UNSUPPORTED, `tx_tvalid` stays low, CAPABILITY[16] reads 0);
+- the ARQ combiner (jobs with combine set complete UNSUPPORTED,
+  CAPABILITY[17] reads 0);
+- fault recovery: a core fault completes its job with CORE_FAULT instead of a
+  re-decode on another core, and the spare channel buffer does not exist;
+- the statistics counters (STATS registers read 0). The per-frame
+  corrected-bit count in the completion entry is built.
+
+## Running
+
+The test command is:
+
+```
+bash .ci/run
+```
+
+It installs the Python packages of `dv/model/requirements.txt`, checks that
+Verilator, slang, Yosys and Python are present, and runs `make ci`, which runs
+`make lint`, `make test` and `make elab` and ends with one line
+`N passed, M failed`. Other targets:
+
+| target | what it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on the default build and each build with one option off (`rtl/build_*.f`) |
+| `make test` | model self-test, vector check, unit testbenches, decoder-core vectors, top-level tests |
+| `make elab` | Yosys elaboration of each build with checks for latches, loops and driver faults |
+| `make formal` | SymbiYosys proofs under `dv/formal` |
+| `make model` | the Murphi models of `doc/protocol_models.rst` (needs the Debian package rumur) |
+| `make mutants` | the mutant table of `doc/mutants.rst` |
+| `make montecarlo` | BSC Monte Carlo of the use case 1 code |
+| `make synth`, `make pnr` | the OpenROAD flow of `doc/implementation.rst` |
+
+## Measured results
+
+Figures are in cycles of the 600 MHz clock and come from the make target
+named in each row. Timing figures are from synthesis only, because no block
+has completed layout yet.
+
+| figure | target | measured | target that measured it |
+|---|---|---|---|
+| use case 1: information throughput, rate-13/16 code, N = 32,768, Z = 256, 480 circulants, ten iterations, back-to-back line frames, four cores | at least 10 Gb/s | 12.77 Gb/s (12 frames, 319,488 bits in 15,017 cycles) | `make test`, top-level test `uc1_throughput` |
+| use case 2: last input beat to last output beat, ten iterations, idle core | at most 7,500 cycles | 4,986 cycles | `make test`, top-level test `uc2_latency` |
+| one decode of the use case 1 code, ten iterations, start to unload done | at most 6,389 cycles | 5,015 cycles, no stall of any cause | `make test`, decoder-core suite |
+| DMA bursts in flight | 32 reads, 16 writes | 32 reads, 16 writes | `make test`, DMA suite |
+| unload of 128 columns at Z = 256 | about 135 cycles | 136 cycles | `make test`, unload suite |
+| decoder core at 256 lanes, slow corner, ideal clock | no negative slack | 358,910 cells; worst slack -476.1 ps as synthesized, +104.3 ps after `repair_design` | `DESIGN=crn_dec_core LANES=256 make synth` |
+| protocol models | no error, counterexamples where expected | 7 of 7 configurations as expected | `make model` |
+| proofs | pass | 5 of 5 pass (the dispatch proof is bounded at depth 16) | `make formal` |
+
+BSC Monte Carlo of the use case 1 code at ten iterations without early
+termination, 256 frames a point, information bits (`make montecarlo`):
+
+| crossover p | frame error rate | bit error rate | frames not converged |
+|---|---|---|---|
+| 0.004 | 3.9e-3 | 5.9e-7 | 1 |
+| 0.006 | 0 | 0 | 5 |
+| 0.008 | 3.9e-3 | 2.6e-6 | 6 |
+| 0.010 | 3.1e-2 | 3.7e-4 | 21 |
+| 0.012 | 6.3e-1 | 7.6e-3 | 173 |
+
+## Known issues
+
+KNOWN_ISSUES
+
+## Repository
+
+| folder | contents |
+|---|---|
+| `rtl/` | the design, file lists `crn_top.f` and `build_*.f`, lint waivers |
+| `dv/` | reference model, testbenches, bound checkers, proofs, Murphi models, mutants, team codes (`dv/tests/cases`) |
+| `doc/` | specification, microarchitecture, verification plan, design review, protocol models, implementation, mutants |
+| `syn/` | flow configuration, constraints and scripts |
+| `sw/` | C register header |
+| `scripts/` | lint, elaboration, test, mutant and header scripts |
