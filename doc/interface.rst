@@ -1008,6 +1008,11 @@ The outcome where two requests meet on one resource is fixed as follows.
    * - CQ_HEAD write and a completion write
      - both take effect. Room freed by the head write is used from at most
        three cycles after the write
+   * - software reading an entry by its phase bit and CQ_TAIL
+     - an entry can be visible in memory before CQ_TAIL covers it, because
+       CQ_TAIL moves after the entry's B response. CQ_HEAD may then be written
+       up to the number of entries in flight past CQ_TAIL for a short time.
+       The queue writes no further entry until CQ_TAIL has caught up
    * - two core faults in one cycle
      - both are logged, the lower core number first, and each job is handled
        on its own

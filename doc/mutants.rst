@@ -28,8 +28,8 @@ The table is committed before any run. Later draws only add rows. A row leaves
 the table only if its mutant does not build or its line no longer exists, and
 the reason is given here. The specification's target is 30 rows across the
 units. Rows M01 to M15 cover the decoder core and the code memory, M16 to M25
-the DMA engine, the unload unit and the control block, and the remaining units
-are drawn when their own tests pass.
+the DMA engine, the unload unit and the control block, M26 to M30 the receive
+path, and M31 replaces M20.
 
 Running the mutants
 -------------------
@@ -205,9 +205,9 @@ shared package, and its row follows it. Both baselines passed
      - killed
      - ``validate rule3_extra_end``
 
-Rows M16 to M25 were run with ``MUTANT_TIMEOUT=300`` against their unit
-tests (``dv/dma/run.sh``, ``dv/dma/run_unload.sh``, ``dv/ctrl/run.sh``),
-whose baselines take under three minutes.
+Rows M16 to M31 were run with ``MUTANT_TIMEOUT=600`` against their unit
+tests (``dv/dma/run.sh``, ``dv/dma/run_unload.sh``, ``dv/ctrl/run.sh`` and
+``dv/rx/run.sh``), whose baselines all passed.
 
 .. list-table::
    :header-rows: 1
@@ -225,16 +225,26 @@ whose baselines take under three minutes.
      - killed
      - assertion ``data_stable`` in the read engine checker
    * - M19
-     - time-out
-     - the unload testbench waits without a cycle limit, see below
+     - killed
+     - the unload testbench's cycle limit on a job hand-over (``unload never
+       ready``) and assertion ``job_stable``
    * - M20
      - not built
      - the narrowed cast leaves a width warning, which ``-Wall`` makes an
-       error, so the row leaves the table
+       error, so the row has left the table and M31 was drawn in its place
    * - M21 to M25
-     - not counted
-     - the control testbench fails ``reset_values`` on the product, so these
-       kills prove nothing until it passes
+     - killed
+     - ring manager checker assertions and register read checks of the
+       control testbench
+   * - M26, M27, M28, M30
+     - survived
+     - see below
+   * - M29
+     - time-out
+     - see below
+   * - M31
+     - killed
+     - unload case 3 output differs from the model
 
 Survivors
 ---------
@@ -246,10 +256,12 @@ the DMA testbench never injects a staging-buffer ECC error during a write. A
 new test is needed that flips a staging bit under one client while another
 client writes and checks which response carries the error.
 
-M19 ends in a time-out, which is no kill. Its column counter counts down, so
-the unit never takes the next job, and the testbench waits for its ready with
-no cycle limit. A
-cycle watchdog in the unload testbench would turn this into a kill.
+M26 to M30 are dispatcher lines: two answers to the ingress, the watchdog
+fault event, the kill on abort or watchdog, and the fault-limit compare. The
+receive-path unit tests do not reach these branches, and the abort test has
+no cycle watchdog, so M29 ends on the wall-clock limit, which is no kill. New
+directed tests for the dispatcher's fault, watchdog and abort paths are
+needed.
 
 A survivor is handled in one of two ways. Either a new test is added in the unit's test folder that fails on the
 mutant and passes on the product, or the mutant is proved equivalent to the

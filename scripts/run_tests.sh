@@ -21,7 +21,7 @@ run_suite() {
   local rc=$?
   local line
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
-  grep -E '^(PASS|FAIL)' "$log" | sed "s/^/  /"
+  grep -E '^(PASS|FAIL|KNOWN)' "$log" | sed "s/^/  /"
   if [ -z "$line" ]; then
     echo "FAIL $name: no result line (exit $rc), see $log"
     tail -20 "$log"

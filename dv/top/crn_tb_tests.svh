@@ -8,6 +8,7 @@ function automatic logic [63:0] default_cycle_limit(input string name);
     "reset_regs": return 64'd100000;
     "random_traffic", "dr1_full_cq", "abort_restart", "reset_traffic": return 64'd2000000;
     "uc1_throughput": return 64'd1500000;
+    "paused_line", "rob_flip": return 64'd300000;
     default: return 64'd600000;
   endcase
 endfunction
@@ -438,6 +439,8 @@ task automatic run_test(input string name);
   case (name)
     "reset_regs": test_reset_regs();
     "single_line": test_single_line();
+    "paused_line": test_paused_line();
+    "rob_flip": test_rob_flip();
     "small_codes", "decode_fail", "all_erasure", "length_errors", "bad_descriptor",
         "code_invalid", "dma_errors", "rx_mem": begin
       bring_up();

@@ -259,6 +259,7 @@ module crn_tb_top;
 
   `include "crn_tb_env.svh"
   `include "crn_tb_tests.svh"
+  `include "crn_tb_tests_review.svh"
 
   // Cycle watchdog
   logic [63:0] max_cycles = 64'd300000;

@@ -441,6 +441,8 @@ BUILDERS = {
 
 
 def main():
+    from gen_review_vectors import REVIEW_BUILDERS
+    BUILDERS.update(REVIEW_BUILDERS)
     if len(sys.argv) != 4 or sys.argv[1] not in BUILDERS:
         print(__doc__)
         print("tests: " + " ".join(BUILDERS))

@@ -14,7 +14,7 @@ TIME_LIMIT=${CRN_TOP_TIME_LIMIT:-3600}
 
 TESTS="reset_regs single_line small_codes random_traffic decode_fail all_erasure length_errors
 drops bad_descriptor code_invalid dma_errors dr1_full_cq reset_traffic rx_mem abort_restart
-uc1_throughput uc2_latency"
+uc1_throughput uc2_latency paused_line rob_flip"
 
 TB_FILES="-f dv/chk/chk.f dv/top/crn_tb_binds.sv dv/top/crn_tb_apb.sv dv/top/crn_tb_axi_mem.sv dv/top/crn_tb_rx_src.sv
 dv/top/crn_tb_tx_sink.sv dv/top/crn_tb_top.sv"

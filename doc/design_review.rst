@@ -1,0 +1,172 @@
+Design review
+=============
+
+The plan was reviewed before design by reviewers who had only the requirements
+and the plan. Each row below is a fault they showed with a concrete case, the
+fix now in the design, and the test or run that covers it. Rows marked "not
+yet covered" name a test that does not exist in this release. The known-issues
+list in the README repeats them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 26
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - test or run
+   * - DR-1
+     - With a 32-entry reorder buffer shared under a 16-per-ring quota, rings
+       0 and 1 hold 16 filled entries each behind full completion queues, and
+       a ring-2 line frame passes every acceptance check but finds no entry.
+     - high
+     - Static partition per ring (now 32 entries per ring, see LR-5). A line
+       frame needs a free entry of its own ring or is dropped and counted.
+       RX_MEM and TX descriptors are consumed only when the job can be taken.
+       A ring in ERROR retires its entries unwritten.
+     - Top-level test ``dr1_full_cq``. Reorder-buffer proof ``rob_order``
+       (``make formal``).
+   * - DR-2
+     - Channel buffers held until completion: all eight buffers are full, the
+       oldest job faults, its re-decode finds no free buffer, and the block
+       hangs with ``rx_tready`` low.
+     - high
+     - A buffer is released when its job's record enters the reorder buffer.
+       Re-decode and move copies take freed buffers before new frames.
+     - Murphi job model (``make model``, ``jobs_*``). The top-level fault test
+       is not yet covered because re-decode is not built.
+   * - DR-3
+     - Cores 1 to 3 out of service, core 0 reaches its fault limit with a job
+       loaded in its other buffer and a line frame waiting. The job is never
+       moved and abort never stops the ring.
+     - high
+     - NO_CORE completion when no other core is in service. A waiting line
+       frame drains and completes NO_CORE. Waiting for a core is an abort safe
+       point.
+     - Murphi job model (``jobs_full``). Top-level test not yet covered.
+   * - DR-4
+     - A soft reset in mid-traffic destroys jobs without completions and cuts
+       an egress frame without TLAST.
+     - high
+     - No soft reset. ``rst_n`` resets everything at once. Rings recover by
+       abort, and indices are writable only while a ring is stopped.
+     - Top-level tests ``reset_regs`` (an access in the first cycle after
+       reset) and ``abort_restart``. The mid-traffic reset test
+       ``reset_traffic`` fails in this release (see the README's known
+       issues).
+   * - DR-5
+     - An all-erasure frame without CRC is marked good after one iteration
+       with arbitrary data.
+     - medium-high
+     - Ternary decision, undecided when erased with V = 0, and a check with an
+       undecided position is unsatisfied.
+     - Decoder-core vectors with all-erasure and mostly erased frames, and the
+       model self-test. The top-level ``all_erasure`` test fails in this
+       release for a receive-path reason unrelated to the decision rule.
+   * - DR-6
+     - A message flip after a word's last read is never detected, and unused
+       message slots fault every frame from power-up contents.
+     - medium
+     - Unused slots are written as zero with their word. After the last
+       iteration the core sweeps every message word and the unload reads
+       every accumulator word.
+     - Decoder-core fault tests, including message and accumulator flips
+       after decode that only the sweep and unload can find. Every test starts
+       from random memory contents.
+   * - DR-7
+     - With weights [0, 2, ...] the last layer's second phase of iteration 0
+       runs while the first phase is in iteration 1 and uses the wrong weight.
+     - medium
+     - A per-layer tag (weight, iteration, first-iteration flag) travels with
+       the layer buffer.
+     - Core vectors with a weight table that changes every iteration.
+       Murphi pipeline model (``pipe``, and ``pipe_without_tag`` finds the
+       case).
+   * - DR-8
+     - "Each further parity block from the one before" gives p_1 = lambda_0 +
+       p_0, and codewords fail rows 0 and 1 for Z = 16, m_b = 3.
+     - medium
+     - The exact recurrence is specified, with P^x p_0 from an idle rotator
+       and an assertion on the last row.
+     - Model self-test checks the encoder output against H with galois. The
+       RTL encoder is not yet built.
+   * - DR-9
+     - At Z = 32 the encoder's one column per cycle gives 32 bits per cycle,
+       not 256, and the egress idles inside frames.
+     - medium
+     - The 256-bit figure applies at Z = 256. The specification allows egress
+       gaps when Z is below 64.
+     - Not yet covered (encoder not built).
+   * - DR-10
+     - The encoder at about 95,000 cells cannot be routed on these machines.
+     - medium-high
+     - The encoder width follows ``LANES`` and layout routes it reduced.
+     - Not yet covered (encoder not built).
+   * - DR-11
+     - Message words of two edges make every odd-degree layer stall.
+     - low
+     - Four edges per word, layer-aligned, so reads and writes use at most
+       half of the port.
+     - Decoder-core vectors on every team code report stalls by cause. Only
+       column hazards occur.
+   * - DR-12
+     - The column-order rule misses hazards two layers apart and costs more
+       than the stall budget.
+     - low
+     - The rule is stated for every layer distance, applied by the model's
+       column-order tool, and stalls are reported by distance.
+     - Decoder-core use case 1 case reports stalls by distance (none), and
+       the model's column-order tool predicts none.
+   * - DR-13
+     - The inverse rotation by Z - s is a rotation by Z when s = 0.
+     - low
+     - The inverse rotates by (Z - s) mod Z.
+     - Shifter proof over every Z up to 16 and every shift below Z
+       (``make formal``).
+   * - LR-1
+     - Four cores saturated, every channel buffer holds a job that faulted
+       once, each waiting for a free buffer on another core. With a fault
+       limit above two no core leaves service, so nothing frees a buffer.
+     - high
+     - One spare channel buffer on the load bus is reserved for re-decode and
+       move copies, and a core runs a re-decode before its other loaded
+       frame.
+     - Murphi job model: ``jobs_without_spare`` finds the deadlock,
+       ``jobs_no_abort_no_remove`` shows the fix. RTL not yet built.
+   * - LR-2
+     - A flip in the reorder buffer turns a DECODE_FAIL record into OK, or a
+       flip in write staging reaches memory after the CRC check, so wrong
+       data is delivered marked good.
+     - high
+     - Every shared RAM holding records, job data or code entries carries
+       SECDED, corrects on read and logs. A double error gives ECC_ERROR.
+     - Built for the reorder buffer and the DMA return and staging buffers.
+       The DMA testbench flips return-buffer bits (corrected, and a double
+       error reported). Top-level test ``rob_flip`` flips a bit of a held
+       DECODE_FAIL record: every completion matches the model and the fault
+       log holds the corrected error.
+   * - LR-3
+     - A line frame that pauses mid-frame holds a load bus that arbitrates
+       only at frame boundaries, blocking re-decode copies and memory frames.
+     - medium
+     - The load bus is arbitrated per column word. Each source keeps its own
+       destination buffer and column index.
+     - Top-level test ``paused_line``. The memory frames complete during the
+       pause, but the resumed line frame never completes, so the test fails
+       and is listed as a known issue.
+   * - LR-4
+     - A payload read error in a TX job that has sent beats leaves the egress
+       frame without TLAST, or sends it with a matching CRC.
+     - medium
+     - Any TX error after the first egress beat ends the frame with TLAST and
+       ``tx_tuser`` set before the error completion.
+     - Not yet covered (encoder not built).
+   * - LR-5
+     - One re-decode holds a ring's head for about 17 quarter-frame times, the
+       16 reorder entries fill, and two good line frames are dropped.
+     - medium
+     - 32 reorder entries per ring, and a re-decode runs before a core's other
+       loaded frame.
+     - 32 entries per ring are built and exercised by ``dr1_full_cq``. The
+       re-decode order is not built, so the case itself is not yet covered.

@@ -117,7 +117,64 @@ termination, 256 frames a point, information bits (`make montecarlo`):
 
 ## Known issues
 
-KNOWN_ISSUES
+Each line is a failing test, a missed or unmeasured target, a feature not
+yet built, or a weakness found by a probe or by reading. None of them fails
+CI; the failing top-level tests are listed with their reasons in
+`dv/top/known_failures.txt` and reported as KNOWN by `make test`.
+
+- Not built: the encoder, CRC insertion, rate matcher and transmit egress
+  (TX jobs complete UNSUPPORTED), the ARQ combiner, the statistics counters,
+  and fault recovery (re-decode on another core, moves off a core that left
+  service, the spare channel buffer, NO_CORE for a job loaded on a removed
+  core). A core fault completes its job with CORE_FAULT.
+- Top-level tests `small_codes`, `length_errors` and `all_erasure` fail: a
+  line frame that arrives before its posted descriptor has been fetched is
+  dropped, because the ring manager holds two descriptors per ring and
+  fetches the next one only after one is taken. The intended fix is for the
+  ingress to wait with `rx_tready` low while its ring has a posted descriptor
+  not yet fetched.
+- Top-level test `paused_line` fails: memory frames of another ring load and
+  complete while a line frame is paused mid-frame, so the load bus does not
+  block them, but the paused line frame never completes after it resumes.
+- Top-level tests `reset_traffic` and `random_traffic` fail with the same
+  pattern (LENGTH_ERROR completions, then the cycle watchdog). The cause is
+  not proved.
+- The top-level testbench stops at its cycle watchdog without reading DROPS,
+  so a drop shows only through the jobs that follow it.
+- Mutants: M17 (DMA write engine marks a staging ECC error on the wrong
+  client) survives, because no test injects a staging error during a write.
+  M26 to M30 (dispatcher lines) survive or time out against the receive-path
+  unit tests, which do not reach those branches, and M29 ends on the
+  wall-clock limit because the receive-path abort test has no cycle watchdog.
+  These need new tests. Mutant runs are outside CI in this release, because
+  the decoder-core share alone takes about 30 minutes; the last results are
+  in `dv/mutants/results.tsv` and `doc/mutants.rst`.
+- Coverage (`make coverage`) is not set up, so the 90% line and branch target
+  is not measured.
+- The dispatch progress proof is bounded at depth 16. The unbounded proof did
+  not finish in 30 minutes.
+- Timing: the decoder core's worst path, from the layer sequencer's entry
+  through the first-phase hazard checks to the channel RAM enables, has 19 to
+  20 logic levels and -476 ps slack as synthesized (+104 ps after
+  `repair_design`, before any wire delay). `make synth` of the full
+  `crn_top` (about 1.5 million cells) has not been run, `make pnr` of the
+  32-lane core stopped in detailed routing at its time limit, no shared unit
+  has been laid out, and the gate-level test of a synthesized netlist has not
+  been run. One 256-lane core synthesizes to 358,910 cells, well above the
+  architecture's estimate of 110,000 to 150,000.
+- A core's fault log output has no ready, so the top holds one event per
+  core, and a second event that arrives while one is held is lost.
+- The unload unit waits for the core's unload-done pulse and does not handle
+  a kill in the middle of an unload.
+- Each DMA read client has a 64-beat return buffer, so a long memory latency
+  limits a frame read to 64 beats per round trip.
+- The ingress gearbox assumes that puncturing does not reach into the
+  information part. The validator enforces that only when S is above 0.
+- About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
+  with the team's weight table and are reported DECODE_FAIL (`make
+  montecarlo`).
+- `crn_dispatch.sv` (about 800 lines) and `crn_check_pipe.sv` (about 670
+  lines of logic) are past the 600-line split guide.
 
 ## Repository
 
