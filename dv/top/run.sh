@@ -19,31 +19,13 @@ uc1_throughput uc2_latency paused_line rob_flip"
 TB_FILES="-f dv/chk/chk.f dv/top/crn_tb_binds.sv dv/top/crn_tb_apb.sv dv/top/crn_tb_axi_mem.sv dv/top/crn_tb_rx_src.sv
 dv/top/crn_tb_tx_sink.sv dv/top/crn_tb_top.sv"
 
-# Collect the design file list
+# Collect the design file list: macro models first, because the RAM wrappers use their package
 design_files() {
-  # Macro simulation models first, because the RAM wrappers use their package
-  if [ -f "$ROOT/rtl/crn_top.f" ]; then
-    if [ -f "$ROOT/dv/macros/macros.f" ]; then
-      echo "-f dv/macros/macros.f -f rtl/crn_top.f"
-    else
-      echo "-f rtl/crn_top.f"
-    fi
-    return
+  if [ ! -f "$ROOT/rtl/crn_top.f" ] || [ ! -f "$ROOT/dv/macros/macros.f" ]; then
+    echo "run.sh: rtl/crn_top.f or dv/macros/macros.f is missing" >&2
+    return 1
   fi
-  local files
-  files=$(cd "$ROOT" && { echo rtl/crn_pkg.sv; ls dv/macros/*.sv dv/macros/*.v 2>/dev/null;
-    find rtl -name '*.sv' ! -name crn_pkg.sv | sort; })
-  # Until the top exists, only the package and a port stub from the build folder
-  if ! (cd "$ROOT" && grep -qsl '^module crn_top\b' $files); then
-    if [ ! -f "$BUILD/stub/crn_top.sv" ]; then
-      echo "run.sh: no crn_top in rtl/ and no stub in build/top/stub" >&2
-      return 1
-    fi
-    echo "run.sh: rtl/ has no crn_top, building against build/top/stub/crn_top.sv" >&2
-    # The stub leaves most package constants unused, so that warning is waived in this mode only.
-    files="-Wno-UNUSEDPARAM rtl/crn_pkg.sv build/top/stub/crn_top.sv"
-  fi
-  echo "$files"
+  echo "-f dv/macros/macros.f -f rtl/crn_top.f"
 }
 
 # Build once, again only when a source is newer than the binary
@@ -51,7 +33,7 @@ build() {
   local design
   design=$(design_files) || return 1
   mkdir -p "$BUILD/logs" "$BUILD/vec"
-  if [ -x "$BIN" ] && [ -z "$(cd "$ROOT" && find rtl dv/top dv/macros build/top/stub -newer "$BIN" \
+  if [ -x "$BIN" ] && [ -z "$(cd "$ROOT" && find rtl dv/top dv/macros dv/chk -newer "$BIN" \
       \( -name '*.sv' -o -name '*.svh' -o -name '*.v' -o -name '*.f' \) 2>/dev/null | head -1)" ]; then
     return 0
   fi
@@ -73,7 +55,7 @@ build() {
 
 # Generate vectors and run one test; the last line decides
 run_one() {
-  local test=$1 seed=$2
+  local test=$1 seed=$2 extra=${3:-}
   local vec=$BUILD/vec/${test}_s${seed}.vec
   local log=$BUILD/logs/${test}_s${seed}.log
   echo "=== $test seed $seed"
@@ -82,7 +64,7 @@ run_one() {
     return 1
   fi
   (cd "$BUILD" && timeout "$TIME_LIMIT" "$BIN" +test="$test" +vec="$vec" \
-      +verilator+rand+reset+2 +verilator+seed+"$seed") 2>&1 | tee "$log"
+      +verilator+rand+reset+2 +verilator+seed+"$seed" $extra) 2>&1 | tee "$log"
   if grep -qx "$test: PASS" "$log"; then
     return 0
   fi
@@ -109,7 +91,12 @@ main() {
   if [ "$target" = all ]; then
     local passed=0 failed=0 known=0 failures="" reason
     for test in $TESTS; do
-      if run_one "$test" "$seed"; then
+      # A test listed as a known failure runs with a shorter cycle watchdog to
+      # keep the suite's run time down; its verdict does not depend on it
+      local extra=""
+      grep -qE "^$test[[:space:]]" "$ROOT/dv/top/known_failures.txt" 2>/dev/null &&
+        extra="+max_cycles=${CRN_KNOWN_LIMIT:-150000}"
+      if run_one "$test" "$seed" "$extra"; then
         passed=$((passed + 1))
         echo "PASS $test"
       else

@@ -120,7 +120,8 @@ termination, 256 frames a point, information bits (`make montecarlo`):
 Each line is a failing test, a missed or unmeasured target, a feature not
 yet built, or a weakness found by a probe or by reading. None of them fails
 CI; the failing top-level tests are listed with their reasons in
-`dv/top/known_failures.txt` and reported as KNOWN by `make test`.
+`dv/top/known_failures.txt`, run with a shorter cycle watchdog, and reported
+as KNOWN by `make test`.
 
 - Not built: the encoder, CRC insertion, rate matcher and transmit egress
   (TX jobs complete UNSUPPORTED), the ARQ combiner, the statistics counters,
