@@ -322,3 +322,25 @@ The ring manager also takes ``rob_ring_empty`` and ``rob_ring_count``
 (6 bits per ring) from the reorder buffer, and the completion queue unit
 reports an AXI error on a completion write to the ring manager, which moves
 the ring to ERROR.
+
+Receive path
+------------
+
+The ingress asks the dispatcher for a frame with ``ingr_disp_req_valid`` and
+``ingr_disp_req_job``, held until answered. The dispatcher answers with a
+one-cycle ``disp_ingr_rsp_valid`` that carries the status, the code snapshot
+and the chosen core and buffer. The ingress then loads the frame through its
+own load bus source and pulses ``ingr_disp_loaded`` at the end. The dispatcher
+reports ``disp_ingr_in_service`` for the acceptance check.
+
+Jobs are created through per-creator, per-ring ``creator_rob_alloc`` pulses
+(0 ingress, 1 dispatcher), and the reorder buffer returns ``rob_tail_slot``
+and ``rob_free`` for every ring. Records are filled through an arbitrated
+port with fillers 0 unload, 1 dispatcher and 2 ingress. ``rob_fill_done`` and
+``rob_fill_index`` pulse one cycle after a record is accepted, and that pulse
+frees the job's channel buffer. The fault log sources are, in order, the
+dispatcher, one per core, the code store, the DMA read engine, the DMA write
+engine and the reorder buffer.
+
+A core's ``core_log_valid`` has no ready, so the top holds one event per core
+until the fault log takes it.
