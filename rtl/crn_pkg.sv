@@ -52,6 +52,10 @@ package crn_pkg;
   localparam int PARITY_SLICE = 64;
   localparam int LAYER_BUF_DEPTH = 32;
   localparam int CHAN_BUFS = 2;
+  // Channel buffer select: buffers 0 and 1, and the spare that only
+  // re-decode and move copies may fill
+  localparam int CHAN_SEL_W = 2;
+  localparam logic [CHAN_SEL_W-1:0] CHAN_SPARE = 2'd2;
 
   // Reorder buffer
   localparam int ROB_PER_RING = 32;
@@ -211,11 +215,11 @@ package crn_pkg;
 
   // Load bus beat, one column word into one channel buffer
   typedef struct packed {
-    logic [CORE_W-1:0] core;
-    logic              buffer;
-    logic [COL_W-1:0]  col;
-    logic              last;
-    col_word_t         word;
+    logic [CORE_W-1:0]     core;
+    logic [CHAN_SEL_W-1:0] buffer;
+    logic [COL_W-1:0]      col;
+    logic                  last;
+    col_word_t             word;
   } load_beat_t;
 
   // Job as it moves from creation to completion
@@ -236,7 +240,7 @@ package crn_pkg;
   // Decode job handed to a core
   typedef struct packed {
     logic [ROB_ADDR_W-1:0] rob_index;
-    logic                  buffer;
+    logic [CHAN_SEL_W-1:0] buffer;
     logic [ITER_W-1:0]     max_iter;
     logic                  early_term;
     code_params_t          code;

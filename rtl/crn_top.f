@@ -33,4 +33,5 @@ rtl/rx/crn_mem_src.sv
 rtl/rx/crn_rob.sv
 rtl/rx/crn_unload.sv
 rtl/rx/crn_watchdog.sv
+rtl/tx/crn_tx_reject.sv
 rtl/crn_top.sv

@@ -103,9 +103,13 @@ module crn_top
   localparam int ROB_COUNT_W = ROB_SLOT_W + 1;
   localparam int ROB_CREATE_INGR = 0;
   localparam int ROB_CREATE_DISP = 1;
+  localparam int ROB_CREATE_TX = 2;
+  localparam int ROB_CREATORS = 3;
   localparam int ROB_FILL_UNLD = 0;
   localparam int ROB_FILL_DISP = 1;
   localparam int ROB_FILL_INGR = 2;
+  localparam int ROB_FILL_TX = 3;
+  localparam int ROB_FILLERS = 4;
 
   // The encoder, the combiner and the statistics are not in this build, so
   // their jobs complete UNSUPPORTED and CAPABILITY reports them absent.
@@ -122,6 +126,7 @@ module crn_top
   logic          [    NUM_RINGS-1:0]                   desc_ring_pop;
   logic          [    NUM_RINGS-1:0]                   ingr_ring_pop;
   logic          [    NUM_RINGS-1:0]                   disp_ring_pop;
+  logic          [    NUM_RINGS-1:0]                   tx_ring_pop;
   ring_type_e    [    NUM_RINGS-1:0]                   ring_type;
   logic          [    NUM_RINGS-1:0]                   ring_accepting;
   logic          [    NUM_RINGS-1:0]                   ring_aborting;
@@ -134,11 +139,11 @@ module crn_top
   logic          [    NUM_RINGS-1:0][  ROB_SLOT_W-1:0] rob_tail_slot;
   logic          [    NUM_RINGS-1:0]                   rob_ring_empty;
   logic          [    NUM_RINGS-1:0][ ROB_COUNT_W-1:0] rob_ring_count;
-  logic          [              1:0][   NUM_RINGS-1:0] creator_rob_alloc;
-  logic          [              2:0]                   filler_rob_valid;
-  logic          [              2:0][  ROB_ADDR_W-1:0] filler_rob_index;
-  cpl_rec_t      [              2:0]                   filler_rob_rec;
-  logic          [              2:0]                   rob_filler_ready;
+  logic          [ ROB_CREATORS-1:0][   NUM_RINGS-1:0] creator_rob_alloc;
+  logic          [  ROB_FILLERS-1:0]                   filler_rob_valid;
+  logic          [  ROB_FILLERS-1:0][  ROB_ADDR_W-1:0] filler_rob_index;
+  cpl_rec_t      [  ROB_FILLERS-1:0]                   filler_rob_rec;
+  logic          [  ROB_FILLERS-1:0]                   rob_filler_ready;
   logic                                                rob_fill_done;
   logic          [   ROB_ADDR_W-1:0]                   rob_fill_index;
   logic                                                rob_cq_valid;
@@ -236,7 +241,7 @@ module crn_top
   status_e                                             disp_ingr_rsp_status;
   code_params_t                                        disp_ingr_rsp_code;
   logic          [       CORE_W-1:0]                   disp_ingr_rsp_core;
-  logic                                                disp_ingr_rsp_buffer;
+  logic          [   CHAN_SEL_W-1:0]                   disp_ingr_rsp_buffer;
   logic                                                ingr_disp_loaded;
   logic                                                disp_ingr_in_service;
   logic                                                ingr_disp_load_valid;
@@ -381,7 +386,7 @@ module crn_top
       .log_src_ready              (log_src_ready)
   );
 
-  assign desc_ring_pop = ingr_ring_pop | disp_ring_pop;
+  assign desc_ring_pop = ingr_ring_pop | disp_ring_pop | tx_ring_pop;
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring_error
     assign ring_error[r] = ring_state[r] == RING_ERROR;
   end
@@ -658,8 +663,8 @@ module crn_top
   crn_rob #(
       .RINGS   (NUM_RINGS),
       .PER_RING(ROB_PER_RING),
-      .CREATORS(2),
-      .FILLERS (3)
+      .CREATORS(ROB_CREATORS),
+      .FILLERS (ROB_FILLERS)
   ) u_rob (
       .clk              (clk),
       .rst_n            (sync_rst_n),
@@ -743,7 +748,7 @@ module crn_top
         .load_core_valid      (disp_core_load_valid[c]),
         .load_core_beat       (disp_core_load_beat),
         .copy_core_rd_valid   (1'b0),
-        .copy_core_rd_buffer  (1'b0),
+        .copy_core_rd_buffer  ('0),
         .copy_core_rd_col     ('0),
         .core_copy_rd_valid   (core_copy_rd_valid[c]),
         .core_copy_rd_word    (core_copy_rd_word[c]),
@@ -801,6 +806,24 @@ module crn_top
 
   assign unused_core_outputs = ^{core_perf_stall, core_perf_cause, core_perf_distance,
                                  core_copy_rd_valid, core_copy_rd_word};
+
+  // Transmit jobs complete UNSUPPORTED without the encoder
+  crn_tx_reject u_tx_reject (
+      .clk            (clk),
+      .rst_n          (sync_rst_n),
+      .ring_desc_valid(ring_desc_valid),
+      .ring_desc_job  (ring_desc_job),
+      .tx_ring_pop    (tx_ring_pop),
+      .ring_type      (ring_type),
+      .ring_accepting (ring_accepting),
+      .rob_free       (rob_free),
+      .rob_tail_slot  (rob_tail_slot),
+      .tx_rob_alloc   (creator_rob_alloc[ROB_CREATE_TX]),
+      .tx_rob_valid   (filler_rob_valid[ROB_FILL_TX]),
+      .rob_tx_ready   (rob_filler_ready[ROB_FILL_TX]),
+      .tx_rob_index   (filler_rob_index[ROB_FILL_TX]),
+      .tx_rob_rec     (filler_rob_rec[ROB_FILL_TX])
+  );
 
   // Egress is idle without the encoder
   assign tx_tvalid = 1'b0;

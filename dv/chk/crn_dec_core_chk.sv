@@ -10,7 +10,7 @@ module crn_dec_core_chk
     input logic                         load_core_valid,
     input load_beat_t                   load_core_beat,
     input logic                         copy_core_rd_valid,
-    input logic                         copy_core_rd_buffer,
+    input logic [CHAN_SEL_W-1:0]        copy_core_rd_buffer,
     input logic                         core_disp_start_ready,
     input logic                         core_disp_done_valid,
     input core_result_t                 core_disp_result,

@@ -5,7 +5,7 @@ module tb_crn_derate;
 
   localparam int TIMEOUT_NS = 2_000_000;
   localparam logic [CORE_W-1:0] TEST_CORE = CORE_W'(1);
-  localparam logic TEST_BUFFER = 1'b1;
+  localparam logic [CHAN_SEL_W-1:0] TEST_BUFFER = 2'd1;
 
   logic clk;
   logic rst_n;

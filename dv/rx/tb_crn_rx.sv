@@ -210,7 +210,7 @@ module tb_crn_rx;
   status_e                           disp_ingr_rsp_status;
   code_params_t                      disp_ingr_rsp_code;
   logic         [  CORE_W-1:0]       disp_ingr_rsp_core;
-  logic                              disp_ingr_rsp_buffer;
+  logic [CHAN_SEL_W-1:0]             disp_ingr_rsp_buffer;
   logic                              ingr_disp_loaded;
   logic                              disp_ingr_in_service;
   logic                              ingr_disp_load_valid;
@@ -420,13 +420,13 @@ module tb_crn_rx;
       for (int c = 0; c < NC; c++) begin
         if (disp_core_load_valid[c]) begin
           if (disp_core_load_beat.col != '0 &&
-              int'(disp_core_load_beat.col) != last_col_q[c][disp_core_load_beat.buffer] + 1) begin
+              int'(disp_core_load_beat.col) != last_col_q[c][disp_core_load_beat.buffer[0]] + 1) begin
             core_errors++;
             $display("core %0d buffer %0d: column %0d after %0d", c, disp_core_load_beat.buffer,
-                     disp_core_load_beat.col, last_col_q[c][disp_core_load_beat.buffer]);
+                     disp_core_load_beat.col, last_col_q[c][disp_core_load_beat.buffer[0]]);
           end
-          last_col_q[c][disp_core_load_beat.buffer] <= int'(disp_core_load_beat.col);
-          if (core_busy_q[c] && disp_core_load_beat.buffer == run_buffer_q[c]) begin
+          last_col_q[c][disp_core_load_beat.buffer[0]] <= int'(disp_core_load_beat.col);
+          if (core_busy_q[c] && disp_core_load_beat.buffer[0] == run_buffer_q[c]) begin
             core_errors++;
             $display("core %0d: load into the buffer being decoded", c);
           end
@@ -435,7 +435,7 @@ module tb_crn_rx;
           jobs_started++;
           core_busy_q[c]  <= 1'b1;
           run_left_q[c]   <= 20 + int'($urandom_range(30));
-          run_buffer_q[c] <= disp_core_job[c].buffer;
+          run_buffer_q[c] <= disp_core_job[c].buffer[0];
           core_hang_q[c]  <= jobs_started % HANG_EVERY == 0;
           if (disp_core_job[c].code.generation != GOOD_GEN || disp_core_job[c].max_iter != MAX_ITER) begin
             core_errors++;

@@ -457,7 +457,13 @@ task automatic run_test(input string name);
     "abort_restart": test_abort_restart();
     "uc1_throughput": test_uc1_throughput();
     "uc2_latency": test_uc2_latency();
-    default: fail($sformatf("unknown test %s", name));
+    default: begin
+      bit found;
+      found = 1'b0;
+      run_test_rx(name, found);
+      if (!found) run_test_tx(name, found);
+      if (!found) fail($sformatf("unknown test %s", name));
+    end
   endcase
   report_cover();
   check_cover(name);

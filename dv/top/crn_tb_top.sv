@@ -260,6 +260,8 @@ module crn_tb_top;
   `include "crn_tb_env.svh"
   `include "crn_tb_tests.svh"
   `include "crn_tb_tests_review.svh"
+  `include "crn_tb_tests_rx.svh"
+  `include "crn_tb_tests_tx.svh"
 
   // Cycle watchdog
   logic [63:0] max_cycles = 64'd300000;

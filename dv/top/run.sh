@@ -12,9 +12,8 @@ BUILD=${CRN_TOP_BUILD:-$ROOT/build/top}
 BIN=$BUILD/obj/crn_tb
 TIME_LIMIT=${CRN_TOP_TIME_LIMIT:-3600}
 
-TESTS="reset_regs single_line small_codes random_traffic decode_fail all_erasure length_errors
-drops bad_descriptor code_invalid dma_errors dr1_full_cq reset_traffic rx_mem abort_restart
-uc1_throughput uc2_latency paused_line rob_flip"
+# Test names, one per line in dv/top/tests.txt, blank lines and # comments skipped
+TESTS=$(sed -e 's/#.*//' "$ROOT/dv/top/tests.txt" | tr -s ' \t\n' ' ')
 
 TB_FILES="-f dv/chk/chk.f dv/top/crn_tb_binds.sv dv/top/crn_tb_apb.sv dv/top/crn_tb_axi_mem.sv dv/top/crn_tb_rx_src.sv
 dv/top/crn_tb_tx_sink.sv dv/top/crn_tb_top.sv"
@@ -39,7 +38,7 @@ build() {
   fi
   echo "run.sh: building into build/top"
   # UNUSEDSIGNAL is waived inside the testbench files only, with its reason there.
-  (cd "$ROOT" && verilator --binary --timing --assert -Wall -j 0 \
+  (cd "$ROOT" && verilator --binary --timing --assert -Wall -j "${CRN_JOBS:-0}" \
       --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O1" \
       --x-assign unique --x-initial unique --timescale 1ns/100ps \
       --top-module crn_tb_top -Idv/top -Idv/macros -Irtl \

@@ -13,7 +13,7 @@ module crn_dec_core
     input  logic                   load_core_valid,
     input  load_beat_t             load_core_beat,
     input  logic                   copy_core_rd_valid,
-    input  logic                   copy_core_rd_buffer,
+    input  logic [CHAN_SEL_W-1:0]  copy_core_rd_buffer,
     input  logic       [COL_W-1:0] copy_core_rd_col,
     output logic                   core_copy_rd_valid,
     output col_word_t              core_copy_rd_word,
@@ -420,9 +420,9 @@ module crn_dec_core
       logic load_write;
       logic copy_read;
       logic core_read;
-      load_write = load_core_valid && load_core_beat.buffer == 1'(buffer);
-      copy_read = copy_core_rd_valid && copy_core_rd_buffer == 1'(buffer);
-      core_read = job_q.buffer == 1'(buffer) && (pipe_chan_rd_en || unload_rd_issue);
+      load_write = load_core_valid && load_core_beat.buffer == CHAN_SEL_W'(buffer);
+      copy_read = copy_core_rd_valid && copy_core_rd_buffer == CHAN_SEL_W'(buffer);
+      core_read = job_q.buffer == CHAN_SEL_W'(buffer) && (pipe_chan_rd_en || unload_rd_issue);
       core_chan_en[buffer] = load_write || copy_read || core_read;
       core_chan_we[buffer] = load_write;
       if (load_write) core_chan_addr[buffer] = load_core_beat.col;
@@ -470,7 +470,7 @@ module crn_dec_core
   // Copy reads, two cycles from request to word
 
   logic copy_valid_s1;
-  logic copy_buffer_s1;
+  logic [CHAN_SEL_W-1:0] copy_buffer_s1;
   logic [CHAN_P-1:0] copy_parity_calc_s1;
 
   crn_parity_gen #(
@@ -483,7 +483,7 @@ module crn_dec_core
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       copy_valid_s1 <= 1'b0;
-      copy_buffer_s1 <= 1'b0;
+      copy_buffer_s1 <= '0;
       core_copy_rd_valid <= 1'b0;
     end else begin
       copy_valid_s1 <= copy_core_rd_valid;
@@ -651,7 +651,7 @@ module crn_dec_core
     core_log_event.source = MEM_CHAN;
     core_log_event.core = CORE_W'(CORE_ID);
     core_log_event.addr = {
-      8'h00, job_q.buffer, unload_log_valid_q ? unload_log_col_q : pipe_core_log_col
+      7'h00, job_q.buffer, unload_log_valid_q ? unload_log_col_q : pipe_core_log_col
     };
   end
 

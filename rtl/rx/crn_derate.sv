@@ -14,7 +14,7 @@ module crn_derate
     input  code_params_t               ingr_derate_code,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic         [ CORE_W-1:0] ingr_derate_core,
-    input  logic                       ingr_derate_buffer,
+    input  logic [     CHAN_SEL_W-1:0] ingr_derate_buffer,
     output logic                       derate_ingr_setup_done,
     output logic         [BEATS_W-1:0] derate_ingr_beats,
     output logic                       derate_ingr_idle,
@@ -49,7 +49,7 @@ module crn_derate
 
   // Frame constants
   logic       [   CORE_W-1:0] core_q;
-  logic                       buffer_q;
+  logic [     CHAN_SEL_W-1:0] buffer_q;
   logic       [      Z_W-1:0] z_q;
   logic       [     NB_W-1:0] n_b_q;
   logic       [     NB_W-1:0] k_b_q;

@@ -44,7 +44,7 @@ module crn_dispatch
     output status_e                   disp_ingr_rsp_status,
     output code_params_t              disp_ingr_rsp_code,
     output logic         [CORE_W-1:0] disp_ingr_rsp_core,
-    output logic                      disp_ingr_rsp_buffer,
+    output logic [    CHAN_SEL_W-1:0] disp_ingr_rsp_buffer,
     input  logic                      ingr_disp_loaded,
     output logic                      disp_ingr_in_service,
 
@@ -172,11 +172,11 @@ module crn_dispatch
   load_beat_t                                    mem_load_beat;
   logic                                          mem_done;
   logic         [    CORE_W-1:0]                 mem_done_core;
-  logic                                          mem_done_buffer;
+  logic         [CHAN_SEL_W-1:0]                 mem_done_buffer;
   logic                                          mem_done_error;
   logic                                          mem_done_q;
   logic         [    CORE_W-1:0]                 mem_done_core_q;
-  logic                                          mem_done_buffer_q;
+  logic         [CHAN_SEL_W-1:0]                 mem_done_buffer_q;
   logic                                          mem_done_error_q;
   logic                                          line_loaded_q;
 
@@ -228,9 +228,9 @@ module crn_dispatch
     return bad;
   endfunction
 
-  // The encoder and the combiner are not built
+  // The combiner is not built
   function automatic logic desc_unsupported(input job_t job);
-    return job.kind == JOB_TX || (job.kind == JOB_LINE && job.desc.ctrl.combine);
+    return job.kind == JOB_LINE && job.desc.ctrl.combine;
   endfunction
 
   function automatic cpl_rec_t plain_record(input job_t job, input status_e status,
@@ -282,8 +282,7 @@ module crn_dispatch
   // Pick a ring job for admission
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring_request
     assign adm_ring_request[r] = ring_desc_valid[r] && ring_accepting[r] && rob_free[r] &&
-        ((ring_type[r] == RING_TX) ||
-         (ring_type[r] == RING_RX_MEM && adm_any_free && mem_ready));
+        ring_type[r] == RING_RX_MEM && adm_any_free && mem_ready;
   end
 
   assign adm_any_free  = (core_in_service_q & core_has_free) != '0;
@@ -410,7 +409,7 @@ module crn_dispatch
 
   assign disp_ingr_rsp_code   = adm_code_q;
   assign disp_ingr_rsp_core   = CORE_W'(adm_buf >> 1);
-  assign disp_ingr_rsp_buffer = adm_buf[0];
+  assign disp_ingr_rsp_buffer = CHAN_SEL_W'(adm_buf[0]);
 
   // Take the code snapshot with the buffer
   assign disp_code_job_start = adm_place;
@@ -424,7 +423,7 @@ module crn_dispatch
       .disp_mem_valid      (mem_enqueue),
       .mem_disp_ready      (mem_ready),
       .disp_mem_core       (CORE_W'(adm_buf >> 1)),
-      .disp_mem_buffer     (adm_buf[0]),
+      .disp_mem_buffer     (CHAN_SEL_W'(adm_buf[0])),
       .disp_mem_addr       (adm_job_q.desc.addr_in[AXI_ADDR_W-1:0]),
       .disp_mem_n_b        (adm_code_q.n_b),
       .disp_mem_z          (adm_code_q.z),
@@ -512,7 +511,7 @@ module crn_dispatch
     always_comb begin
       disp_core_job[c]            = '0;
       disp_core_job[c].rob_index  = buf_rob_index_q[2*c+core_start_buf[c]];
-      disp_core_job[c].buffer     = core_start_buf[c];
+      disp_core_job[c].buffer     = CHAN_SEL_W'(core_start_buf[c]);
       disp_core_job[c].max_iter   = buf_job_q[2*c+core_start_buf[c]].desc.ctrl.max_iter;
       disp_core_job[c].early_term = buf_job_q[2*c+core_start_buf[c]].desc.ctrl.early_term;
       disp_core_job[c].code       = buf_code_q[2*c+core_start_buf[c]];
@@ -556,7 +555,8 @@ module crn_dispatch
           BUF_LOADING: begin
             if (buf_release[k]) begin
               buf_state_q[k] <= BUF_FREE;
-            end else if (mem_done_q && BUF_W'({mem_done_core_q, mem_done_buffer_q}) == BUF_W'(k)) begin
+            end else if (mem_done_q && mem_done_core_q == CORE_W'(k / 2) &&
+                mem_done_buffer_q == CHAN_SEL_W'(k % 2)) begin
               if (mem_done_error_q) begin
                 buf_state_q[k]       <= BUF_RETAINED;
                 buf_rec_pending_q[k] <= 1'b1;

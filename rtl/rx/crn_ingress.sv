@@ -40,7 +40,7 @@ module crn_ingress
     input  status_e                   disp_ingr_rsp_status,
     input  code_params_t              disp_ingr_rsp_code,
     input  logic         [CORE_W-1:0] disp_ingr_rsp_core,
-    input  logic                      disp_ingr_rsp_buffer,
+    input  logic [    CHAN_SEL_W-1:0] disp_ingr_rsp_buffer,
     output logic                      ingr_disp_loaded,
 
     // Load bus source

@@ -12,7 +12,7 @@ module crn_mem_src
     input  logic                  disp_mem_valid,
     output logic                  mem_disp_ready,
     input  logic [    CORE_W-1:0] disp_mem_core,
-    input  logic                  disp_mem_buffer,
+    input  logic [CHAN_SEL_W-1:0] disp_mem_buffer,
     input  logic [AXI_ADDR_W-1:0] disp_mem_addr,
     input  logic [      NB_W-1:0] disp_mem_n_b,
     input  logic [       Z_W-1:0] disp_mem_z,
@@ -36,7 +36,7 @@ module crn_mem_src
     // Frame loaded
     output logic              mem_disp_done,
     output logic [CORE_W-1:0] mem_disp_done_core,
-    output logic              mem_disp_done_buffer,
+    output logic [CHAN_SEL_W-1:0] mem_disp_done_buffer,
     output logic              mem_disp_done_error
 );
 
@@ -44,7 +44,7 @@ module crn_mem_src
 
   typedef struct packed {
     logic [CORE_W-1:0]     core;
-    logic                  buffer;
+    logic [CHAN_SEL_W-1:0] buffer;
     logic [AXI_ADDR_W-1:0] addr;
     logic [NB_W-1:0]       n_b;
     logic [LANES_MAX-1:0]  lane_mask;

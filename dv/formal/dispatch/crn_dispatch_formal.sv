@@ -54,7 +54,7 @@ module crn_dispatch_formal
   status_e                               disp_ingr_rsp_status;
   code_params_t                          disp_ingr_rsp_code;
   logic         [       CORE_W-1:0]      disp_ingr_rsp_core;
-  logic                                  disp_ingr_rsp_buffer;
+  logic [CHAN_SEL_W-1:0]                 disp_ingr_rsp_buffer;
   logic                                  disp_ingr_in_service;
   logic                                  disp_ingr_load_ready;
   logic         [    NUM_CORES-1:0]      disp_core_load_valid;
@@ -144,7 +144,7 @@ module crn_dispatch_formal
         if (disp_ingr_rsp_status == ST_OK) begin
           line_dest_valid_q <= 1'b1;
           line_core_q       <= disp_ingr_rsp_core;
-          line_buf_q        <= disp_ingr_rsp_buffer;
+          line_buf_q        <= disp_ingr_rsp_buffer[0];
         end
       end
       if (ingr_disp_loaded) begin
@@ -154,7 +154,7 @@ module crn_dispatch_formal
       for (int c = 0; c < NUM_CORES; c++) begin
         if (disp_core_start_valid[c] && core_disp_start_ready[c]) begin
           core_busy_q[c] <= 1'b1;
-          loaded_q[2*c+disp_core_job[c].buffer] <= 1'b0;
+          loaded_q[2*c+int'(disp_core_job[c].buffer[0])] <= 1'b0;
         end else if (core_disp_done_valid[c] || disp_core_kill[c]) begin
           core_busy_q[c] <= 1'b0;
         end
