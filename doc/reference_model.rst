@@ -279,6 +279,16 @@ RX_MEM frame, and ``txn.expected_encode`` gives the TDATA words of a TX job
 from the bytes of its payload buffer. The validator takes the build's
 ``LANES`` as an argument (256 by default) for reduced builds.
 
+``admission.line_admission`` decides whether a line frame is accepted from
+the state of its ring when the first beat arrives: the ring type and state,
+PRODUCER and CONSUMER, the jobs in flight against the 32 reorder entries of
+the ring, and the number of cores in service. A posted descriptor counts from
+the PRODUCER write that covers it, whether or not the block has fetched it.
+``admission.AdmissionModel`` keeps that state for every ring and counts the
+drops, and the vector generator runs every frame through it, so a test that
+means a frame to be accepted or dropped fails to generate when the rule
+disagrees.
+
 Self-test
 ---------
 

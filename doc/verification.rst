@@ -34,6 +34,11 @@ tasks and classes, built with Verilator.
      - vector loader, software driver and checkers
    * - ``crn_tb_tests.svh``
      - the tests
+   * - ``crn_tb_tests_rx.svh``, ``gen_rx_vectors.py``
+     - receive robustness tests (pauses, resets, aborts) and their vectors
+   * - ``crn_tb_fault.svh``, ``crn_tb_tests_fault.svh``
+     - flip injection into the RAM macros, the fault log reader and the
+       fault recovery tests
    * - ``gen_top_vectors.py``
      - vector generator, imports the reference model
    * - ``run.sh``
@@ -89,6 +94,16 @@ Every test runs these checks on every job.
    ``axi_bready``, ``axi_rready``, ``tx_tvalid`` and ``irq`` stay low.
 #. A cycle watchdog ends a hung test as a failure and lists the jobs still in
    flight.
+#. At the end of every test the DROPS register of every ring equals the
+   number of frames that the model's admission rule drops
+   (``crn_model.admission``). A frame is dropped only when its ring is not
+   RX_LINE or not RUNNING, has no posted descriptor or no free reorder entry,
+   or no core is in service. A descriptor counts as posted from the PRODUCER
+   write that covers it, fetched or not.
+#. Once the block is out of reset, every valid and ready output and ``irq``
+   must be known, and so must ``PSLVERR``, ``WLAST`` and the egress
+   ``TLAST`` and ``TUSER`` while their handshake is active. Verilator is
+   two-state, so this check bites only in a four-state simulator.
 
 Vectors
 -------
@@ -221,6 +236,87 @@ Tests
        corrected-error record of the reorder buffer.
      - LR-2
 
+   * - ``line_pauses``
+     - two line frames of every team code, ``uc1`` included, on two rings.
+       The line source holds ``TVALID`` low for 1 to 400 cycles before chosen
+       beats: a beat that starts a column, a beat with a column boundary inside
+       it and a beat inside one column, wherever the code has them, plus the
+       first beat of a frame. Every completion matches the model.
+     -
+   * - ``reset_points``
+     - ``rst_n`` asserted at five points of mixed line and memory traffic:
+       in the middle of a line frame, with read and write bursts outstanding,
+       in the access phase of an APB write, during a decode and between the
+       first and last output line of an unload. Completions before each reset
+       are checked. In the first cycle after each reset an APB read of ID is
+       made and a line frame for a disabled ring is valid, which must be
+       dropped and counted. The registers must be back at their reset values
+       and no AXI request may appear before a ring is enabled. A last run
+       after the fifth reset must complete every job as the model says.
+     - DR-4
+   * - ``abort_unload``
+     - a line ring aborted while an output buffer is being written, and an
+       RX_MEM ring aborted while the channel copy of a failing frame is saved.
+       Every consumed descriptor completes exactly once, ABORTED or with its
+       own outcome, every core is in service and idle afterwards, and jobs
+       posted after the restart match the model.
+     - DR-4
+   * - ``uc3_flips``
+     - use case 3: 400 single-bit flips, one at a time at random cycles, into
+       the RAM macros of the code pool, messages, accumulators and decisions,
+       channel stores and layer buffers of busy cores, the reorder buffer and
+       the DMA buffers, under a back-to-back stream of 300 line and memory
+       frames on four cores with the ``uc1`` code and small codes. Each
+       flipped word is followed until it is read or overwritten. The test
+       prints a table per RAM kind (flips forced, read, logged, overwritten,
+       never read) and a figure line, and it fails on a read flip without a
+       fault log record, a record without a flip, an uncorrectable record, a
+       frame marked good with wrong data, or a completion that differs from
+       the model as corrected by the log (retried bit after one core fault,
+       REPEAT_FAULT after two).
+     -
+   * - ``repeat_fault``
+     - cores 2 and 3 out of service, a long decode faulted on its core and
+       then on the core that runs its re-decode. It completes REPEAT_FAULT,
+       CORE_FAULTS counts one fault on each core, and the ring keeps running
+       after the cores are returned.
+     -
+   * - ``watchdog_expiry``
+     - WATCHDOG set to 800 cycles. Decodes of 60 iterations expire on two
+       cores and complete REPEAT_FAULT, the short decodes between them
+       complete OK, and the expiries are logged.
+     -
+   * - ``dr3_no_core``
+     - only core 0 in service with FAULT_LIMIT 1. Core 0 holds two long
+       decodes and a third line frame waits with ``rx_tready`` low when a
+       flip faults core 0. All three jobs complete NO_CORE, CORE_STATUS shows
+       no core in service and IRQ_STATUS[18] is set. Cores returned by
+       CORE_CMD then decode new traffic.
+     - DR-3
+   * - ``dr2_oldest_fault``
+     - every channel buffer full and a line frame waiting, cores faulted in
+       turn until the log names the oldest job. Every job completes, checked
+       against the model and the log.
+     - DR-2
+   * - ``core_remove``
+     - core 1 taken out of service by CORE_CMD while every buffer is full.
+       Every job completes as the model says (retried bit not checked),
+       IRQ_STATUS[18] is set and core 1 ends idle. After CORE_CMD returns it,
+       new traffic decodes.
+     -
+   * - ``abort_redecode``
+     - ring 0 aborted right after a core fault, while the faulted job is
+       copied for its re-decode. Every consumed descriptor completes once,
+       every core ends idle, and the ring runs again after the restart.
+     -
+   * - ``fault_log_multi``
+     - rounds of flips on consecutive clock edges into the accumulators of
+       all four cores and the code pool during long decodes. The log is read
+       through LOG_STATUS, LOG_DATA0 to LOG_DATA3 and LOG_POP. Stamps never go
+       back, core faults of one cycle come lower core first, IRQ_STATUS[16] is
+       set, and every job completes as the model and the log say.
+     -
+
 Cover points
 ------------
 
@@ -250,9 +346,12 @@ seen.
 Known limits
 ------------
 
-The testbench does not yet cover TX jobs and the egress, ARQ combining, fault
-injection (use case 3), code reload under traffic, core removal, coalescing,
-the fault log or the statistics counters. The specification now gives 0 for the generation
+The testbench does not yet cover TX jobs and the egress, ARQ combining, code
+reload under traffic, coalescing or the statistics counters. The flip facility
+of the macro models flips one bit of one macro per clock edge, so two faults
+of different sources in exactly one cycle are reached only by chance in
+``fault_log_multi``, and the RAM wrappers' flop arrays (arrays of 4,096 bits
+or less) have no flip facility, so no flip lands in them. The specification now gives 0 for the generation
 and received erasure count of a job that is not decoded, but the checker does
 not yet compare those two fields for LENGTH_ERROR jobs.
 

@@ -30,6 +30,7 @@ module crn_tb_apb
 
   int unsigned error_count = 0;
   int unsigned access_count = 0;
+  int unsigned abandoned_count = 0;
   bit          bus_busy = 0;
 
   initial begin
@@ -81,7 +82,12 @@ module crn_tb_apb
       @(posedge clk);
       waited++;
     end while (!ready && waited < READY_LIMIT && rst_n);
-    if (!ready) begin
+
+    // Reset abandons the access, which is not an error of the block
+    if (!ready && !rst_n) begin
+      abandoned_count++;
+      $display("[%0t] apb: access to 0x%04h abandoned by reset", $time, addr);
+    end else if (!ready) begin
       error_count++;
       $display("[%0t] ERROR apb: no PREADY within %0d cycles at 0x%04h", $time, READY_LIMIT,
                addr);

@@ -173,6 +173,19 @@ module crn_tb_axi_mem
     return $urandom_range(99) < pct;
   endfunction
 
+  // Bursts accepted and not yet answered
+  function automatic int unsigned reads_outstanding();
+    int unsigned count = r_active ? 1 : 0;
+    for (int id = 0; id < IDS; id++) count += rd_q[id].size();
+    return count;
+  endfunction
+
+  function automatic int unsigned writes_outstanding();
+    int unsigned count = aw_q.size() + w_q.size();
+    for (int id = 0; id < IDS; id++) count += b_q[id].size();
+    return count;
+  endfunction
+
   // Response of a burst from the error ranges
   function automatic logic [1:0] burst_resp(input logic [AXI_ADDR_W-1:0] addr, input int beats,
                                             input bit write);

@@ -45,6 +45,8 @@ class tb_job;
   bit           done;
   int           status_seen;
   logic [63:0]  done_cycle;
+  bit           defer_check;
+  logic [255:0] entry_seen;
 endclass
 
 class tb_frame;
@@ -55,6 +57,7 @@ class tb_frame;
   bit          drop;
   logic [63:0] data[$];
   logic [63:0] user[$];
+  int unsigned pause[$];
 endclass
 
 localparam int LOG_EVERY = 8;
@@ -224,6 +227,12 @@ task automatic load_vectors(input string path);
         frame.user.push_back(user);
       end
       frames.push_back(frame);
+    end else if (key == "p") begin
+      // Pause before a beat of the last frame
+      got = $fscanf(fd, "%d %d", values[0], values[1]);
+      frame = frames[$];
+      while (frame.pause.size() < frame.data.size()) frame.pause.push_back(0);
+      frame.pause[values[0]] = values[1];
     end else if (key == "r") begin
       got = $fscanf(fd, "%h %h %d %d", addr, addr_hi, values[0], values[1]);
       u_mem.add_error_range(addr, addr_hi, 2'(values[0]), values[1] != 0);
@@ -419,7 +428,7 @@ task automatic send_frames(input tb_frame batch[$]);
     end else begin
       ring_drops_expected[frame.ring]++;
     end
-    u_rx.push_frame(RING_W'(frame.ring), frame.data, frame.user);
+    u_rx.push_frame_paused(RING_W'(frame.ring), frame.data, frame.user, frame.pause);
   end
 endtask
 
@@ -434,6 +443,12 @@ function automatic void check_entry(input int ring, input tb_job job, input logi
   logic [255:0] expected = job.expect_entry;
   logic [255:0] mask = job.expect_mask;
   logic [255:0] diff;
+  job.entry_seen = entry;
+  job.status_seen = int'(entry[7:0]);
+  job.done_cycle = entry_cycle;
+
+  // Fault tests compare at the end, once the fault log has named the jobs hit
+  if (job.defer_check) return;
   expected[31] = phase[0];
   expected[79:64] = 16'(job.desc_index);
   expected[82:80] = 3'(ring);
@@ -459,8 +474,6 @@ function automatic void check_entry(input int ring, input tb_job job, input logi
              expected[159:128], entry[191:160], expected[191:160], entry[223:192],
              expected[223:192], entry[27:20], expected[27:20], entry[63:32], expected[63:32]);
   end
-  job.status_seen = int'(entry[7:0]);
-  job.done_cycle = entry_cycle;
 endfunction
 
 // Compare a memory image and check its B responses came before the entry
@@ -581,11 +594,14 @@ task automatic service_ring(input int ring);
     if (status_count.exists(int'(entry[7:0]))) status_count[int'(entry[7:0])]++;
     else status_count[int'(entry[7:0])] = 1;
     if (phase == 0) phase_zero_count++;
-    if (entry[7:0] <= ST_CRC_ERROR && job.expect_entry[7:0] <= ST_CRC_ERROR) begin
+    if (entry[7:0] <= ST_CRC_ERROR && job.expect_entry[7:0] <= ST_CRC_ERROR && !job.defer_check)
+        begin
       check_image("output", job, job.out_addr, job.out_data, entry_cycle);
       check_image("saved copy", job, job.save_addr, job.save_data, entry_cycle);
     end
-    if (job.expect_entry[7:0] > ST_CRC_ERROR && job.expect_entry[7:0] != ST_DMA_WRITE_ERROR
+    if (job.defer_check) begin
+      // Checked at the end of the test
+    end else if (job.expect_entry[7:0] > ST_CRC_ERROR && job.expect_entry[7:0] != ST_DMA_WRITE_ERROR
         && u_mem.written(job.out_addr)) begin
       fail($sformatf("job %0d: output written although the job was not decoded", job.id));
     end
@@ -685,6 +701,19 @@ task automatic check_ring_counts(input int ring);
   u_apb.read(ring_reg(ring, RING_STATUS), data);
   if (data[13:8] != 0) fail($sformatf("ring %0d: %0d jobs in flight at the end", ring, data[13:8]));
   if (data[4] && test_name != "dma_errors") fail($sformatf("ring %0d: DMA error flag set", ring));
+endtask
+
+// DROPS of every ring against the frames the model drops
+task automatic check_all_drops();
+  logic [31:0] data;
+  for (int r = 0; r < NUM_RINGS; r++) begin
+    u_apb.read(ring_reg(r, RING_DROPS), data);
+    if (data != ring_drops_expected[r]) begin
+      fail($sformatf("ring %0d: DROPS %0d, the model drops %0d frames", r, data,
+                     ring_drops_expected[r]));
+    end
+  end
+  $display("[%0d] %s: DROPS of every ring checked", cycle, test_name);
 endtask
 
 // Jobs and frames of one group

@@ -9,6 +9,12 @@ function automatic logic [63:0] default_cycle_limit(input string name);
     "random_traffic", "dr1_full_cq", "abort_restart", "reset_traffic": return 64'd2000000;
     "uc1_throughput": return 64'd1500000;
     "paused_line", "rob_flip": return 64'd300000;
+    "line_pauses": return 64'd400000;
+    "reset_points": return 64'd1000000;
+    "abort_unload": return 64'd400000;
+    "uc3_flips": return 64'd1500000;
+    "repeat_fault", "watchdog_expiry", "dr3_no_core", "dr2_oldest_fault", "core_remove",
+        "abort_redecode", "fault_log_multi": return 64'd400000;
     default: return 64'd600000;
   endcase
 endfunction
@@ -449,6 +455,7 @@ task automatic run_test(input string name);
     "random_traffic": begin
       bring_up();
       axi_harsh();
+      u_rx.pause_pct = 4;
       run_group(0, 3, 3);
     end
     "drops": test_drops();

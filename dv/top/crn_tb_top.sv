@@ -252,6 +252,22 @@ module crn_tb_top;
     end
   end
 
+  // Control outputs known from the first cycle out of reset. Verilator is
+  // two-state, so this fires only in a four-state simulator, and there an
+  // unreset flop shows as X instead of the random value the check above sees.
+  always @(posedge clk) begin
+    if (reset_seen_2 && rst_n) begin
+      if ($isunknown({apb_pready, rx_tready, axi_awvalid, axi_arvalid, axi_wvalid, axi_bready,
+                      axi_rready, tx_tvalid, irq})) begin
+        fail("control output unknown after reset");
+      end
+      if ((apb_pready && $isunknown(apb_pslverr)) || (axi_wvalid && $isunknown(axi_wlast))
+          || (tx_tvalid && $isunknown({tx_tlast, tx_tuser}))) begin
+        fail("handshake qualifier unknown while its valid or ready is high");
+      end
+    end
+  end
+
   // Interrupt observed high since the flag was cleared
   bit irq_seen = 1'b0;
 
@@ -260,6 +276,8 @@ module crn_tb_top;
   `include "crn_tb_env.svh"
   `include "crn_tb_tests.svh"
   `include "crn_tb_tests_review.svh"
+  `include "crn_tb_fault.svh"
+  `include "crn_tb_tests_fault.svh"
   `include "crn_tb_tests_rx.svh"
   `include "crn_tb_tests_tx.svh"
 
@@ -285,6 +303,7 @@ module crn_tb_top;
     if ($value$plusargs("vec=%s", vec_path)) load_vectors(vec_path);
     $display("[%0d] %s: start, cycle limit %0d", cycle, test_name, max_cycles);
     run_test(test_name);
+    check_all_drops();
     end_test();
   end
 

@@ -16,6 +16,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 sys.path.insert(0, os.path.join(ROOT, "dv", "model"))
 
 from crn_model import encode, read_code, syndrome, txn  # noqa: E402
+from crn_model.admission import AdmissionModel  # noqa: E402
 from crn_model.encoder import crc32_bits, rate_match, to_beats, transmitted_mask  # noqa: E402
 
 CASES = os.path.join(ROOT, "dv", "tests", "cases")
@@ -64,6 +65,8 @@ class Vectors:
         self.lines = []
         self.jobs = 0
         self.frames = 0
+        self.admission = AdmissionModel()
+        self.last_frame_beats = 0
 
     # Codes
     def code(self, name):
@@ -228,6 +231,7 @@ class Vectors:
             job = self.emit_job(ring, KIND_LINE, group, desc, expect,
                                 FULL_256 & ~MASK_CORE & ~MASK_PHASE, True, code_id, whole,
                                 allow_abort, out_addr, output, save_addr, save_image)
+        self.admit(ring, KIND_LINE, True)
         self.emit_frame(ring, group, job, data, user, False)
         return job
 
@@ -244,6 +248,8 @@ class Vectors:
         desc, expect, out_addr, output, save_addr, save_image, _ = self.decode_expect(
             name, ring, chan_hard, chan_erase, received, max_iter, et, whole, save)
         desc |= in_addr << 128
+        if self.admission.rings[ring].state != 1:
+            self.admission.configure(ring, KIND_MEM)
         return self.emit_job(ring, KIND_MEM, group, desc, expect,
                              FULL_256 & ~MASK_CORE & ~MASK_PHASE, True, code_id, whole,
                              allow_abort, out_addr, output, save_addr, save_image)
@@ -264,7 +270,24 @@ class Vectors:
     def drop_frame(self, name, ring, group=0):
         _, code = self.code(name)
         hard, erased = self.channel(code, 0.0, 0.0)
+        self.admit(ring, None, False)
         self.emit_frame(ring, group, -1, to_beats(hard), to_beats(erased), True)
+
+    def admit(self, ring, kind, expected):
+        """Run a frame through the model's admission rule and check the test's intent.
+
+        A ring is RUNNING from its first job, of that job's kind. Line jobs are
+        posted before their frames and serviced as they complete.
+        """
+        view = self.admission.rings[ring]
+        if kind is not None and view.state != 1:
+            self.admission.configure(ring, kind)
+        if expected:
+            self.admission.post(ring)
+        accepted, reason = self.admission.frame(ring)
+        assert accepted == expected, f"ring {ring} frame: model says {reason or 'accepted'}"
+        if accepted:
+            self.admission.complete(ring)
 
     def write(self, path, test, seed):
         with open(path, "w") as handle:

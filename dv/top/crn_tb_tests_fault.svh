@@ -1,0 +1,549 @@
+// Fault recovery tests
+
+// Lint sees partly read register words as unused
+/* verilator lint_off UNUSEDSIGNAL */
+
+// Flip one bit without following the word
+task automatic flip_only(input int macro, input int address, input int bit_index);
+  @(negedge clk);
+  crn_macro_pkg::flip_id = macro;
+  crn_macro_pkg::flip_addr = address;
+  crn_macro_pkg::flip_bit_index = bit_index;
+  @(negedge clk);
+  crn_macro_pkg::flip_id = -1;
+endtask
+
+// A random macro of a RAM kind, of one core when core is not -1
+function automatic int choose_macro(input int ram, input int core);
+  int choices[$];
+  foreach (ram_macros[ram][i]) begin
+    if (core < 0 || macro_core[ram_macros[ram][i]] == core) choices.push_back(ram_macros[ram][i]);
+  end
+  if (choices.size() == 0) return -1;
+  return choices[$urandom_range(choices.size() - 1)];
+endfunction
+
+// Flip words of a core RAM until the fault log shows a new core fault of that core
+task automatic flip_until_fault(input int core, input int ram, input int tries, output bit found);
+  int faults_before = 0;
+  int faults_after;
+  found = 1'b0;
+  drain_fault_log();
+  foreach (log_records[i]) if (log_records[i].kind == FK_PARITY && log_records[i].core == core)
+    faults_before++;
+  for (int attempt = 0; attempt < tries && !found; attempt++) begin
+    flip_record_t record;
+    int macro = choose_macro(ram, core);
+    int depth;
+    if (macro < 0) begin
+      fail($sformatf("no %s macro of core %0d to flip", ram_name(ram), core));
+      return;
+    end
+    depth = crn_macro_pkg::macros[macro].depth;
+    if (flip_address_limit > 0 && flip_address_limit < depth) depth = flip_address_limit;
+    force_flip(macro, $urandom_range(depth - 1),
+               $urandom_range(crn_macro_pkg::macros[macro].width - 1), FATE_WAIT, record);
+    wait_cycles(40);
+    drain_fault_log();
+    faults_after = 0;
+    foreach (log_records[i]) if (log_records[i].kind == FK_PARITY && log_records[i].core == core)
+      faults_after++;
+    found = faults_after > faults_before;
+  end
+  $display("[%0d] %s: core %0d %s flips %0s a fault", cycle, test_name, core, ram_name(ram),
+           found ? "raised" : "never raised");
+endtask
+
+// Wait for a number of busy cores, polling CORE_STATUS
+task automatic wait_busy(input int count, output logic [31:0] status);
+  int waited = 0;
+  do begin
+    u_apb.read(REG_CORE_STATUS, status);
+    waited += 8;
+  end while ($countones(status[11:8]) < count && waited < RESET_POINT_LIMIT);
+  if ($countones(status[11:8]) < count) fail($sformatf("never %0d cores busy", count));
+endtask
+
+function automatic void defer_jobs(input tb_job job_list[$]);
+  foreach (job_list[i]) job_list[i].defer_check = 1'b1;
+endfunction
+
+// Check every deferred job and return the counts of each outcome
+function automatic void check_faulted_jobs(input tb_job job_list[$], output int outcomes[4]);
+  foreach (outcomes[i]) outcomes[i] = 0;
+  foreach (job_list[i]) begin
+    int outcome;
+    check_faulted_job(job_list[i], outcome);
+    outcomes[outcome]++;
+  end
+  $display("[%0d] %s: %0d jobs clean, %0d re-decoded once, %0d REPEAT_FAULT, %0d with erased channel lanes",
+           cycle, test_name, outcomes[0], outcomes[1], outcomes[2], outcomes[3]);
+endfunction
+
+// Post a group, send its frames and wait for the end checks
+task automatic finish_group(input tb_job job_list[$]);
+  wait_jobs(job_list);
+  while (!u_rx.idle()) wait_cycles(8);
+  wait_cycles(200);
+endtask
+
+// Use case 3: single-bit flips across the RAMs under a back-to-back stream
+task automatic test_uc3_flips();
+  tb_job job_list[$];
+  tb_frame frame_list[$];
+  int target;
+  int forced[RAM_KINDS];
+  int read_count[RAM_KINDS];
+  int overwritten[RAM_KINDS];
+  int untouched[RAM_KINDS];
+  int records[RAM_KINDS];
+  int unexplained[RAM_KINDS];
+  int outcomes[4];
+  int same_cycle;
+  int total_unexplained = 0;
+  int wrong_good = 0;
+  int weights[RAM_KINDS] = '{12, 24, 24, 10, 10, 8, 12, 0};
+  int pool_words = 0;
+  logic [31:0] status;
+  if (!$value$plusargs("flips=%d", target)) target = 400;
+  bring_up();
+  axi_fast();
+  u_apb.write(REG_FAULT_LIMIT, 32'h0);
+  classify_macros();
+  foreach (codes[id]) if ((codes[id].base + codes[id].count + 7) / 8 > pool_words)
+    pool_words = (codes[id].base + codes[id].count + 7) / 8;
+  select_group(0, job_list, frame_list);
+  defer_jobs(job_list);
+  setup_rings_for(job_list, 6, 6);
+  start_service();
+  start_log_loop();
+  fork
+    post_jobs(job_list);
+    begin
+      wait_cycles(64);
+      send_frames(frame_list);
+    end
+    begin
+      wait_busy(4, status);
+      while (flips.size() < target && ring_completed[0] + ring_completed[1] + 8 < job_list.size())
+          begin
+        int ram;
+        int pick = $urandom_range(99);
+        int core = -1;
+        int macro;
+        int address;
+        flip_record_t record;
+        wait_cycles($urandom_range(120, 10));
+        for (ram = 0; ram < RAM_KINDS - 1 && pick >= weights[ram]; ram++) pick -= weights[ram];
+        if (ram_macros[ram].size() == 0) continue;
+        if (ram == RAM_MSG || ram == RAM_ACC || ram == RAM_CHAN || ram == RAM_LAYER) begin
+          int busy[$];
+          u_apb.read(REG_CORE_STATUS, status);
+          for (int c = 0; c < NUM_CORES; c++) if (status[8 + c]) busy.push_back(c);
+          if (busy.size() == 0) continue;
+          core = busy[$urandom_range(busy.size() - 1)];
+        end
+        macro = choose_macro(ram, core);
+        if (macro < 0) continue;
+        address = $urandom_range(crn_macro_pkg::macros[macro].depth - 1);
+        if (ram == RAM_CODE && pool_words > 0)
+          address = $urandom_range(pool_words - 1) % crn_macro_pkg::macros[macro].depth;
+        force_flip(macro, address, $urandom_range(crn_macro_pkg::macros[macro].width - 1),
+                   FATE_WAIT, record);
+        if (flips.size() % 50 == 0) begin
+          $display("[%0d] %s: %0d flips forced, %0d log records, %0d jobs completed", cycle,
+                   test_name, flips.size(), log_records.size(),
+                   ring_completed[0] + ring_completed[1]);
+        end
+      end
+      $display("[%0d] %s: flipping done after %0d flips", cycle, test_name, flips.size());
+    end
+  join
+  finish_group(job_list);
+  stop_service();
+  stop_log_loop();
+  for (int r = 0; r < 2; r++) if (ring_on[r]) check_ring_counts(r);
+
+  // Completions against the model and the log
+  check_faulted_jobs(job_list, outcomes);
+  foreach (job_list[i]) begin
+    if (job_list[i].status_seen == int'(ST_OK) && job_list[i].expect_entry[7:0] == ST_OK) begin
+      foreach (job_list[i].out_data[w]) begin
+        if (u_mem.peek(job_list[i].out_addr + 48'(w * 32)) !== job_list[i].out_data[w]) begin
+          wrong_good++;
+          break;
+        end
+      end
+    end
+  end
+
+  // Tally of flips against log records, kind by kind
+  foreach (flips[i]) begin
+    forced[flips[i].ram]++;
+    if (flips[i].fate == FATE_READ) read_count[flips[i].ram]++;
+    else if (flips[i].fate == FATE_OVERWRITTEN) overwritten[flips[i].ram]++;
+    else untouched[flips[i].ram]++;
+  end
+  foreach (log_records[i]) begin
+    case (log_records[i].kind)
+      FK_CODE_CORRECTED, FK_CODE_UNCORR: records[RAM_CODE]++;
+      FK_PARITY: begin
+        case (log_records[i].source)
+          MEM_MSG: records[RAM_MSG]++;
+          MEM_ACC: records[RAM_ACC]++;
+          MEM_LAYER: records[RAM_LAYER]++;
+          default: records[RAM_OTHER]++;
+        endcase
+      end
+      FK_CHAN_PARITY: records[RAM_CHAN]++;
+      FK_RAM_CORRECTED, FK_RAM_UNCORR: begin
+        if (log_records[i].source == MEM_ROB) records[RAM_ROB]++;
+        else if (log_records[i].source == MEM_DMA || log_records[i].source == MEM_STAGE)
+          records[RAM_DMA]++;
+        else records[RAM_OTHER]++;
+      end
+      default: records[RAM_OTHER]++;
+    endcase
+    if (log_records[i].kind == FK_CODE_UNCORR || log_records[i].kind == FK_RAM_UNCORR) begin
+      fail($sformatf("uncorrectable error logged after single flips: %s",
+                     log_text(log_records[i])));
+    end
+  end
+  $display("%s: %-27s %6s %6s %6s %6s %7s %11s", test_name, "RAM", "forced", "read", "logged",
+           "over", "unread", "unexplained");
+  for (int k = 0; k < RAM_KINDS; k++) begin
+    unexplained[k] = read_count[k] > records[k] ? read_count[k] - records[k] : 0;
+    if (records[k] > read_count[k]) begin
+      fail($sformatf("%s: %0d records but only %0d flips were read", ram_name(k), records[k],
+                     read_count[k]));
+    end
+    total_unexplained += unexplained[k];
+    if (forced[k] > 0 || records[k] > 0) begin
+      $display("%s: %-27s %6d %6d %6d %6d %7d %11d", test_name, ram_name(k), forced[k],
+               read_count[k], records[k], overwritten[k], untouched[k], unexplained[k]);
+    end
+  end
+  check_log_order(same_cycle);
+  $display("uc3_flips figure: %0d flips forced, %0d read, %0d logged, %0d re-decoded once, %0d repeat faults, %0d unexplained, %0d frames marked good with wrong data",
+           flips.size(), flips.size() - (flips.size() - read_count.sum()),
+           log_records.size(), outcomes[1], outcomes[2], total_unexplained, wrong_good);
+  if (flips.size() < target) fail($sformatf("only %0d of %0d flips forced before the stream ended",
+                                            flips.size(), target));
+  if (total_unexplained > 0) fail($sformatf("%0d flips were read without a log record",
+                                            total_unexplained));
+  if (wrong_good > 0) fail($sformatf("%0d frames marked good with wrong data", wrong_good));
+  require_count("core fault re-decoded", outcomes[1]);
+endtask
+
+// A job re-decoded after one fault, and a second fault that ends it REPEAT_FAULT
+task automatic test_repeat_fault();
+  tb_job job_list[$];
+  tb_frame frame_list[$];
+  logic [31:0] status;
+  int outcomes[4];
+  bit found;
+  int first_core;
+  bring_up();
+  classify_macros();
+  flip_address_limit = codes[jobs[0].code_id].nb;
+  u_apb.write(REG_FAULT_LIMIT, 32'h0);
+  u_apb.write(REG_CORE_CMD, 32'h0000_0C00);
+  u_apb.expect_read(REG_CORE_STATUS, 32'h3, 32'hF);
+  select_group(0, job_list, frame_list);
+  defer_jobs(job_list);
+  setup_rings_for(job_list, 4, 4);
+  start_service();
+  post_jobs(job_list);
+  send_frames(frame_list);
+
+  // First fault on the core that decodes, second on the core that takes the re-decode
+  wait_busy(1, status);
+  first_core = status[8] ? 0 : 1;
+  flip_until_fault(first_core, RAM_ACC, 40, found);
+  if (found) begin
+    wait_cycles(100);
+    flip_until_fault(1 - first_core, RAM_ACC, 40, found);
+  end
+  finish_group(job_list);
+  drain_fault_log();
+  check_faulted_jobs(job_list, outcomes);
+  if (outcomes[2] != 1) fail($sformatf("%0d REPEAT_FAULT completions, expected 1", outcomes[2]));
+  u_apb.read(REG_CORE_FAULTS, status);
+  if (status[7:0] + status[15:8] != 2 || status[31:16] != 0) begin
+    fail($sformatf("CORE_FAULTS %08h, expected one fault on each of cores 0 and 1", status));
+  end
+
+  // Cores back, and the ring keeps running
+  u_apb.write(REG_CORE_CMD, 32'h0000_000C);
+  u_apb.expect_read(REG_CORE_STATUS, 32'hF, 32'hF);
+  select_group(1, job_list, frame_list);
+  post_jobs(job_list);
+  send_frames(frame_list);
+  finish_group(job_list);
+  stop_service();
+  check_ring_counts(0);
+  require_status(ST_REPEAT_FAULT);
+  require_status(ST_OK);
+endtask
+
+// Watchdog expiry with a short limit: long decodes end REPEAT_FAULT, short ones pass
+task automatic test_watchdog_expiry();
+  tb_job job_list[$];
+  tb_frame frame_list[$];
+  int outcomes[4];
+  int expiries = 0;
+  bring_up();
+  u_apb.write(REG_FAULT_LIMIT, 32'h0);
+  u_apb.write(REG_WATCHDOG, 32'd800);
+  select_group(0, job_list, frame_list);
+  defer_jobs(job_list);
+  setup_rings_for(job_list, 4, 4);
+  start_service();
+  start_log_loop();
+  post_jobs(job_list);
+  send_frames(frame_list);
+  finish_group(job_list);
+  stop_service();
+  stop_log_loop();
+  foreach (log_records[i]) if (log_records[i].kind == FK_WATCHDOG) expiries++;
+  $display("[%0d] %s: %0d watchdog expiries logged", cycle, test_name, expiries);
+  check_faulted_jobs(job_list, outcomes);
+  foreach (job_list[i]) begin
+    int wanted = job_list[i].expect_entry[15:8] > 20 ? int'(ST_REPEAT_FAULT) : int'(ST_OK);
+    if (job_list[i].status_seen != wanted) begin
+      fail($sformatf("job %0d (%0d iterations in the model) completed %s, expected %s",
+                     job_list[i].id, job_list[i].expect_entry[15:8],
+                     status_name(8'(job_list[i].status_seen)), status_name(8'(wanted))));
+    end
+  end
+  check_ring_counts(0);
+  require_status(ST_REPEAT_FAULT);
+  require_status(ST_OK);
+endtask
+
+// DR-3: the last core in service reaches its fault limit with a loaded job and a waiting frame
+task automatic test_dr3_no_core();
+  tb_job job_list[$];
+  tb_frame frame_list[$];
+  logic [31:0] status;
+  bit found;
+  int waited = 0;
+  bring_up();
+  classify_macros();
+  flip_address_limit = codes[jobs[0].code_id].nb;
+  u_apb.write(REG_FAULT_LIMIT, 32'h1);
+  u_apb.write(REG_CORE_CMD, 32'h0000_0E00);
+  u_apb.expect_read(REG_CORE_STATUS, 32'h1, 32'hF);
+  u_apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  select_group(0, job_list, frame_list);
+  defer_jobs(job_list);
+  setup_rings_for(job_list, 4, 4);
+  start_service();
+  post_jobs(job_list);
+  send_frames(frame_list);
+
+  // Third frame held with TREADY low while core 0 holds the first two
+  while (waited < RESET_POINT_LIMIT && !(u_rx.frames_sent == 2 && rx_tvalid && !rx_tready)) begin
+    wait_cycles(1);
+    waited++;
+  end
+  wait_cycles(50);
+  $display("[%0d] %s: two frames in core 0, the third waiting with TREADY low", cycle, test_name);
+  flip_until_fault(0, RAM_ACC, 40, found);
+  finish_group(job_list);
+  u_apb.expect_read(REG_CORE_STATUS, 32'h0, 32'hF);
+  u_apb.expect_read(REG_IRQ_STATUS, 32'h0004_0000, 32'h0004_0000);
+  foreach (job_list[i]) begin
+    if (job_list[i].status_seen != int'(ST_NO_CORE)) begin
+      fail($sformatf("job %0d completed %s, expected NO_CORE", job_list[i].id,
+                     status_name(8'(job_list[i].status_seen))));
+    end
+  end
+
+  // Cores returned by software, and traffic resumes
+  u_apb.write(REG_CORE_CMD, 32'h0000_000F);
+  u_apb.expect_read(REG_CORE_STATUS, 32'hF, 32'hF);
+  select_group(1, job_list, frame_list);
+  post_jobs(job_list);
+  send_frames(frame_list);
+  finish_group(job_list);
+  stop_service();
+  check_ring_counts(0);
+  require_status(ST_NO_CORE);
+  require_status(ST_OK);
+endtask
+
+// DR-2: every channel buffer full and the oldest job faults
+task automatic test_dr2_oldest_fault();
+  tb_job job_list[$];
+  tb_frame frame_list[$];
+  logic [31:0] status;
+  int outcomes[4];
+  bit oldest_hit = 1'b0;
+  bring_up();
+  classify_macros();
+  flip_address_limit = codes[jobs[0].code_id].nb;
+  u_apb.write(REG_FAULT_LIMIT, 32'h0);
+  select_group(0, job_list, frame_list);
+  defer_jobs(job_list);
+  setup_rings_for(job_list, 4, 4);
+  start_service();
+  post_jobs(job_list);
+  send_frames(frame_list);
+  wait_busy(4, status);
+  while (!(u_rx.frames_sent >= 8 && rx_tvalid && !rx_tready) && !job_list[0].done) wait_cycles(1);
+  $display("[%0d] %s: every buffer full, frame %0d waiting", cycle, test_name, u_rx.frames_sent);
+
+  // Fault cores in turn until the log names the oldest job
+  for (int round = 0; round < 3 && !oldest_hit && !job_list[0].done; round++) begin
+    for (int core = 0; core < NUM_CORES && !oldest_hit; core++) begin
+      bit found;
+      flip_until_fault(core, RAM_ACC, 10, found);
+      foreach (log_records[i]) if (log_records[i].kind == FK_PARITY && log_records[i].index == 0)
+        oldest_hit = 1'b1;
+    end
+  end
+  if (!oldest_hit) fail("the oldest job was never faulted");
+  finish_group(job_list);
+  stop_service();
+  drain_fault_log();
+  check_faulted_jobs(job_list, outcomes);
+  check_ring_counts(0);
+endtask
+
+// A core taken out of service by CORE_CMD while it holds jobs, then returned
+task automatic test_core_remove();
+  tb_job job_list[$];
+  tb_frame frame_list[$];
+  logic [31:0] status;
+  bring_up();
+  u_apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  select_group(0, job_list, frame_list);
+  foreach (job_list[i]) job_list[i].expect_mask[85] = 1'b0;
+  setup_rings_for(job_list, 4, 4);
+  start_service();
+  post_jobs(job_list);
+  send_frames(frame_list);
+  wait_busy(4, status);
+  while (!(u_rx.frames_sent >= 8) && !job_list[0].done) wait_cycles(1);
+  u_apb.write(REG_CORE_CMD, 32'h0000_0200);
+  $display("[%0d] %s: core 1 taken out of service with its buffers full", cycle, test_name);
+  u_apb.expect_read(REG_CORE_STATUS, 32'hD, 32'hF);
+  u_apb.expect_read(REG_IRQ_STATUS, 32'h0004_0000, 32'h0004_0000);
+  finish_group(job_list);
+  u_apb.read(REG_CORE_STATUS, status);
+  if (status[9]) fail("core 1 busy after it left service and the ring drained");
+  u_apb.write(REG_CORE_CMD, 32'h0000_0002);
+  u_apb.expect_read(REG_CORE_STATUS, 32'hF, 32'hF);
+  select_group(1, job_list, frame_list);
+  post_jobs(job_list);
+  send_frames(frame_list);
+  finish_group(job_list);
+  stop_service();
+  check_ring_counts(0);
+  require_status(ST_OK);
+endtask
+
+// Abort while a faulted job is copied for its re-decode
+task automatic test_abort_redecode();
+  tb_job job_list[$];
+  tb_frame frame_list[$];
+  logic [31:0] status;
+  logic [31:0] data;
+  bit found;
+  int consumed;
+  bring_up();
+  classify_macros();
+  flip_address_limit = codes[jobs[0].code_id].nb;
+  u_apb.write(REG_FAULT_LIMIT, 32'h0);
+  select_group(0, job_list, frame_list);
+  foreach (job_list[i]) job_list[i].expect_mask[85] = 1'b0;
+  setup_rings_for(job_list, 4, 4);
+  start_service();
+  post_jobs(job_list);
+  send_frames(frame_list);
+  wait_busy(4, status);
+  flip_until_fault(0, RAM_ACC, 40, found);
+  u_apb.write(ring_reg(0, RING_CONTROL), 32'h2);
+  $display("[%0d] %s: ring 0 aborted right after the fault", cycle, test_name);
+  wait_ring_state(0, RING_STOPPED);
+  while (!u_rx.idle()) wait_cycles(8);
+  wait_cycles(500);
+  u_apb.read(ring_reg(0, RING_CONSUMER), data);
+  consumed = int'(data[15:0]);
+  if (ring_completed[0] != consumed) begin
+    fail($sformatf("%0d descriptors consumed but %0d completed after abort", consumed,
+                   ring_completed[0]));
+  end
+  ring_drops_expected[0] = frame_list.size() - consumed;
+  while (ring_pending[0].size() > 0) void'(ring_pending[0].pop_back());
+  ring_prod[0] = consumed;
+  u_apb.write(ring_reg(0, RING_PRODUCER), 32'(consumed));
+  u_apb.read(REG_CORE_STATUS, status);
+  if (status[11:8] != 0) fail($sformatf("CORE_STATUS %08h, cores still busy after the abort", status));
+  enable_ring(0);
+  select_group(1, job_list, frame_list);
+  post_jobs(job_list);
+  send_frames(frame_list);
+  finish_group(job_list);
+  stop_service();
+  check_ring_counts(0);
+  require_status(ST_ABORTED);
+endtask
+
+// Fault events from several sources close together, read back in order, and overflow
+task automatic test_fault_log_multi();
+  tb_job job_list[$];
+  tb_frame frame_list[$];
+  logic [31:0] status;
+  int outcomes[4];
+  int same_cycle;
+  int pool_words = 0;
+  bring_up();
+  classify_macros();
+  flip_address_limit = codes[jobs[0].code_id].nb;
+  u_apb.write(REG_FAULT_LIMIT, 32'h0);
+  u_apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  foreach (codes[id]) if ((codes[id].base + codes[id].count + 7) / 8 > pool_words)
+    pool_words = (codes[id].base + codes[id].count + 7) / 8;
+  select_group(0, job_list, frame_list);
+  defer_jobs(job_list);
+  setup_rings_for(job_list, 5, 5);
+  start_service();
+  post_jobs(job_list);
+  send_frames(frame_list);
+  start_log_loop();
+  wait_busy(4, status);
+
+  // Rounds of flips on consecutive edges: every core's accumulators and the code pool
+  for (int round = 0; round < 6; round++) begin
+    for (int core = 0; core < NUM_CORES; core++) begin
+      int macro = choose_macro(RAM_ACC, core);
+      if (macro >= 0) flip_only(macro, $urandom_range(crn_macro_pkg::macros[macro].depth - 1),
+                                $urandom_range(crn_macro_pkg::macros[macro].width - 1));
+    end
+    begin
+      int macro = choose_macro(RAM_CODE, -1);
+      if (macro >= 0 && pool_words > 0) begin
+        flip_only(macro, $urandom_range(pool_words - 1) % crn_macro_pkg::macros[macro].depth,
+                  $urandom_range(crn_macro_pkg::macros[macro].width - 1));
+      end
+    end
+    wait_cycles($urandom_range(600, 200));
+  end
+  finish_group(job_list);
+  stop_service();
+  stop_log_loop();
+
+  // Log read back: count, order and fields
+  u_apb.expect_read(REG_LOG_DATA3, 32'h0);
+  foreach (log_records[i]) $display("[%0d] %s: record %0d %s", cycle, test_name, i,
+                                    log_text(log_records[i]));
+  check_log_order(same_cycle);
+  $display("[%0d] %s: %0d records, %0d pairs stamped in the same cycle", cycle, test_name,
+           log_records.size(), same_cycle);
+  if (log_records.size() > 0) u_apb.expect_read(REG_IRQ_STATUS, 32'h0001_0000, 32'h0001_0000);
+  require_count("fault log record", log_records.size());
+  if (log_overflows == 0) check_faulted_jobs(job_list, outcomes);
+  check_ring_counts(0);
+endtask

@@ -140,8 +140,12 @@ as KNOWN by `make test`.
 - Top-level tests `reset_traffic` and `random_traffic` fail with the same
   pattern (LENGTH_ERROR completions, then the cycle watchdog). The cause is
   not proved.
-- The top-level testbench stops at its cycle watchdog without reading DROPS,
-  so a drop shows only through the jobs that follow it.
+- The top-level testbench compares every ring's DROPS with the model at the
+  end of a test, but a test stopped by its cycle watchdog ends without that
+  comparison, so a drop then shows only through the jobs that follow it.
+- Fault injection reaches only the RAM macros, one bit of one macro per clock
+  edge. The RAM wrappers' flop arrays have no flip facility, and two faults
+  from different sources meet in one cycle only by chance.
 - Mutants: M17 (DMA write engine marks a staging ECC error on the wrong
   client) survives, because no test injects a staging error during a write.
   M26 to M30 (dispatcher lines) survive or time out against the receive-path
