@@ -311,9 +311,10 @@ that is broken (CODE_STATUS result):
    0, r and m_b - 1, with 0 < r < m_b - 1, shifts x, 0 and x. Column k_b + i
    for i from 1 to m_b - 1 has entries in exactly layers i - 1 and i, both
    with shift 0.
-#. S + P is below N and S is at most K. When S is above 0, P is at most
-   N - K, so shortened and punctured positions never overlap. With CRC,
-   K - S - 32 is at least 8 and a multiple of 8.
+#. S + P is below N, S is at most K and P is at most N - K. Puncturing
+   therefore never reaches into the information part, with or without
+   shortening, which the line ingress relies on when it places a frame. With
+   CRC, K - S - 32 is at least 8 and a multiple of 8.
 #. The region base is a multiple of 8 and base plus count is at most 12,288.
 
 The validator streams the entries once. After rules 1, 2 and the entry count

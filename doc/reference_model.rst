@@ -160,8 +160,8 @@ generator, then run it from the repository root:
      - 32
      - 12 x 4
      - 29
-     - 0, N - 1, off
-     - largest P, one transmitted bit
+     - 0, N - K, off
+     - largest P without shortening, every parity position punctured
    * - ``z64_crc``
      - 64
      - 24 x 6

@@ -94,6 +94,8 @@ def build_cases():
     cases.append(from_code("valid_mb32_e640", 3, load("mb32_e640"), alloc))
     cases.append(from_code("valid_uc1", 4, load("uc1"), alloc))
     cases.append(from_code("valid_z32_short_crc", 5, load("z32_short_crc"), alloc))
+    cases.append(from_code("valid_z16_parity_punctured", 6, small, alloc,
+                           p=small.n - small.k))
 
     # Rule 1
     cases.append(from_code("rule1_z18", SCRATCH_ID, small, alloc, z=18, entry=0))
@@ -156,6 +158,12 @@ def build_cases():
     cases.append(from_code("rule9_shorten", SCRATCH_ID, small, alloc, s=small.k + 1, entry=0))
     cases.append(from_code("rule9_crc_align", SCRATCH_ID, small, alloc, s=4, crc=True,
                            entry=0))
+
+    # Rule 9, puncturing that reaches one position into the information part
+    cases.append(from_code("rule9_puncture_info", SCRATCH_ID, small, alloc,
+                           p=small.n - small.k + 1, entry=0))
+    cases.append(from_code("rule9_puncture_info_shortened", SCRATCH_ID, small, alloc, s=8,
+                           p=small.n - small.k + 1, entry=0))
 
     # Rule 10
     cases.append(from_code("rule10_misaligned", SCRATCH_ID, small, alloc,

@@ -96,11 +96,11 @@ def z32_family(rng):
     layers = colorder.order_layers(base)
     codes = []
     k, n = base.k, base.n
-    # Shortened and punctured positions stay disjoint (P at most N - K when S > 0)
+    # Puncturing stays inside the parity part (P at most N - K)
     for name, s, p, crc in (("z32_short_crc", k - 40, 0, True),
                             ("z32_short_all", k, 0, False),
                             ("z32_limits", k - 40, n - k, True),
-                            ("z32_punct_max", 0, n - 1, False)):
+                            ("z32_punct_max", 0, n - k, False)):
         code = construct.Code(name=name, z=z, nb=base.nb, mb=mb, layers=layers, s=s, p=p,
                               crc=crc, weights=DEFAULT_WEIGHTS)
         codes.append((code, False))

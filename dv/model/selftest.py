@@ -131,6 +131,10 @@ def test_validator():
     check("validator rule 8", result == 8, f"got {result}")
     broken(9, s=base.k + 1)
     broken(9, crc=True, s=base.k - 36)
+    broken(9, p=base.n - base.k + 1)
+    broken(9, s=8, p=base.n - base.k + 1)
+    check("validator accepts every parity position punctured",
+          validate_words(**dict(args, p=base.n - base.k)) == 0)
     broken(10, base=4)
     broken(10, base=12288 - 16)
     check("validator accepts x = 0", validate_words(**dict(args, words=[
@@ -259,7 +263,8 @@ def test_transactions():
               and len(completion.output) % 32 == 0)
         short = txn.expected_line_decode(code, beats[:-1], [0] * (len(beats) - 1), 10, True)
         check(f"{name} short frame gives LENGTH_ERROR", short.status == "LENGTH_ERROR")
-    check("z32_punct_max transmits one bit", load("z32_punct_max").e == 1)
+    check("z32_punct_max punctures every parity position",
+          load("z32_punct_max").p == load("z32_punct_max").n - load("z32_punct_max").k)
     check("z32_short_all output is empty",
           txn.pack_output(txn.output_bits(load("z32_short_all"), np.zeros(384), False)) == b"")
 

@@ -197,7 +197,7 @@ module crn_code_check
   assign rule_count_bad = (params_q.count == '0) || (32'(params_q.count) > CODE_ENTRIES_MAX);
   assign rule_lengths_bad = (32'(params_q.shorten) + 32'(params_q.puncture) >= 32'(length_n_q)) ||
       (32'(params_q.shorten) > 32'(length_k_q)) ||
-      ((params_q.shorten != '0) && (32'(params_q.puncture) > 32'(length_n_q) - 32'(length_k_q))) ||
+      (32'(params_q.puncture) > 32'(length_n_q) - 32'(length_k_q)) ||
       (params_q.crc_en && (info_left[PROD_W] || 32'(info_left) < CRC_BITS + CRC_DATA_MIN ||
       info_left[2:0] != 3'b000));
   assign rule_region_bad = (params_q.base[LANE_W-1:0] != '0) ||

@@ -237,7 +237,7 @@ def validate_words(z, nb, mb, words, s, p, crc, base, lanes=Z_MAX):
     k = kb * z
     if s < 0 or p < 0 or s + p >= n or s > k:
         return 9
-    if s > 0 and p > n - k:
+    if p > n - k:
         return 9
     if crc and (k - s - CRC_BITS < 8 or (k - s - CRC_BITS) % 8 != 0):
         return 9

@@ -169,8 +169,6 @@ as KNOWN by `make test`.
   a kill in the middle of an unload.
 - Each DMA read client has a 64-beat return buffer, so a long memory latency
   limits a frame read to 64 beats per round trip.
-- The ingress gearbox assumes that puncturing does not reach into the
-  information part. The validator enforces that only when S is above 0.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
   with the team's weight table and are reported DECODE_FAIL (`make
   montecarlo`).
