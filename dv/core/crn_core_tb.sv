@@ -23,7 +23,7 @@ module crn_core_tb
   logic                           load_core_valid;
   load_beat_t                     load_core_beat;
   logic                           copy_core_rd_valid;
-  logic                           copy_core_rd_buffer;
+  logic         [ CHAN_SEL_W-1:0] copy_core_rd_buffer;
   logic         [      COL_W-1:0] copy_core_rd_col;
   logic                           core_copy_rd_valid;
   col_word_t                      core_copy_rd_word;
@@ -271,14 +271,14 @@ module crn_core_tb
   endfunction
 
   // Load the case's frame into a channel buffer
-  task automatic load_frame(input bit buffer, input bit gaps);
+  task automatic load_frame(input int buffer, input bit gaps);
     for (int column = 0; column < code_nb; column++) begin
       if (gaps) begin
         while ($urandom_range(0, 3) == 0) @(negedge clk);
       end
       load_core_valid = 1'b1;
       load_core_beat.core = '0;
-      load_core_beat.buffer = buffer;
+      load_core_beat.buffer = CHAN_SEL_W'(buffer);
       load_core_beat.col = COL_W'(column);
       load_core_beat.last = (column == code_nb - 1);
       load_core_beat.word = col_word_t'(frame_words[column]);
@@ -289,11 +289,11 @@ module crn_core_tb
   endtask
 
   // Start a decode and wait for its end
-  task automatic start_decode(input bit buffer, input int max_iter, input bit early_term);
+  task automatic start_decode(input int buffer, input int max_iter, input bit early_term);
     core_job_t job;
     job = '0;
     job.rob_index = '0;
-    job.buffer = buffer;
+    job.buffer = CHAN_SEL_W'(buffer);
     job.max_iter = ITER_W'(max_iter);
     job.early_term = early_term;
     job.code = case_params;
@@ -396,12 +396,12 @@ module crn_core_tb
     copy_pipe_col[0]   = copy_core_rd_col;
   end
 
-  task automatic copy_check(input bit buffer);
+  task automatic copy_check(input int buffer);
     int errors_before;
     errors_before = copy_errors;
     for (int column = 0; column < code_nb; column++) begin
       copy_core_rd_valid = 1'b1;
-      copy_core_rd_buffer = buffer;
+      copy_core_rd_buffer = CHAN_SEL_W'(buffer);
       copy_core_rd_col = COL_W'(column);
       @(negedge clk);
     end
@@ -414,7 +414,7 @@ module crn_core_tb
   // model's iteration last_iter. The other buffer is loaded during the decode,
   // and a full run also reads the buffer back through the copy port and takes
   // the columns a second time.
-  bit next_buffer = 0;
+  int next_buffer = 0;
   bit preloaded[2] = '{0, 0};
   longint last_frame_cycles;
 
@@ -438,8 +438,8 @@ module crn_core_tb
     fork
       wait_done(first_done, limit, timed_out);
       begin
-        load_frame(!next_buffer, 1);
-        preloaded[!next_buffer] = 1;
+        load_frame(1 - next_buffer, 1);
+        preloaded[1 - next_buffer] = 1;
       end
     join
     if (timed_out) begin
@@ -468,7 +468,7 @@ module crn_core_tb
       check(!timed_out && mismatches == 0, "second unload of the columns differs");
     end
     release_core();
-    next_buffer = !next_buffer;
+    next_buffer = 1 - next_buffer;
   endtask
 
   // Iteration runs to compare, spread over the executed iterations
@@ -486,7 +486,7 @@ module crn_core_tb
     load_core_valid = 1'b0;
     load_core_beat = '0;
     copy_core_rd_valid = 1'b0;
-    copy_core_rd_buffer = 1'b0;
+    copy_core_rd_buffer = '0;
     copy_core_rd_col = '0;
     disp_core_start_valid = 1'b0;
     disp_core_job = '0;
@@ -674,7 +674,7 @@ module crn_core_tb
       outcome = 2;
       if (done_result.fault) begin
         repeat (4) @(negedge clk);
-        next_buffer = !next_buffer;
+        next_buffer = 1 - next_buffer;
         return;
       end
     end else begin
@@ -705,7 +705,7 @@ module crn_core_tb
       if (outcome == 0) outcome = 1;
     end
     release_core();
-    next_buffer = !next_buffer;
+    next_buffer = 1 - next_buffer;
     if (errors != errors_before)
       $display("  %s: flip in macro %s word %0d", name, crn_macro_pkg::macros[id].path, address);
   endtask
@@ -732,19 +732,47 @@ module crn_core_tb
     report(name, errors_before);
   endtask
 
-  task automatic run_faults();
+  // The whole fault set, or one test of it by name
+  function automatic bit selected(input string set, input string test);
+    return set == "faults" || set == test;
+  endfunction
+
+  task automatic run_faults(input string set);
     int errors_before;
     bit timed_out;
     int first_done;
     find_memories();
-    fault_test({case_name, "_fault_acc"}, acc_macros, code_nb, MEM_ACC, 1, 3);
-    fault_test({case_name, "_fault_msg"}, msg_macros, msg_words_used, MEM_MSG, 1, 3);
-    fault_test({case_name, "_fault_layer"}, layer_macros, LAYER_BUF_DEPTH, MEM_LAYER, 1, 3);
-    fault_test({case_name, "_fault_chan"}, chan_macros, code_nb, MEM_CHAN, 1, 2);
-    fault_test({case_name, "_fault_msg_sweep"}, msg_macros, msg_words_used, MEM_MSG, 0, 2);
-    fault_test({case_name, "_fault_acc_sweep"}, acc_macros, code_nb, MEM_ACC, 0, 2);
+    if (selected(set, "fault_acc"))
+      fault_test({case_name, "_fault_acc"}, acc_macros, code_nb, MEM_ACC, 1, 3);
+    if (selected(set, "fault_msg"))
+      fault_test({case_name, "_fault_msg"}, msg_macros, msg_words_used, MEM_MSG, 1, 3);
+    if (selected(set, "fault_layer"))
+      fault_test({case_name, "_fault_layer"}, layer_macros, LAYER_BUF_DEPTH, MEM_LAYER, 1, 3);
+    if (selected(set, "fault_chan"))
+      fault_test({case_name, "_fault_chan"}, chan_macros, code_nb, MEM_CHAN, 1, 2);
+    if (selected(set, "fault_msg_sweep"))
+      fault_test({case_name, "_fault_msg_sweep"}, msg_macros, msg_words_used, MEM_MSG, 0, 2);
+    if (selected(set, "fault_acc_sweep"))
+      fault_test({case_name, "_fault_acc_sweep"}, acc_macros, code_nb, MEM_ACC, 0, 2);
+    if (selected(set, "code_ecc")) code_ecc_test();
+    if (selected(set, "kill")) kill_test();
+    if (selected(set, "after_faults")) begin
+      errors_before = errors;
+      decode_run(case_max_iter, case_et[0], case_iterations - 1, case_iterations, case_converged,
+                 case_unsat, 1);
+      report({case_name, "_after_faults"}, errors_before);
+    end
+    if (passed + failed == 0) begin
+      $display("FAIL %s: no test named %s", case_name, set);
+      failed++;
+    end
+  endtask
 
-    // Uncorrectable code entry
+  // Uncorrectable code entry
+  task automatic code_ecc_test();
+    int errors_before;
+    bit timed_out;
+    int first_done;
     errors_before = errors;
     preloaded = '{0, 0};
     u_store.bad_entry = int'($urandom_range(0, code_count - 1));
@@ -755,11 +783,14 @@ module crn_core_tb
     check(!timed_out, "no end of decode after an uncorrectable entry");
     check(done_result.fault && done_result.code_ecc, "uncorrectable entry not reported");
     u_store.bad_entry = -1;
-    next_buffer = !next_buffer;
+    next_buffer = 1 - next_buffer;
     repeat (4) @(negedge clk);
     report({case_name, "_code_ecc"}, errors_before);
+  endtask
 
-    // Kill in mid-decode, then decode again
+  // Kill in mid-decode, then decode again
+  task automatic kill_test();
+    int errors_before;
     errors_before = errors;
     preloaded = '{0, 0};
     load_frame(next_buffer, 0);
@@ -773,21 +804,15 @@ module crn_core_tb
     decode_run(case_max_iter, case_et[0], case_iterations - 1, case_iterations, case_converged,
                case_unsat, 1);
     report({case_name, "_kill"}, errors_before);
-
-    // Decode cleanly after the faults
-    errors_before = errors;
-    decode_run(case_max_iter, case_et[0], case_iterations - 1, case_iterations, case_converged,
-               case_unsat, 1);
-    report({case_name, "_after_faults"}, errors_before);
   endtask
 
   initial begin
     int iteration_runs;
-    bit faults;
+    string mode;
     if (!$value$plusargs("case=%s", case_dir)) case_dir = "";
     if (!$value$plusargs("name=%s", case_name)) case_name = "core";
     if (!$value$plusargs("iteration_runs=%d", iteration_runs)) iteration_runs = ITER_RUNS_DEFAULT;
-    faults = $test$plusargs("faults");
+    if (!$value$plusargs("mode=%s", mode)) mode = "normal";
     reset_core();
     if ($test$plusargs("list_macros")) begin
       foreach (crn_macro_pkg::macros[i])
@@ -802,8 +827,9 @@ module crn_core_tb
     end
     $display("core_tb: case %s, Z %0d, n_b %0d, m_b %0d, %0d entries, %0d iterations", case_name,
              code_z, code_nb, code_mb, code_count, case_iterations);
-    if (faults) run_faults();
-    else run_case(iteration_runs);
+    if (mode == "normal") run_case(iteration_runs);
+    else if (mode == "quick") run_case(1);
+    else run_faults(mode);
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -5,12 +5,16 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${1:-$root/build/core}
 vectors=${2:-$root/build/vectors}
 seed=${3:-1}
+# Optional selection, from CORE_CASES or the fourth argument: runs written as
+# CASE or CASE:MODE (MODE normal, quick, faults or one test of the fault set),
+# or the unit benches tiny_ref, shift_tb, layer_seq_tb and scoreboard_tb
+only=${4:-${CORE_CASES:-}}
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 mkdir -p "$vectors"
 vectors=$(cd "$vectors" && pwd)
 cd "$root"
-jobs=$(nproc 2>/dev/null || echo 2)
+jobs=${CRN_JOBS:-$(nproc 2>/dev/null || echo 2)}
 passed=0
 failed=0
 
@@ -19,8 +23,14 @@ failed=0
 # is design logic
 tb_flags=(--binary --timing --assert -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
   -Wno-BLKSEQ -Wno-INITIALDLY -Wno-PROCASSINIT -Wno-SYNCASYNCNET
-  --x-assign unique --x-initial unique -j 0 --timescale 1ns/1ps)
+  --x-assign unique --x-initial unique -j "${CRN_JOBS:-0}" --timescale 1ns/1ps)
 run_flags=(+verilator+rand+reset+2 +verilator+seed+"$seed")
+
+# Whether a bench or case is selected
+wanted() {
+  [ -z "$only" ] && return 0
+  [[ " $only " == *" $1 "* ]]
+}
 
 tally() {
   local log=$1
@@ -60,14 +70,14 @@ if [ ! -s "$vectors/cases.txt" ]; then
 fi
 
 # Independent decoder against the model's vectors
-if [ -s "$vectors/cases.txt" ]; then
+if [ -s "$vectors/cases.txt" ] && wanted tiny_ref; then
   echo "core: independent decoder check of the vectors"
   python3 dv/core/tiny_ref.py "$vectors" >"$build/tiny_ref.log" 2>&1
   tally "$build/tiny_ref.log"
 fi
 
 # Shifter
-if build_tb shift_tb rtl/crn_pkg.sv rtl/core/crn_shift.sv dv/chk/crn_shift_chk.sv \
+if wanted shift_tb && build_tb shift_tb rtl/crn_pkg.sv rtl/core/crn_shift.sv dv/chk/crn_shift_chk.sv \
     dv/core/crn_core_binds.sv dv/core/shift_tb.sv; then
   echo "core: running shift_tb"
   "$build/shift_tb/tb" "${run_flags[@]}" >"$build/shift_tb.log" 2>&1
@@ -75,7 +85,7 @@ if build_tb shift_tb rtl/crn_pkg.sv rtl/core/crn_shift.sv dv/chk/crn_shift_chk.s
 fi
 
 # Layer sequencer
-if build_tb layer_seq_tb rtl/crn_pkg.sv rtl/core/crn_layer_seq.sv dv/chk/crn_layer_seq_chk.sv \
+if wanted layer_seq_tb && build_tb layer_seq_tb rtl/crn_pkg.sv rtl/core/crn_layer_seq.sv dv/chk/crn_layer_seq_chk.sv \
     dv/core/crn_core_binds.sv dv/core/layer_seq_tb.sv; then
   echo "core: running layer_seq_tb"
   "$build/layer_seq_tb/tb" "${run_flags[@]}" >"$build/layer_seq_tb.log" 2>&1
@@ -83,7 +93,7 @@ if build_tb layer_seq_tb rtl/crn_pkg.sv rtl/core/crn_layer_seq.sv dv/chk/crn_lay
 fi
 
 # Column scoreboard, the proof harness's properties under random traffic
-if build_tb scoreboard_tb rtl/crn_pkg.sv rtl/core/crn_col_scoreboard.sv \
+if wanted scoreboard_tb && build_tb scoreboard_tb rtl/crn_pkg.sv rtl/core/crn_col_scoreboard.sv \
     dv/formal/scoreboard/crn_col_scoreboard_formal.sv dv/core/scoreboard_tb.sv; then
   echo "core: running scoreboard_tb"
   "$build/scoreboard_tb/tb" "${run_flags[@]}" >"$build/scoreboard_tb.log" 2>&1
@@ -102,29 +112,44 @@ for unit in shift layer_seq col_scoreboard check_update check_pipe iter_ctrl cor
   [ -f "dv/chk/crn_${unit}_chk.sv" ] && core_files+=("dv/chk/crn_${unit}_chk.sv")
 done
 core_files+=(dv/core/crn_core_binds.sv dv/core/core_code_store_model.sv dv/core/crn_core_tb.sv)
-if build_tb crn_core_tb "${core_files[@]}"; then
+
+# Pick the core runs, every case and the fault set on the use case 1 code
+runs=()
+if [ -z "$only" ]; then
+  if [ -s "$vectors/cases.txt" ]; then
+    while read -r name; do runs+=("$name normal"); done <"$vectors/cases.txt"
+  fi
+  runs+=("uc1_fixed10_0 faults")
+else
+  for item in $only; do
+    case "$item" in
+      tiny_ref | shift_tb | layer_seq_tb | scoreboard_tb) ;;
+      *:*) runs+=("${item%%:*} ${item#*:}") ;;
+      *) runs+=("$item normal") ;;
+    esac
+  done
+fi
+
+if [ ${#runs[@]} -gt 0 ] && build_tb crn_core_tb "${core_files[@]}"; then
   if [ ! -s "$vectors/cases.txt" ]; then
     echo "FAIL core cases: no vectors"
     failed=$((failed + 1))
   else
     mkdir -p "$build/cases"
-    echo "core: running $(wc -l <"$vectors/cases.txt") cases on $jobs jobs"
-    # One simulation per case, the fault tests on the use case 1 code
-    { sed 's/$/ normal/' "$vectors/cases.txt"; echo "uc1_fixed10_0 faults"; } |
+    echo "core: running ${#runs[@]} core runs on $jobs jobs"
+    # One simulation per run
+    printf '%s\n' "${runs[@]}" |
       xargs -P "$jobs" -L 1 bash -c '
         name=$0; mode=$1
         log='"$build"'/cases/${name}_${mode}.log
-        extra=""
-        [ "$mode" = faults ] && extra=+faults
         timeout 3000 '"$build"'/crn_core_tb/tb '"${run_flags[*]}"' +case='"$vectors"'/$name \
-          +name=$name $extra >"$log" 2>&1
+          +name=$name +mode=$mode >"$log" 2>&1
         echo "core: $name $mode done, $(grep -c "^PASS" "$log") passed, $(grep -c "^FAIL" "$log") failed"'
-    while read -r name; do
-      tally "$build/cases/${name}_normal.log"
-    done <"$vectors/cases.txt"
-    tally "$build/cases/uc1_fixed10_0_faults.log"
-    grep -hE '^  (full run|stalls|column stalls)' "$build"/cases/uc1_*_normal.log | sort | uniq -c |
-      sed 's/^/core perf: /'
+    for run in "${runs[@]}"; do
+      tally "$build/cases/${run% *}_${run#* }.log"
+    done
+    grep -hE '^  (full run|stalls|column stalls)' "$build"/cases/uc1_*_normal.log 2>/dev/null |
+      sort | uniq -c | sed 's/^/core perf: /'
   fi
 fi
 
