@@ -247,6 +247,25 @@ seen.
    * - a reorder buffer full on one ring while another ring runs
      - ``dr1_full_cq``
 
+Encoder core testbench
+----------------------
+
+``dv/enc/run.sh [BUILD] [SEED] [CODES]`` tests ``crn_enc_core`` alone. The
+generator ``dv/enc/gen_enc_vectors.py`` encodes random payloads and one
+all-ones payload of every team code in ``dv/tests/cases`` with the reference
+model, checks each codeword against H, and writes the column-ordered table,
+the information columns and the expected codeword columns. The testbench
+serves the table with one cycle of read latency, offers columns with random
+gaps, takes output with random backpressure, and compares every column, its
+last flag and its error flag bit for bit. One frame of each code carries a
+read error on its middle column, so the error flag must be set from that
+column to the end of the frame and clear on the next frame. A last frame per
+code runs without gaps or backpressure and must have its information columns
+taken one per cycle. The uc1 code reports 256 bits per cycle there. The
+bound checker asserts the last-row identity of the dual diagonal on every
+frame. A cycle watchdog ends the run after 5,000 cycles without an output
+column.
+
 Known limits
 ------------
 

@@ -45,6 +45,7 @@ run_suite crc dv/crc/run.sh "$build/crc" "$seed"
 run_suite dma dv/dma/run.sh "$build/dma" "$seed"
 run_suite unload dv/dma/run_unload.sh "$build/unload" "$seed"
 run_suite rx dv/rx/run.sh "$build/rx" "$seed"
+run_suite enc dv/enc/run.sh "$build/enc" "$seed"
 run_suite core dv/core/run.sh "$build/core" "$build/vectors" "$seed"
 run_suite top dv/top/run.sh all "$seed"
 exit $status
