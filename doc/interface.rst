@@ -1042,7 +1042,78 @@ event, also when the log is full and the record is dropped.
 Statistics
 ----------
 
-Counters are 48 bits and wrap. STATS_SNAP copies all of them at once. Ring
-counters: 0 frames completed, 1 good frames, 2 decode failures, 3 CRC errors,
-4 dropped frames, 5 iterations, 6 corrected bits, 7 received erasures. Core
-counters: 0 frames decoded, 1 faults.
+The block keeps 48-bit event counters for every ring and every core. They
+count from reset and wrap to 0 past 2^48 - 1, and software never clears them.
+You read them through a snapshot. A write of 1 to STATS_SNAP[0] copies every
+counter into the snapshot in the same cycle. Then you select one counter in
+STATS_SEL and read its snapshot from STATS_LO and STATS_HI. The snapshot
+holds until the next STATS_SNAP write, so the counters of one snapshot are
+consistent with each other.
+
+A ring counter counts a completion entry when the completion queue accepts it
+for writing to memory. This covers every completion entry of the ring, RX and
+TX, whatever its status. A record that is discarded because its ring is in
+ERROR has no entry and is not counted. The sums (counters 5 to 7) add the
+entry's own fields, which are 0 for a job that was not decoded.
+
+.. list-table:: Ring counters, STATS_SEL[7:4] = ring
+   :header-rows: 1
+
+   * - STATS_SEL[3:0]
+     - counter
+     - counts
+   * - 0
+     - frames completed
+     - every completion entry
+   * - 1
+     - good frames
+     - entries with status OK (decoded good, or TX frame sent)
+   * - 2
+     - decode failures
+     - entries with status DECODE_FAIL
+   * - 3
+     - CRC errors
+     - entries with status CRC_ERROR
+   * - 4
+     - dropped frames
+     - line frames dropped on the ring, the same events as DROPS
+   * - 5
+     - iterations
+     - sum of the entries' iteration counts
+   * - 6
+     - corrected bits
+     - sum of the entries' corrected-bit counts
+   * - 7
+     - received erasures
+     - sum of the entries' erasure counts
+
+.. list-table:: Core counters, STATS_SEL[7:4] = 8 + core
+   :header-rows: 1
+
+   * - STATS_SEL[3:0]
+     - counter
+     - counts
+   * - 0
+     - frames decoded
+     - decodes that the core finished without a fault, also when the job
+       later completes with another status (for example DMA_WRITE_ERROR)
+   * - 1
+     - faults
+     - the core's faults, the same events as CORE_FAULTS but without
+       saturation
+
+Other STATS_SEL values, counters of cores that the build does not have, and
+every counter of a build with ``ENABLE_STATS`` = 0 read 0.
+
+A snapshot contains every event up to and including the cycle in which the
+STATS_SNAP write completes (``PREADY`` high), and no later event. Every event
+is counted, also when several counters of one unit, or counters of several
+units, count in the same cycle. A completion entry is accepted before its
+memory write, so a snapshot taken after CQ_TAIL covers an entry counts that
+entry. STATS_LO and STATS_HI show a new snapshot or a new STATS_SEL value from
+the next APB access on.
+
+With ``ENABLE_STATS`` = 0 the counters are left out, CAPABILITY[18] reads 0,
+STATS_SEL, STATS_LO and STATS_HI read 0, writes to STATS_SNAP and STATS_SEL
+are ignored without error, and the corrected-bit count of every completion
+entry is 0.

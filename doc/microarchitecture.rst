@@ -344,3 +344,40 @@ engine and the reorder buffer.
 
 A core's ``core_log_valid`` has no ready, so the top holds one event per core
 until the fault log takes it.
+
+Statistics
+----------
+
+The statistics unit (``crn_stats``) holds its 72 counters in flops, with one
+``crn_stats_counter`` per counter. A RAM does not fit because any subset of
+the counters can count in one cycle: the completion queue retires one record,
+and every ring can drop a line frame and every core can finish or fault in the
+same cycle. Each counter adds its low 24 bits in the event cycle and the high
+24 bits, with the carry, one cycle later, because a 48-bit carry chain does not
+fit one cycle at the slow corner. STATS_SNAP copies the low halves in the pulse
+cycle and the high halves one cycle later, so both halves hold exactly the
+events up to the pulse cycle. The selected snapshot is registered before it
+reaches the register read multiplexer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - meaning
+   * - ``rob_stats_valid``, ``rob_stats_ring``, ``rob_stats_rec``
+     - a completion record accepted for writing (``rob_cq_valid`` and
+       ``cq_rob_ready``, not discarded, ring not in ERROR)
+   * - ``ingr_stats_drop`` (8 bits)
+     - ``ingr_regs_drop``
+   * - ``core_stats_done`` (per core)
+     - ``core_disp_done_valid`` without ``fault`` in the result
+   * - ``disp_stats_fault`` (per core)
+     - the dispatcher's core fault event, the one that increments
+       CORE_FAULTS
+   * - ``regs_stats_snap``, ``regs_stats_sel`` (8 bits)
+     - STATS_SNAP pulse in the cycle the write completes, STATS_SEL
+   * - ``stats_regs_value`` (48 bits)
+     - snapshot of the selected counter, 0 for an empty selection
+
+With ``ENABLE_STATS`` = 0 the top leaves ``crn_stats`` out and ties
+``stats_regs_value`` to 0.

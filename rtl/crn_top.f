@@ -23,6 +23,8 @@ rtl/ctrl/crn_fault_log.sv
 rtl/ctrl/crn_irq.sv
 rtl/ctrl/crn_regs.sv
 rtl/ctrl/crn_ring_mgr.sv
+rtl/ctrl/crn_stats.sv
+rtl/ctrl/crn_stats_counter.sv
 rtl/dma/crn_dma_rd.sv
 rtl/dma/crn_dma_wr.sv
 rtl/rx/crn_crc32.sv

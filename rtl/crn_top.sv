@@ -285,6 +285,12 @@ module crn_top
   logic          [    NUM_CORES-1:0]                   core_log_held_q;
   fault_event_t  [    NUM_CORES-1:0]                   core_log_event_q;
 
+  // Statistics
+  logic                                                regs_stats_snap;
+  logic          [              7:0]                   regs_stats_sel;
+  logic          [             47:0]                   stats_regs_value;
+  logic          [    NUM_CORES-1:0]                   disp_stats_fault;
+
   // Unload
   logic                                                disp_unld_valid;
   logic                                                unld_disp_ready;
@@ -383,7 +389,10 @@ module crn_top
       .ingr_regs_drop             (ingr_regs_drop),
       .log_src_valid              (log_src_valid),
       .log_src_event              (log_src_event),
-      .log_src_ready              (log_src_ready)
+      .log_src_ready              (log_src_ready),
+      .regs_stats_snap            (regs_stats_snap),
+      .regs_stats_sel             (regs_stats_sel),
+      .stats_regs_value           (stats_regs_value)
   );
 
   assign desc_ring_pop = ingr_ring_pop | disp_ring_pop | tx_ring_pop;
@@ -654,6 +663,7 @@ module crn_top
       .disp_regs_core_left   (disp_regs_core_left),
       .regs_disp_fault_limit (regs_disp_fault_limit),
       .regs_disp_watchdog    (regs_disp_watchdog),
+      .disp_stats_fault      (disp_stats_fault),
       .disp_log_valid        (log_src_valid[LOG_DISP]),
       .disp_log_event        (log_src_event[LOG_DISP]),
       .log_disp_ready        (log_src_ready[LOG_DISP])
@@ -806,6 +816,42 @@ module crn_top
 
   assign unused_core_outputs = ^{core_perf_stall, core_perf_cause, core_perf_distance,
                                  core_copy_rd_valid, core_copy_rd_word};
+
+  // Statistics
+  if (ENABLE_STATS) begin : g_stats
+    logic                 rob_stats_valid;
+    logic [NUM_CORES-1:0] core_stats_done;
+
+    // Count records that the completion queue accepts for writing
+    assign rob_stats_valid = rob_cq_valid && cq_rob_ready && !rob_cq_discard &&
+        (ring_state[rob_cq_ring] != RING_ERROR);
+
+    // Count decodes that end without a fault
+    for (genvar c = 0; c < NUM_CORES; c++) begin : g_done
+      assign core_stats_done[c] = core_disp_done_valid[c] && !core_disp_result[c].fault;
+    end
+
+    crn_stats #(
+        .NUM_CORES(NUM_CORES)
+    ) u_stats (
+        .clk             (clk),
+        .rst_n           (sync_rst_n),
+        .rob_stats_valid (rob_stats_valid),
+        .rob_stats_ring  (rob_cq_ring),
+        .rob_stats_rec   (rob_cq_rec),
+        .ingr_stats_drop (ingr_regs_drop),
+        .core_stats_done (core_stats_done),
+        .disp_stats_fault(disp_stats_fault),
+        .regs_stats_snap (regs_stats_snap),
+        .regs_stats_sel  (regs_stats_sel),
+        .stats_regs_value(stats_regs_value)
+    );
+  end else begin : g_no_stats
+    logic unused_stats;
+
+    assign unused_stats = ^{regs_stats_snap, regs_stats_sel, disp_stats_fault};
+    assign stats_regs_value = '0;
+  end
 
   // Transmit jobs complete UNSUPPORTED without the encoder
   crn_tx_reject u_tx_reject (

@@ -20,4 +20,5 @@ dv/chk/crn_regs_chk.sv
 dv/chk/crn_ring_mgr_chk.sv
 dv/chk/crn_rob_chk.sv
 dv/chk/crn_shift_chk.sv
+dv/chk/crn_stats_counter_chk.sv
 dv/chk/crn_unload_chk.sv

@@ -87,6 +87,9 @@ module tb_crn_ctrl;
   logic          [                7:0]      regs_disp_fault_limit;
   logic          [               23:0]      regs_disp_watchdog;
   logic          [      NUM_RINGS-1:0]      ingr_regs_drop;
+  logic                                     regs_stats_snap;
+  logic          [                7:0]      regs_stats_sel;
+  logic          [               47:0]      stats_regs_value;
 
   logic          [NUM_LOG_SOURCES-1:0]      log_src_valid;
   fault_event_t  [NUM_LOG_SOURCES-1:0]      log_src_event;
@@ -97,7 +100,7 @@ module tb_crn_ctrl;
       .LANES(LANES),
       .ENABLE_ENCODER(1'b1),
       .ENABLE_ARQ(1'b0),
-      .ENABLE_STATS(1'b0),
+      .ENABLE_STATS(1'b1),
       .NUM_LOG_SOURCES(NUM_LOG_SOURCES)
   ) dut (
       .clk(clk),
@@ -173,8 +176,14 @@ module tb_crn_ctrl;
       .ingr_regs_drop(ingr_regs_drop),
       .log_src_valid(log_src_valid),
       .log_src_event(log_src_event),
-      .log_src_ready(log_src_ready)
+      .log_src_ready(log_src_ready),
+      .regs_stats_snap(regs_stats_snap),
+      .regs_stats_sel(regs_stats_sel),
+      .stats_regs_value(stats_regs_value)
   );
+
+  // Statistics stand-in, the selection in every byte of the value
+  assign stats_regs_value = {6{regs_stats_sel}};
 
   // Clock
   initial clk = 1'b0;
@@ -677,7 +686,7 @@ module tb_crn_ctrl;
     // Access in the first cycle after reset
     apb_expect(REG_ID, CRN_ID_VALUE);
     apb_expect(REG_VERSION, CRN_VERSION_VALUE);
-    apb_expect(REG_CAPABILITY, 32'h0001_1004);
+    apb_expect(REG_CAPABILITY, 32'h0005_1004);
     apb_expect(REG_IRQ_STATUS, 0);
     apb_expect(REG_IRQ_ENABLE, 0);
     apb_expect(REG_CORE_STATUS, 32'h0000_000F);
@@ -711,6 +720,9 @@ module tb_crn_ctrl;
     apb_expect(REG_WATCHDOG, 32'h0012_3456);
     apb_write(REG_STATS_SEL, 32'h1234_5678);
     apb_expect(REG_STATS_SEL, 32'h78);
+    check(regs_stats_sel == 8'h78, "statistics selection output");
+    apb_expect(REG_STATS_LO, 32'h7878_7878);
+    apb_expect(REG_STATS_HI, 32'h0000_7878);
     apb_write(REG_CODE_GEOM, '1);
     apb_expect(REG_CODE_GEOM, 32'h3FFF_01FF);
     apb_write(REG_CODE_REGION, '1);
@@ -763,6 +775,14 @@ module tb_crn_ctrl;
       begin
         @(posedge regs_disp_core_return[0]);
         check(regs_disp_core_return == 4'h5 && regs_disp_core_remove == 4'hA, "CORE_CMD pulse");
+      end
+    join
+    fork
+      apb_write(REG_STATS_SNAP, 32'h1);
+      begin
+        @(posedge regs_stats_snap);
+        repeat (2) @(negedge clk);
+        check(!regs_stats_snap, "STATS_SNAP pulse of one cycle");
       end
     join
     fork

@@ -241,6 +241,7 @@ module tb_crn_rx;
   logic         [         3:0]       disp_regs_busy;
   logic         [        31:0]       disp_regs_fault_counts;
   logic                              disp_regs_core_left;
+  logic         [        NC-1:0]       disp_stats_fault;
   logic         [        23:0]       regs_disp_watchdog;
   logic                              disp_log_valid;
   fault_event_t                      disp_log_event;
@@ -347,6 +348,7 @@ module tb_crn_rx;
       .disp_regs_busy        (disp_regs_busy),
       .disp_regs_fault_counts(disp_regs_fault_counts),
       .disp_regs_core_left   (disp_regs_core_left),
+      .disp_stats_fault      (disp_stats_fault),
       .regs_disp_fault_limit (8'd4),
       .regs_disp_watchdog    (regs_disp_watchdog),
       .disp_log_valid        (disp_log_valid),

@@ -103,7 +103,12 @@ module crn_ctrl
     input  logic         [      NUM_RINGS-1:0] ingr_regs_drop,
     input  logic         [NUM_LOG_SOURCES-1:0] log_src_valid,
     input  fault_event_t [NUM_LOG_SOURCES-1:0] log_src_event,
-    output logic         [NUM_LOG_SOURCES-1:0] log_src_ready
+    output logic         [NUM_LOG_SOURCES-1:0] log_src_ready,
+
+    // Statistics
+    output logic        regs_stats_snap,
+    output logic [ 7:0] regs_stats_sel,
+    input  logic [47:0] stats_regs_value
 );
 
   localparam int LOG2_W = 4;
@@ -231,7 +236,10 @@ module crn_ctrl
       .disp_regs_busy(disp_regs_busy),
       .disp_regs_fault_counts(disp_regs_fault_counts),
       .regs_disp_fault_limit(regs_disp_fault_limit),
-      .regs_disp_watchdog(regs_disp_watchdog)
+      .regs_disp_watchdog(regs_disp_watchdog),
+      .regs_stats_snap(regs_stats_snap),
+      .regs_stats_sel(regs_stats_sel),
+      .stats_regs_value(stats_regs_value)
   );
 
   crn_ring_mgr u_ring_mgr (

@@ -15,7 +15,8 @@ module crn_regs
     localparam int LOG_COUNT_W = 5,
     localparam int STAMP_W = 48,
     localparam int ROB_COUNT_W = 6,
-    localparam int CORE_MASK_W = 4
+    localparam int CORE_MASK_W = 4,
+    localparam int STAT_W = 48
 ) (
     input logic clk,
     input logic rst_n,
@@ -107,7 +108,12 @@ module crn_regs
     input  logic [CORE_MASK_W-1:0] disp_regs_busy,
     input  logic [ APB_DATA_W-1:0] disp_regs_fault_counts,
     output logic [            7:0] regs_disp_fault_limit,
-    output logic [           23:0] regs_disp_watchdog
+    output logic [           23:0] regs_disp_watchdog,
+
+    // Statistics
+    output logic                   regs_stats_snap,
+    output logic [            7:0] regs_stats_sel,
+    input  logic [   STAT_W-1:0]   stats_regs_value
 );
 
   typedef enum logic [1:0] {
@@ -334,12 +340,20 @@ module crn_regs
           hit   = 1'b1;
           rdata = {log_regs_stamp[STAMP_W-1:32], log_regs_fault.addr};
         end
-        REG_LOG_DATA3, REG_STATS_LO, REG_STATS_HI: begin
+        REG_LOG_DATA3: begin
           hit = 1'b1;
         end
         REG_STATS_SEL: begin
           hit   = 1'b1;
           rdata = 32'(stats_sel_q);
+        end
+        REG_STATS_LO: begin
+          hit   = 1'b1;
+          rdata = stats_regs_value[31:0];
+        end
+        REG_STATS_HI: begin
+          hit   = 1'b1;
+          rdata = 32'(stats_regs_value[STAT_W-1:32]);
         end
         REG_CODE_SEL: begin
           hit   = 1'b1;
@@ -491,7 +505,7 @@ module crn_regs
           REG_IRQ_ENABLE: irq_enable_q <= wdata_s1[IRQ_W-1:0];
           REG_FAULT_LIMIT: fault_limit_q <= wdata_s1[7:0];
           REG_WATCHDOG: watchdog_q <= wdata_s1[23:0];
-          REG_STATS_SEL: stats_sel_q <= wdata_s1[7:0];
+          REG_STATS_SEL: if (ENABLE_STATS) stats_sel_q <= wdata_s1[7:0];
           REG_CODE_SEL: code_sel_q <= wdata_s1[CODE_ID_W-1:0];
           REG_CODE_GEOM: begin
             code_z_q  <= wdata_s1[8:0];
@@ -542,6 +556,7 @@ module crn_regs
       regs_code_invalidate <= 1'b0;
       regs_disp_core_return <= '0;
       regs_disp_core_remove <= '0;
+      regs_stats_snap <= 1'b0;
     end else begin
       regs_irq_clear <= '0;
       regs_log_pop <= 1'b0;
@@ -550,6 +565,7 @@ module crn_regs
       regs_code_invalidate <= 1'b0;
       regs_disp_core_return <= '0;
       regs_disp_core_remove <= '0;
+      regs_stats_snap <= 1'b0;
       if (do_write && !is_ring) begin
         unique case (addr_s1)
           REG_IRQ_STATUS: regs_irq_clear <= wdata_s1[IRQ_W-1:0];
@@ -565,6 +581,7 @@ module crn_regs
             regs_disp_core_return <= wdata_s1[3:0];
             regs_disp_core_remove <= wdata_s1[11:8];
           end
+          REG_STATS_SNAP: regs_stats_snap <= ENABLE_STATS && wdata_s1[0];
           default: ;
         endcase
       end
@@ -651,6 +668,7 @@ module crn_regs
   assign regs_disp_fault_limit = fault_limit_q;
   assign regs_disp_watchdog = watchdog_q;
   assign regs_code_sel = code_sel_q;
+  assign regs_stats_sel = stats_sel_q;
 
   // Staging registers as code parameters, the validator fills the parity fields
   always_comb begin

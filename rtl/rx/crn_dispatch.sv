@@ -89,6 +89,7 @@ module crn_dispatch
     output logic                     disp_regs_core_left,
     input  logic [              7:0] regs_disp_fault_limit,
     input  logic [             23:0] regs_disp_watchdog,
+    output logic [    NUM_CORES-1:0] disp_stats_fault,
 
     // Fault log
     output logic         disp_log_valid,
@@ -751,6 +752,7 @@ module crn_dispatch
   end
 
   assign disp_regs_core_left = (core_limit_hit & core_in_service_q) != '0;
+  assign disp_stats_fault = core_fault_event;
 
   // Log core faults, lower core first
   always_ff @(posedge clk or negedge rst_n) begin

@@ -71,6 +71,7 @@ module crn_dispatch_formal
   logic         [NUM_CORES_MAX-1:0]      disp_regs_busy;
   logic         [             31:0]      disp_regs_fault_counts;
   logic                                  disp_regs_core_left;
+  logic         [    NUM_CORES-1:0]      disp_stats_fault;
   logic                                  disp_log_valid;
   fault_event_t                          disp_log_event;
 
@@ -291,6 +292,7 @@ module crn_dispatch_formal
       .disp_regs_busy        (disp_regs_busy),
       .disp_regs_fault_counts(disp_regs_fault_counts),
       .disp_regs_core_left   (disp_regs_core_left),
+      .disp_stats_fault      (disp_stats_fault),
       .regs_disp_fault_limit (regs_disp_fault_limit),
       .regs_disp_watchdog    (regs_disp_watchdog),
       .disp_log_valid        (disp_log_valid),

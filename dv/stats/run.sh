@@ -1,0 +1,32 @@
+#!/usr/bin/env bash
+# Build and run the statistics counter testbench
+set -u
+build=${1:-build/stats}
+seed=${2:-1}
+root=$(cd "$(dirname "$0")/../.." && pwd)
+mkdir -p "$build"
+build=$(cd "$build" && pwd)
+cd "$root"
+echo "stats: building in $build"
+# Waivers: the testbench updates its reference with blocking assignments in a clocked
+# process, and the package holds parameters of other units
+if ! verilator --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
+    --x-assign unique --x-initial unique -j "${CRN_JOBS:-2}" \
+    --top-module tb_crn_stats --Mdir "$build/obj" -o tb_crn_stats \
+    rtl/crn_pkg.sv rtl/ctrl/crn_stats_counter.sv rtl/ctrl/crn_stats.sv \
+    dv/chk/crn_stats_counter_chk.sv dv/stats/crn_stats_binds.sv \
+    dv/stats/tb_crn_stats.sv >"$build/build.log" 2>&1; then
+  grep -E "%(Error|Warning)" "$build/build.log" | head -40
+  echo "FAIL tb_crn_stats build"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+echo "stats: running with seed $seed"
+"$build/obj/tb_crn_stats" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" | tee "$build/run.log"
+# An assertion stops the simulation before its result line
+if ! grep -qE '^[0-9]+ passed, [0-9]+ failed' "$build/run.log"; then
+  echo "FAIL tb_crn_stats stopped early, see $build/run.log"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+grep -qE '^[0-9]+ passed, 0 failed' "$build/run.log"

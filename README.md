@@ -59,9 +59,7 @@ specification says for a build without them:
 - the ARQ combiner (jobs with combine set complete UNSUPPORTED,
   CAPABILITY[17] reads 0);
 - fault recovery: a core fault completes its job with CORE_FAULT instead of a
-  re-decode on another core, and the spare channel buffer does not exist;
-- the statistics counters (STATS registers read 0). The per-frame
-  corrected-bit count in the completion entry is built.
+  re-decode on another core, and the spare channel buffer does not exist.
 
 ## Running
 
@@ -124,8 +122,7 @@ CI; the failing top-level tests are listed with their reasons in
 as KNOWN by `make test`.
 
 - Not built: the encoder, CRC insertion, rate matcher and transmit egress
-  (TX jobs complete UNSUPPORTED), the ARQ combiner, the statistics counters,
-  and fault recovery (re-decode on another core, moves off a core that left
+  (TX jobs complete UNSUPPORTED), the ARQ combiner, and fault recovery (re-decode on another core, moves off a core that left
   service, the spare channel buffer, NO_CORE for a job loaded on a removed
   core). A core fault completes its job with CORE_FAULT.
 - Top-level tests `small_codes`, `length_errors` and `all_erasure` fail: a
