@@ -3,14 +3,10 @@
 BUILD ?= build
 SEED ?= 1
 
-.PHONY: ci lint test elab elab-all formal model mutants montecarlo vectors synth pnr clean
+.PHONY: ci lint test elab formal model mutants mutants-ci montecarlo vectors synth pnr clean
 
 ci:
-	@rm -f $(BUILD)/results/*.txt
-	-@$(MAKE) --no-print-directory lint
-	-@$(MAKE) --no-print-directory test
-	-@$(MAKE) --no-print-directory elab
-	@scripts/summary.sh $(BUILD)/results
+	@scripts/ci.sh $(BUILD) $(SEED)
 
 lint:
 	@scripts/lint.sh $(BUILD)
@@ -24,9 +20,6 @@ test:
 elab:
 	@scripts/elab.sh $(BUILD)
 
-elab-all:
-	@ELAB_BUILDS="default no_encoder no_arq no_stats" scripts/elab.sh $(BUILD)
-
 formal:
 	@dv/formal/run.sh $(BUILD)/formal
 
@@ -38,6 +31,9 @@ montecarlo:
 
 mutants:
 	@scripts/mutants.sh $(BUILD)/mutants $(UNITS)
+
+mutants-ci:
+	@scripts/mutants.sh --ci $(BUILD)/mutants $(UNITS)
 
 synth:
 	@syn/run_synth.sh $(BUILD)/synth

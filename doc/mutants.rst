@@ -13,7 +13,8 @@ The mutant table
 
 The mutants are listed in ``dv/mutants/mutants.tsv``, one row each with the
 unit, whether the line is control or data logic, the file and line, the old
-text, the new text and the test that must catch it. The rows are drawn by
+text, the new text, the unit test suite that must catch it, and a targeted
+command for CI (``-`` when the row has none yet). The rows are drawn by
 ``scripts/mutants.py``, which takes every candidate line of the unit's files,
 shuffles them once with ``shuf`` from a fixed seed, takes equal numbers of
 control and data lines, and applies the first operator from a fixed list that
@@ -22,7 +23,7 @@ unit's source files:
 
 .. code-block:: bash
 
-   python3 scripts/mutants.py --unit UNIT --test TEST --count N FILE...
+   python3 scripts/mutants.py --unit UNIT --test TEST --command COMMAND --count N FILE...
 
 The table is committed before any run. Later draws only add rows. A row leaves
 the table only if its mutant does not build or its line no longer exists, and
@@ -75,6 +76,24 @@ kill by that test counts as a failure.
    * - ``SEED``
      - 1
      - simulation seed passed to the tests
+
+Mutants in CI
+-------------
+
+``make ci`` runs ``scripts/mutants.sh --ci`` (also ``make mutants-ci``) beside
+the tests, and its result is one line of the closing summary. It runs only the
+rows that have a targeted command, each against that command instead of the
+whole suite, with a wall-clock limit of 600 seconds, and it leaves the
+committed record alone. A row gets a command once its unit's tests pass, so a
+row without one has its unit's suite failing or no short test yet.
+
+A command is a shell command that runs in the root of the mutated copy and
+ends with the usual ``N passed, M failed`` line. It sees ``BUILD`` (the row's
+own build folder), ``SEED`` and ``VECTORS`` (decoder-core vectors written once
+by the reference model), for example ``dv/ctrl/run.sh $BUILD $SEED``. Each
+distinct command also runs once on an unmutated copy, and a kill only counts
+when that baseline passes. With ``--ci``, ``MUTANT_JOBS`` defaults to the
+number of cores and ``MUTANT_TIMEOUT`` to 600.
 
 Every row ends in one of the results below. The runner prints one ``PASS`` or
 ``FAIL`` line per row and closes with ``N passed, M failed``.

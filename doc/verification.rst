@@ -112,11 +112,37 @@ directory. The script builds once into ``build/top`` (Verilator ``--binary
 runs the test with ``+verilator+rand+reset+2`` and the seed, and prints
 progress and a final ``TEST: PASS`` or ``TEST: FAIL`` line. A crash, a missing
 result line or a wall-clock time-out counts as a failure. ``dv/top/run.sh all``
-runs every test in the order below and ends with ``N passed, M failed``. Logs
-go to ``build/top/logs``.
+builds every testbench the list needs, then runs the tests one per core
+(``CRN_TEST_JOBS`` sets another number), prints a line as each test starts
+and ends, and closes with the verdicts in list order and ``N passed, M
+failed``. Logs go to ``build/top/logs``.
 
-The design file list is ``rtl/crn_top.f``. Until it exists, the script takes
-every ``.sv`` file under ``rtl`` and the macro models in ``dv/macros``.
+A line of ``dv/top/tests.txt`` is a test name, optionally followed by a build
+with one option off. Such a test runs on its own testbench in
+``build/top/<build>``, built with the option's define and 64 lanes to keep the
+build short. The testbench's expected CAPABILITY follows the build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - Verilator options
+   * - ``default``
+     - none (four cores, 256 lanes, every unit)
+   * - ``no_encoder``
+     - ``+define+CRN_ENABLE_ENCODER=0 -GLANES=64``
+   * - ``no_arq``
+     - ``+define+CRN_ENABLE_ARQ=0 -GLANES=64``
+   * - ``no_stats``
+     - ``+define+CRN_ENABLE_STATS=0 -GLANES=64``
+
+The test program of the testbench is compiled at ``-O0`` (``dv/top/tb_build.mk``)
+and the design at ``-O1``. Verilator inlines every task of the test program
+into one function of about 100,000 lines, which gcc compiles in about 40
+seconds at ``-O0`` and about 9 minutes at ``-O1``, and that one file used to
+set the length of the whole build.
+
+The design file list is ``rtl/crn_top.f``.
 
 Tests
 -----

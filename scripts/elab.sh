@@ -18,12 +18,19 @@ macros=""
 for f in "$platform"/fakeram*.lib "$platform"/fakeregfile*.lib; do
   macros="$macros read_liberty -lib $f;"
 done
-for name in ${ELAB_BUILDS:-default}; do
-  echo "elab: $name"
-  script="$out/elab_$name.ys"
+builds=${ELAB_BUILDS:-default no_encoder no_arq no_stats}
+
+# Elaborate one build into its own log, with its verdict in a file. The builds
+# with an option off are read at 64 lanes, because they differ from the default
+# build only in the unit left out and flattening four 256-lane cores is slow.
+elab_one() {
+  local name=$1
+  local script="$out/elab_$name.ys"
+  local params=""
+  [ "$name" != default ] && params="-G LANES=64"
   cat >"$script" <<YS
 $macros
-read_slang -f rtl/build_$name.f --top crn_top
+read_slang -f rtl/build_$name.f --top crn_top $params
 hierarchy -check -top crn_top
 proc
 flatten
@@ -32,11 +39,32 @@ select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
 check -assert
 YS
   if timeout 900 yosys -q -l "$out/elab_$name.log" -s "$script" >/dev/null 2>&1; then
-    echo "PASS elab $name"
+    echo "PASS elab $name" >"$out/elab_$name.txt"
+  else
+    {
+      echo "FAIL elab $name (see $out/elab_$name.log)"
+      grep -iE "error|warning|latch|loop|driver" "$out/elab_$name.log" | head -30
+    } >"$out/elab_$name.txt"
+  fi
+}
+
+# Run every build at once, each Yosys run is single-threaded
+echo "elab: $builds"
+for name in $builds; do
+  rm -f "$out/elab_$name.txt"
+  elab_one "$name" &
+done
+wait
+
+for name in $builds; do
+  if [ ! -s "$out/elab_$name.txt" ]; then
+    echo "FAIL elab $name (no verdict)"
+    failed=$((failed + 1))
+  elif head -1 "$out/elab_$name.txt" | grep -q '^PASS'; then
+    cat "$out/elab_$name.txt"
     passed=$((passed + 1))
   else
-    echo "FAIL elab $name (see $out/elab_$name.log)"
-    grep -iE "error|warning|latch|loop|driver" "$out/elab_$name.log" | head -30
+    cat "$out/elab_$name.txt"
     failed=$((failed + 1))
   fi
 done

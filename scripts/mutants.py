@@ -70,6 +70,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", required=True, help="unit name written into the table")
     parser.add_argument("--test", required=True, help="test command that must catch the mutants")
+    parser.add_argument("--command", default="-", help="targeted test command for CI, - for none")
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--seed", default="caroni")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
@@ -77,7 +78,7 @@ def main():
     args = parser.parse_args()
 
     table = pathlib.Path(args.table)
-    existing = table.read_text().splitlines() if table.exists() else ["id\tunit\tkind\tfile\tline\told\tnew\ttest"]
+    existing = table.read_text().splitlines() if table.exists() else ["id\tunit\tkind\tfile\tline\told\tnew\ttest\tcommand"]
     taken = {(row.split("\t")[3], row.split("\t")[4]) for row in existing[1:]}
     next_id = max([int(row.split("\t")[0][1:]) for row in existing[1:]] + [0]) + 1
 
@@ -92,7 +93,7 @@ def main():
         if new is None or new == text:
             continue
         want[kind] -= 1
-        added.append(f"M{next_id:02d}\t{args.unit}\t{kind}\t{path}\t{number}\t{text.strip()}\t{new.strip()}\t{args.test}")
+        added.append(f"M{next_id:02d}\t{args.unit}\t{kind}\t{path}\t{number}\t{text.strip()}\t{new.strip()}\t{args.test}\t{args.command}")
         next_id += 1
         if not any(want.values()):
             break

@@ -1,15 +1,28 @@
 #!/usr/bin/env bash
 # Mutant runner
 set -u
-# Usage: scripts/mutants.sh [build folder] [UNIT...]
-# Environment: MUTANT_JOBS (default 4), MUTANT_TIMEOUT in seconds (default 2400),
+# Usage: scripts/mutants.sh [--ci] [build folder] [UNIT...]
+# With --ci, only rows with a targeted command run, each against that command,
+# and the committed record is left alone.
+# Environment: MUTANT_JOBS (default 4, with --ci the number of cores),
+# MUTANT_TIMEOUT in seconds (default 2400, with --ci 600),
 # MUTANT_IDS (space-separated row ids, default every row), SEED (default 1)
 root=$(cd "$(dirname "$0")/.." && pwd)
+ci=0
+if [ "${1:-}" = --ci ]; then
+  ci=1
+  shift
+fi
 out=${1:-$root/build/mutants}
 shift || true
 units=("$@")
-jobs=${MUTANT_JOBS:-4}
-limit=${MUTANT_TIMEOUT:-2400}
+if [ $ci -eq 1 ]; then
+  jobs=${MUTANT_JOBS:-$(nproc 2>/dev/null || echo 2)}
+  limit=${MUTANT_TIMEOUT:-600}
+else
+  jobs=${MUTANT_JOBS:-4}
+  limit=${MUTANT_TIMEOUT:-2400}
+fi
 only=${MUTANT_IDS:-}
 seed=${SEED:-1}
 table=$root/dv/mutants/mutants.tsv
@@ -44,9 +57,12 @@ selected() {
 }
 
 rows=()
-while IFS=$'\t' read -r id unit kind file line old new test; do
+while IFS=$'\t' read -r id unit kind file line old new test command; do
   [ "$id" = id ] && continue
   [ -z "$id" ] && continue
+  if [ $ci -eq 1 ] && { [ -z "${command:-}" ] || [ "$command" = - ]; }; then
+    continue
+  fi
   selected "$id" "$unit" && rows+=("$id")
 done <"$table"
 if [ ${#rows[@]} -eq 0 ]; then
@@ -54,11 +70,18 @@ if [ ${#rows[@]} -eq 0 ]; then
   echo "0 passed, 1 failed"
   exit 1
 fi
-echo "mutants: ${#rows[@]} rows, $jobs at a time, $limit s limit each, seed $seed"
+mode="full suites"
+[ $ci -eq 1 ] && mode="targeted tests"
+echo "mutants: ${#rows[@]} rows, $mode, $jobs at a time, $limit s limit each, seed $seed"
 
 # Field of one row, by id and column number
 field() {
   awk -F '\t' -v id="$1" -v col="$2" '$1 == id { print $col; exit }' "$table"
+}
+
+# Test of one row: its suite, or with --ci its targeted command
+row_test() {
+  if [ $ci -eq 1 ]; then field "$1" 9; else field "$1" 8; fi
 }
 
 # Copy the working tree without build output or history
@@ -70,9 +93,13 @@ copy_tree() {
   find "$dest" -name __pycache__ -type d -prune -exec rm -rf {} +
 }
 
-# Arguments of each unit test script
+# Arguments of each unit test script; a targeted command takes none
 test_args() {
   local test=$1 dir=$2
+  if [ $ci -eq 1 ]; then
+    echo ""
+    return 0
+  fi
   case "$test" in
     dv/core/run.sh) echo "$dir/build $out/vectors $seed" ;;
     dv/code/run.sh | dv/dma/run.sh | dv/dma/run_unload.sh | dv/ctrl/run.sh | dv/rx/run.sh) echo "$dir/build $seed" ;;
@@ -84,6 +111,10 @@ test_args() {
 need_vectors=0
 for id in "${rows[@]}"; do
   [ "$(field "$id" 8)" = dv/core/run.sh ] && need_vectors=1
+done
+[ $ci -eq 1 ] && need_vectors=0
+for id in "${rows[@]}"; do
+  [[ $(row_test "$id") == *VECTORS* ]] && need_vectors=1
 done
 if [ "$need_vectors" -eq 1 ] && [ ! -s "$out/vectors/cases.txt" ]; then
   echo "mutants: writing core vectors to $out/vectors"
@@ -124,7 +155,7 @@ run_one() {
   line=$(field "$id" 5)
   old=$(field "$id" 6)
   new=$(field "$id" 7)
-  test=$(field "$id" 8)
+  test=$(row_test "$id")
   dir=$out/$id
   start=$(date +%s)
   rm -rf "$dir/build" "$dir/result.tsv" "$dir/mutant.diff"
@@ -157,9 +188,14 @@ run_one() {
     return
   fi
   echo "mutant $id: $unit $kind, $file $where, running $test"
-  # shellcheck disable=SC2086
-  (cd "$dir/tree" && OMP_NUM_THREADS=$share timeout -k 60 "$limit" bash "$test" $args) \
-    >"$dir/test.log" 2>&1
+  if [ $ci -eq 1 ]; then
+    (cd "$dir/tree" && BUILD=$dir/build SEED=$seed VECTORS=$out/vectors CRN_JOBS=$share \
+      OMP_NUM_THREADS=$share timeout -k 60 "$limit" bash -c "$test") >"$dir/test.log" 2>&1
+  else
+    # shellcheck disable=SC2086
+    (cd "$dir/tree" && OMP_NUM_THREADS=$share timeout -k 60 "$limit" bash "$test" $args) \
+      >"$dir/test.log" 2>&1
+  fi
   rc=$?
 
   # Prefer a failing check over a summary line that only points at a log
@@ -205,21 +241,29 @@ run_one() {
 
 # One unmutated run per test command shows that the test passes on the product
 baselines=()
-declare -A base_unit base_test
+declare -A base_unit base_test base_of
 for id in "${rows[@]}"; do
-  test=$(field "$id" 8)
+  test=$(row_test "$id")
   unit=$(field "$id" 2)
-  [[ " ${base_test[*]} " == *" $test "* ]] && continue
-  base_unit[BASELINE_$unit]=$unit
-  base_test[BASELINE_$unit]=$test
-  baselines+=("BASELINE_$unit")
+  for base in "${baselines[@]}"; do
+    if [ "${base_test[$base]}" = "$test" ]; then
+      base_of[$id]=$base
+      continue 2
+    fi
+  done
+  base=BASELINE_$unit
+  [ -n "${base_unit[$base]:-}" ] && base=BASELINE_${unit}_$id
+  base_unit[$base]=$unit
+  base_test[$base]=$test
+  base_of[$id]=$base
+  baselines+=("$base")
 done
 
 # Stand-in table rows for the baselines
 base_field() {
   case "$2" in
     2) echo "${base_unit[$1]}" ;;
-    8) echo "${base_test[$1]}" ;;
+    8 | 9) echo "${base_test[$1]}" ;;
     *) echo - ;;
   esac
 }
@@ -261,14 +305,14 @@ for id in "${baselines[@]}" "${rows[@]}"; do
     else
       echo "FAIL $id: $result on the unmutated tree, see $out/$id/test.log"
       failed=$((failed + 1))
-      broken_tests+=" ${base_test[$id]} "
+      broken_tests+=" $id "
     fi
     continue
   fi
   case "$result" in
     KILLED)
       # A kill by a test that fails on the product proves nothing
-      if [[ $broken_tests == *" $(field "$id" 8) "* ]]; then
+      if [[ $broken_tests == *" ${base_of[$id]} "* ]]; then
         echo "FAIL $id killed, but its test also fails on the unmutated tree"
         failed=$((failed + 1))
       else
@@ -287,6 +331,9 @@ for id in "${baselines[@]}" "${rows[@]}"; do
   esac
 done
 [ ${#excluded[@]} -gt 0 ] && echo "mutants: not counted: ${excluded[*]}"
+
+echo "$passed passed, $failed failed"
+[ $ci -eq 1 ] && { [ "$failed" -eq 0 ]; exit; }
 
 # Keep the committed record of the rows that ran, and the other rows' last result
 {

@@ -1,50 +1,94 @@
 #!/usr/bin/env bash
-# Run every unit and top-level test suite on fixed seeds
+# Run every unit and top-level test suite on fixed seeds, the suites side by side
 set -u
 build=${1:-build}
 seed=${2:-1}
 mkdir -p "$build/results"
+build=$(cd "$build" && pwd)
 status=0
 
+# Run one suite into its log, then print its verdict lines as one block.
+# With --progress first, the suite's own progress lines are shown as they come.
 run_suite() {
+  local progress=0
+  if [ "$1" = --progress ]; then
+    progress=1
+    shift
+  fi
   local name=$1
   shift
   local log=$build/results/test_$name.log
-  echo "test: $name"
+  local start=$SECONDS
   if [ ! -e "$1" ] && ! command -v "$1" >/dev/null 2>&1; then
     echo "FAIL $name: $1 not found"
     echo "0 passed, 1 failed" >"$build/results/test_$name.txt"
-    status=1
-    return
+    return 1
   fi
-  "$@" >"$log" 2>&1
-  local rc=$?
-  local line
+  local rc
+  if [ $progress -eq 1 ]; then
+    "$@" 2>&1 | tee "$log" | grep --line-buffered -E '^run.sh:'
+    rc=${PIPESTATUS[0]}
+  else
+    "$@" >"$log" 2>&1
+    rc=$?
+  fi
+  local line block
   line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
-  grep -E '^(PASS|FAIL|KNOWN)' "$log" | sed "s/^/  /"
+  block=$(grep -E '^(PASS|FAIL|KNOWN)' "$log" | sed "s/^/  /")
   if [ -z "$line" ]; then
-    echo "FAIL $name: no result line (exit $rc), see $log"
-    tail -20 "$log"
+    block+=$'\n'"FAIL $name: no result line (exit $rc), see $log"$'\n'"$(tail -20 "$log")"
     line="0 passed, 1 failed"
   elif [ $rc -ne 0 ] && [[ $line == *" 0 failed" ]]; then
-    echo "FAIL $name: exit $rc with no failed test, see $log"
+    block+=$'\n'"FAIL $name: exit $rc with no failed test, see $log"
     line="${line%% passed*} passed, 1 failed"
   fi
   echo "$line" >"$build/results/test_$name.txt"
-  echo "$name: $line"
-  [[ $line == *" 0 failed" ]] || status=1
+  printf 'test: %s done in %d s\n%s\n%s: %s\n' "$name" $((SECONDS - start)) "$block" "$name" "$line"
+  [[ $line == *" 0 failed" ]]
 }
 
-run_suite model python3 dv/model/selftest.py
-run_suite vectors python3 dv/model/gen_core_vectors.py --out "$build/vectors" --check
-run_suite ram dv/common_tb/run.sh "$build/common_tb" "$seed"
-run_suite secded_code dv/code/run.sh "$build/code" "$seed"
-run_suite regs_header python3 scripts/gen_regs.py --check
-run_suite ctrl dv/ctrl/run.sh "$build/ctrl" "$seed"
-run_suite crc dv/crc/run.sh "$build/crc" "$seed"
-run_suite dma dv/dma/run.sh "$build/dma" "$seed"
-run_suite unload dv/dma/run_unload.sh "$build/unload" "$seed"
-run_suite rx dv/rx/run.sh "$build/rx" "$seed"
-run_suite core dv/core/run.sh "$build/core" "$build/vectors" "$seed"
-run_suite top dv/top/run.sh all "$seed"
+# Suites that need the reference vectors run after them
+run_core_chain() {
+  run_suite vectors python3 dv/model/gen_core_vectors.py --out "$build/vectors" --check
+  run_suite core dv/core/run.sh "$build/core" "$build/vectors" "$seed"
+}
+
+echo "test: starting every suite, seed $seed"
+pids=()
+run_suite --progress top dv/top/run.sh all "$seed" &
+pids+=($!)
+run_core_chain &
+pids+=($!)
+run_suite model python3 dv/model/selftest.py &
+pids+=($!)
+run_suite ram dv/common_tb/run.sh "$build/common_tb" "$seed" &
+pids+=($!)
+run_suite secded_code dv/code/run.sh "$build/code" "$seed" &
+pids+=($!)
+run_suite regs_header python3 scripts/gen_regs.py --check &
+pids+=($!)
+run_suite ctrl dv/ctrl/run.sh "$build/ctrl" "$seed" &
+pids+=($!)
+run_suite stats dv/stats/run.sh "$build/stats" "$seed" &
+pids+=($!)
+run_suite crc dv/crc/run.sh "$build/crc" "$seed" &
+pids+=($!)
+run_suite dma dv/dma/run.sh "$build/dma" "$seed" &
+pids+=($!)
+run_suite unload dv/dma/run_unload.sh "$build/unload" "$seed" &
+pids+=($!)
+run_suite rx dv/rx/run.sh "$build/rx" "$seed" &
+pids+=($!)
+for pid in "${pids[@]}"; do
+  wait "$pid" || status=1
+done
+
+# A suite that wrote no result file failed
+for name in top vectors core model ram secded_code regs_header ctrl stats crc dma unload rx; do
+  if [ ! -s "$build/results/test_$name.txt" ]; then
+    echo "FAIL $name: no result file"
+    echo "0 passed, 1 failed" >"$build/results/test_$name.txt"
+    status=1
+  fi
+done
 exit $status

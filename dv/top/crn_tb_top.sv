@@ -11,12 +11,24 @@
 
 // The reset mirror flops on rst_n, and the checks sample it
 /* verilator lint_off SYNCASYNCNET */
-module crn_tb_top;
+module crn_tb_top
   import crn_pkg::*;
+#(
+    parameter int NUM_CORES = 4,
+    parameter int LANES = 256
+);
 
-  localparam int NUM_CORES = 4;
+  // Reduced builds switch options off by define, as the build files do
+`ifdef CRN_ENABLE_STATS
+  localparam bit STATS_BUILT = `CRN_ENABLE_STATS;
+`else
+  localparam bit STATS_BUILT = 1'b1;
+`endif
+
   // Encoder and combiner are not in this release, so their bits read 0
-  localparam logic [31:0] CAPABILITY_VALUE = 32'h0004_1004;
+  localparam logic [31:0] CAPABILITY_VALUE = {
+    13'd0, STATS_BUILT, 2'b00, 3'd0, 9'(LANES), 1'b0, 3'(NUM_CORES)
+  };
 
   // Clock and cycle count
   logic        clk = 1'b0;
@@ -87,7 +99,8 @@ module crn_tb_top;
 
   // Design under test
   crn_top #(
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES(NUM_CORES),
+      .LANES    (LANES)
   ) u_dut (
     .clk        (clk),
     .rst_n      (rst_n),

@@ -2,21 +2,51 @@
 # Top-level testbench build and run
 #
 # Usage: dv/top/run.sh TEST [SEED]    build if needed, run one test
-#        dv/top/run.sh all [SEED]     run every test in order
+#        dv/top/run.sh all [SEED]     build, then run every test, several at a time
+#        dv/top/run.sh build [NAME]   build one testbench (default, no_encoder, no_arq, no_stats)
 #        dv/top/run.sh list           print the test names
+#
+# Environment: CRN_JOBS (build jobs, 0 for all cores), CRN_TEST_JOBS (tests at
+# a time, default all cores), CRN_TOP_BUILD (build folder), CRN_TOP_TIME_LIMIT
+# (seconds per test), CRN_KNOWN_LIMIT (cycle watchdog of known failures)
 
 set -u
 
 ROOT=$(cd "$(dirname "$0")/../.." && pwd)
 BUILD=${CRN_TOP_BUILD:-$ROOT/build/top}
-BIN=$BUILD/obj/crn_tb
 TIME_LIMIT=${CRN_TOP_TIME_LIMIT:-3600}
+KNOWN=$ROOT/dv/top/known_failures.txt
 
-# Test names, one per line in dv/top/tests.txt, blank lines and # comments skipped
-TESTS=$(sed -e 's/#.*//' "$ROOT/dv/top/tests.txt" | tr -s ' \t\n' ' ')
+# Test lines of dv/top/tests.txt: a name and an optional build, # comments skipped
+TEST_LINES=$(sed -e 's/#.*//' -e 's/[[:space:]]\+/ /g' -e 's/^ //' -e 's/ $//' "$ROOT/dv/top/tests.txt" | grep -v '^$')
+TESTS=$(cut -d' ' -f1 <<<"$TEST_LINES" | tr '\n' ' ')
 
 TB_FILES="-f dv/chk/chk.f dv/top/crn_tb_binds.sv dv/top/crn_tb_apb.sv dv/top/crn_tb_axi_mem.sv dv/top/crn_tb_rx_src.sv
 dv/top/crn_tb_tx_sink.sv dv/top/crn_tb_top.sv"
+
+# Build of one test, default when the line names none
+test_build() {
+  local name
+  name=$(awk -v t="$1" '$1 == t { print ($2 == "" ? "default" : $2); exit }' <<<"$TEST_LINES")
+  echo "${name:-default}"
+}
+
+# Folder of one build; the default build keeps the top folder
+build_dir() {
+  if [ "$1" = default ]; then echo "$BUILD"; else echo "$BUILD/$1"; fi
+}
+
+# Defines and parameters of one build. A build with an option off also runs
+# at 64 lanes, which cuts its compile time to a fraction of the default one.
+build_options() {
+  case "$1" in
+    default) echo "" ;;
+    no_encoder) echo "+define+CRN_ENABLE_ENCODER=0 -GLANES=64" ;;
+    no_arq) echo "+define+CRN_ENABLE_ARQ=0 -GLANES=64" ;;
+    no_stats) echo "+define+CRN_ENABLE_STATS=0 -GLANES=64" ;;
+    *) return 1 ;;
+  esac
+}
 
 # Collect the design file list: macro models first, because the RAM wrappers use their package
 design_files() {
@@ -27,50 +57,154 @@ design_files() {
   echo "-f dv/macros/macros.f -f rtl/crn_top.f"
 }
 
-# Build once, again only when a source is newer than the binary
+# Build once, again only when a source or the options changed
 build() {
-  local design
+  local name=${1:-default}
+  local dir options design bin stamp
+  dir=$(build_dir "$name")
+  if ! options=$(build_options "$name"); then
+    echo "run.sh: unknown build $name"
+    return 1
+  fi
   design=$(design_files) || return 1
-  mkdir -p "$BUILD/logs" "$BUILD/vec"
-  if [ -x "$BIN" ] && [ -z "$(cd "$ROOT" && find rtl dv/top dv/macros dv/chk -newer "$BIN" \
+  bin=$dir/obj/crn_tb
+  stamp=$dir/obj/options.txt
+  mkdir -p "$dir/logs" "$BUILD/logs" "$BUILD/vec"
+  if [ -x "$bin" ] && [ -f "$stamp" ] && [ "$(cat "$stamp")" = "$options" ] &&
+      [ -z "$(cd "$ROOT" && find rtl dv/top dv/macros dv/chk -newer "$bin" \
       \( -name '*.sv' -o -name '*.svh' -o -name '*.v' -o -name '*.f' \) 2>/dev/null | head -1)" ]; then
     return 0
   fi
-  echo "run.sh: building into build/top"
+  echo "run.sh: building $name into ${dir#"$ROOT"/}"
+  local start=$SECONDS
   # UNUSEDSIGNAL is waived inside the testbench files only, with its reason there.
+  # Every generated file is compiled on its own, not grouped, so that
+  # dv/top/tb_build.mk can compile the test program at -O0.
+  # shellcheck disable=SC2086
   (cd "$ROOT" && verilator --binary --timing --assert -Wall -j "${CRN_JOBS:-0}" \
-      --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O1" \
+      --output-groups 0 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O1 -f $ROOT/dv/top/tb_build.mk" \
       --x-assign unique --x-initial unique --timescale 1ns/100ps \
-      --top-module crn_tb_top -Idv/top -Idv/macros -Irtl \
-      rtl/lint/waivers.vlt dv/top/waivers.vlt --Mdir "$BUILD/obj" -o crn_tb $design $TB_FILES) > "$BUILD/logs/build.log" 2>&1
+      --top-module crn_tb_top -Idv/top -Idv/macros -Irtl $options \
+      rtl/lint/waivers.vlt dv/top/waivers.vlt --Mdir "$dir/obj" -o crn_tb $design $TB_FILES) \
+      >"$dir/logs/build.log" 2>&1
   local status=$?
-  if [ $status -ne 0 ] || [ ! -x "$BIN" ]; then
-    grep -E '%(Error|Warning)' "$BUILD/logs/build.log" | head -40
-    echo "run.sh: build FAILED (see build/top/logs/build.log)"
+  if [ $status -ne 0 ] || [ ! -x "$bin" ]; then
+    grep -E '%(Error|Warning)' "$dir/logs/build.log" | head -40
+    echo "run.sh: build $name FAILED (see ${dir#"$ROOT"/}/logs/build.log)"
     return 1
   fi
-  echo "run.sh: build done"
+  echo "$options" >"$stamp"
+  echo "run.sh: build $name done in $((SECONDS - start)) s ($(grep -o 'Walltime.*' "$dir/logs/build.log" | head -1))"
 }
 
-# Generate vectors and run one test; the last line decides
+# Generate vectors and run one test; the result line decides
 run_one() {
-  local test=$1 seed=$2 extra=${3:-}
+  local test=$1 seed=$2 extra=${3:-} quiet=${4:-}
   local vec=$BUILD/vec/${test}_s${seed}.vec
   local log=$BUILD/logs/${test}_s${seed}.log
-  echo "=== $test seed $seed"
-  if ! (cd "$ROOT" && python3 dv/top/gen_top_vectors.py "$test" "$seed" "$vec"); then
-    echo "$test: FAIL (vector generation)"
+  local bin
+  bin=$(build_dir "$(test_build "$test")")/obj/crn_tb
+  [ -z "$quiet" ] && echo "=== $test seed $seed"
+  if ! (cd "$ROOT" && python3 dv/top/gen_top_vectors.py "$test" "$seed" "$vec") >"$log" 2>&1; then
+    [ -z "$quiet" ] && cat "$log"
+    echo "$test: FAIL (vector generation)" | tee -a "$log"
     return 1
   fi
-  (cd "$BUILD" && timeout "$TIME_LIMIT" "$BIN" +test="$test" +vec="$vec" \
-      +verilator+rand+reset+2 +verilator+seed+"$seed" $extra) 2>&1 | tee "$log"
+  if [ -z "$quiet" ]; then
+    (cd "$BUILD" && timeout "$TIME_LIMIT" "$bin" +test="$test" +vec="$vec" \
+        +verilator+rand+reset+2 +verilator+seed+"$seed" $extra) 2>&1 | tee -a "$log"
+  else
+    (cd "$BUILD" && timeout "$TIME_LIMIT" "$bin" +test="$test" +vec="$vec" \
+        +verilator+rand+reset+2 +verilator+seed+"$seed" $extra) >>"$log" 2>&1
+  fi
   if grep -qx "$test: PASS" "$log"; then
     return 0
   fi
   if ! grep -q "^$test: FAIL" "$log"; then
-    echo "$test: FAIL (no result line, crash or time-out)"
+    echo "$test: FAIL (no result line, crash or time-out)" | tee -a "$log"
   fi
   return 1
+}
+
+# Reason of a known failure, empty for any other test
+known_reason() {
+  grep -E "^$1[[:space:]]" "$KNOWN" 2>/dev/null | cut -f2-
+}
+
+# Run one test in the background and write its verdict file
+run_verdict() {
+  local test=$1 seed=$2 extra="" start=$SECONDS verdict reason
+  # A test listed as a known failure runs with a shorter cycle watchdog to
+  # keep the suite's run time down; its verdict does not depend on it
+  [ -n "$(known_reason "$test")" ] && extra="+max_cycles=${CRN_KNOWN_LIMIT:-150000}"
+  if run_one "$test" "$seed" "$extra" quiet >/dev/null; then
+    verdict="PASS $test"
+  else
+    reason=$(known_reason "$test")
+    if [ -n "$reason" ]; then
+      verdict="KNOWN $test: $reason"
+    else
+      verdict="FAIL $test (see ${BUILD#"$ROOT"/}/logs/${test}_s${seed}.log)"
+    fi
+  fi
+  echo "$verdict" >"$BUILD/results/$test.txt"
+  echo "run.sh: ${verdict%% *} $test after $((SECONDS - start)) s"
+}
+
+run_all() {
+  local seed=$1
+  local jobs=${CRN_TEST_JOBS:-$(nproc)}
+  local passed=0 failed=0 known=0 failures="" name verdict
+  local builds
+  builds=$(for test in $TESTS; do test_build "$test"; done | sort -u)
+  mkdir -p "$BUILD/results"
+  rm -f "$BUILD"/results/*.txt
+
+  # Build every testbench at once: the Verilator front end runs on one core
+  echo "run.sh: testbenches: $(echo $builds)"
+  local pids=() names=() bad=""
+  for name in $builds; do
+    build "$name" &
+    pids+=($!)
+    names+=("$name")
+  done
+  for i in "${!pids[@]}"; do
+    wait "${pids[$i]}" || bad="$bad ${names[$i]}"
+  done
+
+  # Run the tests, $jobs at a time, in list order
+  echo "run.sh: $(wc -w <<<"$TESTS") tests, $jobs at a time, seed $seed"
+  for test in $TESTS; do
+    if [[ " $bad " == *" $(test_build "$test") "* ]]; then
+      echo "FAIL $test (build $(test_build "$test") failed)" >"$BUILD/results/$test.txt"
+      continue
+    fi
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+      wait -n
+    done
+    echo "run.sh: start $test"
+    run_verdict "$test" "$seed" &
+  done
+  wait
+
+  # Tally in list order
+  for test in $TESTS; do
+    verdict=$(cat "$BUILD/results/$test.txt" 2>/dev/null)
+    [ -z "$verdict" ] && verdict="FAIL $test (no verdict)"
+    echo "$verdict"
+    case "$verdict" in
+      PASS*) passed=$((passed + 1)) ;;
+      KNOWN*) known=$((known + 1)) ;;
+      *)
+        failed=$((failed + 1))
+        failures="$failures $test"
+        ;;
+    esac
+  done
+  [ -n "$failures" ] && echo "failed:$failures"
+  echo "known issues: $known tests fail as listed in dv/top/known_failures.txt"
+  echo "$passed passed, $failed failed"
+  [ $failed -eq 0 ]
 }
 
 main() {
@@ -78,49 +212,27 @@ main() {
   local seed=${2:-1}
   case "$target" in
     "" | -h | --help)
-      sed -n 3,6p "$0"
+      sed -n 3,11p "$0"
       return 2
       ;;
     list)
       echo $TESTS
       return 0
       ;;
+    build)
+      build "${2:-default}"
+      return
+      ;;
+    all)
+      run_all "$seed"
+      return
+      ;;
   esac
-  build || { echo "$target: FAIL (build)"; return 1; }
-  if [ "$target" = all ]; then
-    local passed=0 failed=0 known=0 failures="" reason
-    for test in $TESTS; do
-      # A test listed as a known failure runs with a shorter cycle watchdog to
-      # keep the suite's run time down; its verdict does not depend on it
-      local extra=""
-      grep -qE "^$test[[:space:]]" "$ROOT/dv/top/known_failures.txt" 2>/dev/null &&
-        extra="+max_cycles=${CRN_KNOWN_LIMIT:-150000}"
-      if run_one "$test" "$seed" "$extra"; then
-        passed=$((passed + 1))
-        echo "PASS $test"
-      else
-        # A failing test listed as a known issue is reported but does not fail the run
-        reason=$(grep -E "^$test[[:space:]]" "$ROOT/dv/top/known_failures.txt" 2>/dev/null | cut -f2-)
-        if [ -n "$reason" ]; then
-          known=$((known + 1))
-          echo "KNOWN $test: $reason"
-        else
-          failed=$((failed + 1))
-          failures="$failures $test"
-          echo "FAIL $test"
-        fi
-      fi
-    done
-    [ -n "$failures" ] && echo "failed:$failures"
-    echo "known issues: $known tests fail as listed in dv/top/known_failures.txt"
-    echo "$passed passed, $failed failed"
-    [ $failed -eq 0 ]
-    return
-  fi
   if ! echo $TESTS | tr ' ' '\n' | grep -qx "$target"; then
     echo "run.sh: unknown test $target (try: dv/top/run.sh list)"
     return 2
   fi
+  build "$(test_build "$target")" || { echo "$target: FAIL (build)"; return 1; }
   run_one "$target" "$seed"
 }
 

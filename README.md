@@ -70,9 +70,11 @@ bash .ci/run
 ```
 
 It installs the Python packages of `dv/model/requirements.txt`, checks that
-Verilator, slang, Yosys and Python are present, and runs `make ci`, which runs
-`make lint`, `make test` and `make elab` and ends with one line
-`N passed, M failed`. Other targets:
+Verilator, slang, Yosys and Python are present, and runs `make ci`. That runs
+`make lint`, `make test`, `make elab` and the mutants' targeted tests side by
+side, prints one result line per step, and ends with one line
+`N passed, M failed`. The test suites also run side by side, and the
+top-level tests run one per core on a testbench built once. Other targets:
 
 | target | what it runs |
 |---|---|
@@ -81,9 +83,10 @@ Verilator, slang, Yosys and Python are present, and runs `make ci`, which runs
 | `make elab` | Yosys elaboration of each build with checks for latches, loops and driver faults |
 | `make formal` | SymbiYosys proofs under `dv/formal` |
 | `make model` | the Murphi models of `doc/protocol_models.rst` (needs the Debian package rumur) |
-| `make mutants` | the mutant table of `doc/mutants.rst` |
+| `make mutants` | the mutant table of `doc/mutants.rst`, each row against its unit's whole suite |
+| `make mutants-ci` | the rows with a targeted command, as `make ci` runs them |
 | `make montecarlo` | BSC Monte Carlo of the use case 1 code |
-| `make synth`, `make pnr` | the OpenROAD flow of `doc/implementation.rst` |
+| `make synth`, `make pnr` | the OpenROAD flow of `doc/implementation.rst`; `make synth` also counts the cells of each build |
 
 ## Measured results
 
