@@ -79,12 +79,16 @@ run_suite unload dv/dma/run_unload.sh "$build/unload" "$seed" &
 pids+=($!)
 run_suite rx dv/rx/run.sh "$build/rx" "$seed" &
 pids+=($!)
+run_suite arq dv/rx/run_arq.sh "$build/arq" "$seed" &
+pids+=($!)
+run_suite enc dv/enc/run.sh "$build/enc" "$seed" &
+pids+=($!)
 for pid in "${pids[@]}"; do
   wait "$pid" || status=1
 done
 
 # A suite that wrote no result file failed
-for name in top vectors core model ram secded_code regs_header ctrl stats crc dma unload rx; do
+for name in top vectors core model ram secded_code regs_header ctrl stats crc dma unload rx arq enc; do
   if [ ! -s "$build/results/test_$name.txt" ]; then
     echo "FAIL $name: no result file"
     echo "0 passed, 1 failed" >"$build/results/test_$name.txt"
