@@ -218,6 +218,8 @@ module crn_top
   logic                                                code_enc_rsp_valid;
   code_rsp_t                                           code_enc_rsp;
   logic                                                unused_enc_port;
+  logic                                                code_log_lost;
+  logic                                                unused_log_lost;
 
   // Register side of the dispatcher
   logic          [NUM_CORES_MAX-1:0]                   regs_disp_core_return;
@@ -552,9 +554,11 @@ module crn_top
       .table_store_live_end       (table_store_live_end),
       .code_log_valid             (log_src_valid[LOG_CODE]),
       .code_log_event             (log_src_event[LOG_CODE]),
-      .log_code_ready             (log_src_ready[LOG_CODE])
+      .log_code_ready             (log_src_ready[LOG_CODE]),
+      .code_log_lost              (code_log_lost)
   );
 
+  assign unused_log_lost = code_log_lost;
   assign unused_enc_port = ^{code_enc_req_ready, code_enc_rsp_valid, code_enc_rsp};
 
   // Line ingress

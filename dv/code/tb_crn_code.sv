@@ -76,6 +76,7 @@ module tb_crn_code;
   logic                                               code_log_valid;
   fault_event_t                                       code_log_event;
   logic                                               log_code_ready;
+  logic                                               code_log_lost;
 
   crn_code_store #(
       .NUM_CORES(NUM_CORES)
@@ -112,7 +113,8 @@ module tb_crn_code;
       .table_store_live_end       (table_store_live_end),
       .code_log_valid             (code_log_valid),
       .code_log_event             (code_log_event),
-      .log_code_ready             (log_code_ready)
+      .log_code_ready             (log_code_ready),
+      .code_log_lost              (code_log_lost)
   );
 
   crn_code_table #(

@@ -50,7 +50,8 @@ module crn_code_store
     // Fault log
     output logic         code_log_valid,
     output fault_event_t code_log_event,
-    input  logic         log_code_ready
+    input  logic         log_code_ready,
+    output logic         code_log_lost
 );
 
   localparam int LANES = ENTRIES_PER_WORD;
@@ -487,9 +488,11 @@ module crn_code_store
     end
   end
 
-  // Queue words with errors for the fault log
+  // Queue words with errors for the fault log, and flag a word that finds the queue full
   assign log_push = tag_s4.valid && (report_corrected != '0 || report_uncorrectable != '0) &&
       (32'(log_fill_q) < LOG_DEPTH);
+  assign code_log_lost = tag_s4.valid && (report_corrected != '0 || report_uncorrectable != '0) &&
+      (32'(log_fill_q) >= LOG_DEPTH);
 
   assign log_head = log_queue_q[log_head_q];
   assign log_head_pending = log_head.corrected | log_head.uncorrectable;
