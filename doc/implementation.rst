@@ -10,8 +10,8 @@ shared units are built from the same files.
 
 Two make targets drive the flow:
 
-- ``make synth`` synthesizes the full-size design and times the netlist at the
-  slow corner.
+- ``make synth`` synthesizes the full-size design, times the netlist at the
+  slow corner, and counts the cells of each build (``SYNTH_BUILDS``).
 - ``make pnr`` places and routes blocks one by one through detailed routing
   and times them at the slow and fast corners with extracted parasitics. The
   decoder core is routed at a reduced ``LANES`` because a 256-lane core does not
@@ -50,6 +50,11 @@ and ``build/pnr`` from make) and read the run selection from the environment.
    * - ``PATH_COUNT``
      - 10
      - paths and register groups listed in the synthesis summary
+   * - ``SYNTH_BUILDS``
+     - ``default no_encoder no_arq no_stats``
+     - builds of ``crn_top`` synthesized by ``make synth``, each with one
+       option off by top-level parameter. Only the default build is timed,
+       and the cell counts of all of them go to ``cells.txt``
    * - ``PNR_BLOCKS``
      - the core at 32 lanes and every shared unit
      - blocks laid out by ``make pnr``, each as ``module`` or ``module:LANES``

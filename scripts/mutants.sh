@@ -102,7 +102,8 @@ test_args() {
   fi
   case "$test" in
     dv/core/run.sh) echo "$dir/build $out/vectors $seed" ;;
-    dv/code/run.sh | dv/dma/run.sh | dv/dma/run_unload.sh | dv/ctrl/run.sh | dv/rx/run.sh) echo "$dir/build $seed" ;;
+    dv/code/run.sh | dv/dma/run.sh | dv/dma/run_unload.sh | dv/ctrl/run.sh | dv/rx/run.sh | \
+      dv/rx/run_arq.sh | dv/enc/run.sh) echo "$dir/build $seed" ;;
     *) return 1 ;;
   esac
 }

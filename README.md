@@ -143,13 +143,14 @@ as KNOWN by `make test`.
 - The top-level testbench stops at its cycle watchdog without reading DROPS,
   so a drop shows only through the jobs that follow it.
 - Mutants: M17 (DMA write engine marks a staging ECC error on the wrong
-  client) survives, because no test injects a staging error during a write.
-  M26 to M30 (dispatcher lines) survive or time out against the receive-path
-  unit tests, which do not reach those branches, and M29 ends on the
-  wall-clock limit because the receive-path abort test has no cycle watchdog.
-  These need new tests. Mutant runs are outside CI in this release, because
-  the decoder-core share alone takes about 30 minutes; the last results are
-  in `dv/mutants/results.tsv` and `doc/mutants.rst`.
+  client) survives against the DMA suite of this release, which injects no
+  staging error during a write. M26 to M30 (dispatcher lines) survive or time
+  out against the receive-path unit tests, which do not reach those branches,
+  and M29 ends on the wall-clock limit because the receive-path abort test has
+  no cycle watchdog. These need new tests. M26 to M30 have no targeted
+  command and stay out of the CI mutant run, because the receive-path suite
+  (`dv/rx/run.sh`) fails its `rx_path` and `rx_abort` tests on this release
+  ("missing completions").
 - Coverage (`make coverage`) is not set up, so the 90% line and branch target
   is not measured.
 - The dispatch progress proof is bounded at depth 16. The unbounded proof did
