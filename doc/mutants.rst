@@ -30,7 +30,9 @@ the table only if its mutant does not build or its line no longer exists, and
 the reason is given here. The specification's target is 30 rows across the
 units. Rows M01 to M15 cover the decoder core and the code memory, M16 to M25
 the DMA engine, the unload unit and the control block, M26 to M30 the receive
-path, and M31 replaces M20.
+path, and M31 replaces M20. M01 and M02 have left the table because their
+lines are gone: the channel buffer selects of ``crn_dec_core`` were widened to
+``CHAN_SEL_W`` bits for the spare buffer.
 
 Running the mutants
 -------------------
