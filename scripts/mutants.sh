@@ -190,8 +190,11 @@ run_one() {
   fi
   echo "mutant $id: $unit $kind, $file $where, running $test"
   if [ $ci -eq 1 ]; then
+    # Compile the mutated testbench without optimisation: its build costs far
+    # more than the few seconds of simulation that a targeted test runs.
     (cd "$dir/tree" && BUILD=$dir/build SEED=$seed VECTORS=$out/vectors CRN_JOBS=$share \
-      OMP_NUM_THREADS=$share timeout -k 60 "$limit" bash -c "$test") >"$dir/test.log" 2>&1
+      MAKEFLAGS="OPT_FAST=-O0" OMP_NUM_THREADS=$share timeout -k 60 "$limit" bash -c "$test") \
+      >"$dir/test.log" 2>&1
   else
     # shellcheck disable=SC2086
     (cd "$dir/tree" && OMP_NUM_THREADS=$share timeout -k 60 "$limit" bash "$test" $args) \
