@@ -209,10 +209,44 @@ logic levels between the launching flop or port and the endpoint.
    * - ``crn_top``
      - 256
      - ``make synth``
+     - not finished
      - not measured
      - not measured
      - not measured
-     - not measured
+     - see Full design below
+   * - ``crn_stats``
+     - not used
+     - ``make synth`` with ``DESIGN=crn_stats``
+     - 31,938
+     - 0 (worst slack +292.8)
+     - 0
+     - not timed
+     - pass, as synthesized
+
+Full design
+-----------
+
+``make synth`` of the full default ``crn_top`` (four 256-lane cores, about 1.5
+million cells by the core's own count) did not finish on the 24 GB machine
+that is shared with the other builds and simulations of the project. The
+first run was ended by the kernel's out-of-memory killer after 38 minutes in
+the Yosys step (``1_2_yosys``, in the memory mapping passes), with a peak of
+2.4 GB for Yosys itself while the machine as a whole had run out of memory.
+A second run at the lowest scheduling priority received 12 seconds of CPU
+time in its first 28 minutes and had not left the elaboration passes when
+the figures in this section were taken. So there are no cell, area or timing
+figures for ``crn_top`` yet, and the per-build cell counts of ``make synth``
+have not been measured. You need a machine with the memory to itself for this
+run.
+
+The per-unit figures that did finish are the decoder core above
+(``DESIGN=crn_dec_core``) and the statistics unit (``DESIGN=crn_stats``,
+31,938 cells and 5,277 um2 for 72 counters of 48 bits with their snapshots,
+about 6,900 flops). Its worst path at the slow corner, as synthesized, runs from the completion
+status input (``rob_stats_rec``, 500 ps input delay) through the status
+compare and the low-half adder of a decode-failure counter into its snapshot
+(``g_ring[0].u_failed.snap_low_q[23]``), 14 logic levels with +292.8 ps of
+slack.
 
 Known timing problems
 ---------------------

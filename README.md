@@ -102,6 +102,7 @@ has completed layout yet.
 | DMA bursts in flight | 32 reads, 16 writes | 32 reads, 16 writes | `make test`, DMA suite |
 | unload of 128 columns at Z = 256 | about 135 cycles | 136 cycles | `make test`, unload suite |
 | decoder core at 256 lanes, slow corner, ideal clock | no negative slack | 358,910 cells; worst slack -476.1 ps as synthesized, +104.3 ps after `repair_design` | `DESIGN=crn_dec_core LANES=256 make synth` |
+| statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 31,938 cells, worst slack +292.8 ps as synthesized | `DESIGN=crn_stats make synth` |
 | protocol models | no error, counterexamples where expected | 7 of 7 configurations as expected | `make model` |
 | proofs | pass | 5 of 5 pass (the dispatch proof is bounded at depth 16) | `make formal` |
 
@@ -159,7 +160,9 @@ as KNOWN by `make test`.
   through the first-phase hazard checks to the channel RAM enables, has 19 to
   20 logic levels and -476 ps slack as synthesized (+104 ps after
   `repair_design`, before any wire delay). `make synth` of the full
-  `crn_top` (about 1.5 million cells) has not been run, `make pnr` of the
+  `crn_top` (about 1.5 million cells) did not finish on the shared 24 GB
+  machine (ended by the out-of-memory killer in Yosys, then starved of CPU),
+  so the full design and the per-build cell counts are not measured, `make pnr` of the
   32-lane core stopped in detailed routing at its time limit, no shared unit
   has been laid out, and the gate-level test of a synthesized netlist has not
   been run. One 256-lane core synthesizes to 358,910 cells, well above the
