@@ -3,6 +3,72 @@
 // Lint sees partly read register words as unused
 /* verilator lint_off UNUSEDSIGNAL */
 
+// Register accesses of these tests go through one server process, so that
+// the APB task is expanded once instead of at every call site. Verilator
+// inlines tasks, and the expanded copies made the testbench C++ too large.
+int unsigned reg_issued = 0;
+int unsigned reg_served = 0;
+bit          reg_server_on = 1'b0;
+bit          reg_write_q[$];
+logic [15:0] reg_addr_q[$];
+logic [31:0] reg_data_q[$];
+int          reg_err_q[$];
+logic [31:0] reg_result;
+
+task automatic reg_server();
+  forever begin
+    logic [31:0] data;
+    wait (reg_issued != reg_served);
+    if (reg_write_q[0]) u_apb.write(reg_addr_q[0], reg_data_q[0], reg_err_q[0]);
+    else u_apb.read(reg_addr_q[0], data, reg_err_q[0]);
+    reg_result = data;
+    void'(reg_write_q.pop_front());
+    void'(reg_addr_q.pop_front());
+    void'(reg_data_q.pop_front());
+    void'(reg_err_q.pop_front());
+    reg_served++;
+  end
+endtask
+
+task automatic reg_access(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                          output logic [31:0] rdata, input int expect_err);
+  int unsigned ticket;
+  if (!reg_server_on) begin
+    reg_server_on = 1'b1;
+    fork
+      reg_server();
+    join_none
+  end
+  ticket = reg_issued;
+  reg_write_q.push_back(write);
+  reg_addr_q.push_back(addr);
+  reg_data_q.push_back(wdata);
+  reg_err_q.push_back(expect_err);
+  reg_issued++;
+  wait (reg_served > ticket);
+  rdata = reg_result;
+endtask
+
+task automatic reg_read(input logic [15:0] addr, output logic [31:0] data);
+  reg_access(1'b0, addr, '0, data, 0);
+endtask
+
+task automatic reg_write(input logic [15:0] addr, input logic [31:0] data,
+                         input int expect_err = 0);
+  logic [31:0] unused;
+  reg_access(1'b1, addr, data, unused, expect_err);
+endtask
+
+task automatic reg_expect(input logic [15:0] addr, input logic [31:0] value,
+                          input logic [31:0] mask = '1);
+  logic [31:0] data;
+  reg_access(1'b0, addr, '0, data, 0);
+  if (((data ^ value) & mask) != 0) begin
+    fail($sformatf("read 0x%04h = 0x%08h, expected 0x%08h under mask 0x%08h", addr, data, value,
+                   mask));
+  end
+endtask
+
 // RAM kinds for fault injection
 localparam int RAM_CODE = 0;
 localparam int RAM_MSG = 1;
@@ -41,6 +107,7 @@ typedef struct {
 
 int           macro_ram[int];
 int           macro_core[int];
+bit           macro_last[int];
 int           ram_macros[RAM_KINDS][$];
 log_record_t  log_records[$];
 flip_record_t flips[$];
@@ -120,8 +187,14 @@ function automatic void classify_macros();
     end
     macro_ram[i] = ram;
     macro_core[i] = core;
+    macro_last[i] = last_column_tile(path);
     counts[ram]++;
-    if (!last_column_tile(path)) ram_macros[ram].push_back(i);
+
+    // Core RAMs keep parity per 64-bit slice up to the used width only, so
+    // their last tiles are left out. ECC RAMs take flips in every tile, in
+    // the low half of a last tile's bits.
+    if (!macro_last[i] || ram == RAM_CODE || ram == RAM_ROB || ram == RAM_DMA)
+      ram_macros[ram].push_back(i);
   end
   for (int k = 0; k < RAM_KINDS; k++) begin
     $display("[%0d] %s: %-27s %3d macros, %3d open to flips%s", cycle, test_name, ram_name(k),
@@ -130,6 +203,13 @@ function automatic void classify_macros();
                                                    crn_macro_pkg::macros[ram_macros[k][0]].path)
                                       : "");
   end
+endfunction
+
+// A bit of a macro open to flips
+function automatic int flip_bit_of(input int macro);
+  int width = crn_macro_pkg::macros[macro].width;
+  if (macro_last[macro]) width = width / 2;
+  return $urandom_range(width - 1);
 endfunction
 
 // Invert one bit at the next edge and follow the word until it is read or written
@@ -164,18 +244,18 @@ endtask
 task automatic drain_fault_log();
   logic [31:0] status;
   logic [31:0] data[3];
-  u_apb.read(REG_LOG_STATUS, status);
+  reg_read(REG_LOG_STATUS, status);
   if (status[8]) begin
     log_overflows++;
     fail("fault log overflowed, so records were lost");
-    u_apb.write(REG_LOG_POP, 32'h2);
+    reg_write(REG_LOG_POP, 32'h2);
   end
   for (int i = 0; i < int'(status[4:0]); i++) begin
     log_record_t record;
-    u_apb.read(REG_LOG_DATA0, data[0]);
-    u_apb.read(REG_LOG_DATA1, data[1]);
-    u_apb.read(REG_LOG_DATA2, data[2]);
-    u_apb.write(REG_LOG_POP, 32'h1);
+    reg_read(REG_LOG_DATA0, data[0]);
+    reg_read(REG_LOG_DATA1, data[1]);
+    reg_read(REG_LOG_DATA2, data[2]);
+    reg_write(REG_LOG_POP, 32'h1);
     record.stamp = {data[2][31:16], data[0]};
     record.kind = data[1][3:0];
     record.source = data[1][6:4];

@@ -42,7 +42,7 @@ task automatic flip_until_fault(input int core, input int ram, input int tries, 
     depth = crn_macro_pkg::macros[macro].depth;
     if (flip_address_limit > 0 && flip_address_limit < depth) depth = flip_address_limit;
     force_flip(macro, $urandom_range(depth - 1),
-               $urandom_range(crn_macro_pkg::macros[macro].width - 1), FATE_WAIT, record);
+               flip_bit_of(macro), FATE_WAIT, record);
     wait_cycles(40);
     drain_fault_log();
     faults_after = 0;
@@ -58,7 +58,7 @@ endtask
 task automatic wait_busy(input int count, output logic [31:0] status);
   int waited = 0;
   do begin
-    u_apb.read(REG_CORE_STATUS, status);
+    reg_read(REG_CORE_STATUS, status);
     waited += 8;
   end while ($countones(status[11:8]) < count && waited < RESET_POINT_LIMIT);
   if ($countones(status[11:8]) < count) fail($sformatf("never %0d cores busy", count));
@@ -108,7 +108,7 @@ task automatic test_uc3_flips();
   if (!$value$plusargs("flips=%d", target)) target = 400;
   bring_up();
   axi_fast();
-  u_apb.write(REG_FAULT_LIMIT, 32'h0);
+  reg_write(REG_FAULT_LIMIT, 32'h0);
   classify_macros();
   foreach (codes[id]) if ((codes[id].base + codes[id].count + 7) / 8 > pool_words)
     pool_words = (codes[id].base + codes[id].count + 7) / 8;
@@ -138,7 +138,7 @@ task automatic test_uc3_flips();
         if (ram_macros[ram].size() == 0) continue;
         if (ram == RAM_MSG || ram == RAM_ACC || ram == RAM_CHAN || ram == RAM_LAYER) begin
           int busy[$];
-          u_apb.read(REG_CORE_STATUS, status);
+          reg_read(REG_CORE_STATUS, status);
           for (int c = 0; c < NUM_CORES; c++) if (status[8 + c]) busy.push_back(c);
           if (busy.size() == 0) continue;
           core = busy[$urandom_range(busy.size() - 1)];
@@ -148,7 +148,7 @@ task automatic test_uc3_flips();
         address = $urandom_range(crn_macro_pkg::macros[macro].depth - 1);
         if (ram == RAM_CODE && pool_words > 0)
           address = $urandom_range(pool_words - 1) % crn_macro_pkg::macros[macro].depth;
-        force_flip(macro, address, $urandom_range(crn_macro_pkg::macros[macro].width - 1),
+        force_flip(macro, address, flip_bit_of(macro),
                    FATE_WAIT, record);
         if (flips.size() % 50 == 0) begin
           $display("[%0d] %s: %0d flips forced, %0d log records, %0d jobs completed", cycle,
@@ -225,7 +225,7 @@ task automatic test_uc3_flips();
   end
   check_log_order(same_cycle);
   $display("uc3_flips figure: %0d flips forced, %0d read, %0d logged, %0d re-decoded once, %0d repeat faults, %0d unexplained, %0d frames marked good with wrong data",
-           flips.size(), flips.size() - (flips.size() - read_count.sum()),
+           flips.size(), read_count.sum(),
            log_records.size(), outcomes[1], outcomes[2], total_unexplained, wrong_good);
   if (flips.size() < target) fail($sformatf("only %0d of %0d flips forced before the stream ended",
                                             flips.size(), target));
@@ -246,14 +246,15 @@ task automatic test_repeat_fault();
   bring_up();
   classify_macros();
   flip_address_limit = codes[jobs[0].code_id].nb;
-  u_apb.write(REG_FAULT_LIMIT, 32'h0);
-  u_apb.write(REG_CORE_CMD, 32'h0000_0C00);
-  u_apb.expect_read(REG_CORE_STATUS, 32'h3, 32'hF);
+  reg_write(REG_FAULT_LIMIT, 32'h0);
+  reg_write(REG_CORE_CMD, 32'h0000_0C00);
+  reg_expect(REG_CORE_STATUS, 32'h3, 32'hF);
   select_group(0, job_list, frame_list);
   defer_jobs(job_list);
   setup_rings_for(job_list, 4, 4);
   start_service();
   post_jobs(job_list);
+  wait_cycles(64);
   send_frames(frame_list);
 
   // First fault on the core that decodes, second on the core that takes the re-decode
@@ -268,16 +269,17 @@ task automatic test_repeat_fault();
   drain_fault_log();
   check_faulted_jobs(job_list, outcomes);
   if (outcomes[2] != 1) fail($sformatf("%0d REPEAT_FAULT completions, expected 1", outcomes[2]));
-  u_apb.read(REG_CORE_FAULTS, status);
+  reg_read(REG_CORE_FAULTS, status);
   if (status[7:0] + status[15:8] != 2 || status[31:16] != 0) begin
     fail($sformatf("CORE_FAULTS %08h, expected one fault on each of cores 0 and 1", status));
   end
 
   // Cores back, and the ring keeps running
-  u_apb.write(REG_CORE_CMD, 32'h0000_000C);
-  u_apb.expect_read(REG_CORE_STATUS, 32'hF, 32'hF);
+  reg_write(REG_CORE_CMD, 32'h0000_000C);
+  reg_expect(REG_CORE_STATUS, 32'hF, 32'hF);
   select_group(1, job_list, frame_list);
   post_jobs(job_list);
+  wait_cycles(64);
   send_frames(frame_list);
   finish_group(job_list);
   stop_service();
@@ -293,14 +295,15 @@ task automatic test_watchdog_expiry();
   int outcomes[4];
   int expiries = 0;
   bring_up();
-  u_apb.write(REG_FAULT_LIMIT, 32'h0);
-  u_apb.write(REG_WATCHDOG, 32'd800);
+  reg_write(REG_FAULT_LIMIT, 32'h0);
+  reg_write(REG_WATCHDOG, 32'd800);
   select_group(0, job_list, frame_list);
   defer_jobs(job_list);
   setup_rings_for(job_list, 4, 4);
   start_service();
   start_log_loop();
   post_jobs(job_list);
+  wait_cycles(64);
   send_frames(frame_list);
   finish_group(job_list);
   stop_service();
@@ -331,15 +334,16 @@ task automatic test_dr3_no_core();
   bring_up();
   classify_macros();
   flip_address_limit = codes[jobs[0].code_id].nb;
-  u_apb.write(REG_FAULT_LIMIT, 32'h1);
-  u_apb.write(REG_CORE_CMD, 32'h0000_0E00);
-  u_apb.expect_read(REG_CORE_STATUS, 32'h1, 32'hF);
-  u_apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  reg_write(REG_FAULT_LIMIT, 32'h1);
+  reg_write(REG_CORE_CMD, 32'h0000_0E00);
+  reg_expect(REG_CORE_STATUS, 32'h1, 32'hF);
+  reg_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
   select_group(0, job_list, frame_list);
   defer_jobs(job_list);
   setup_rings_for(job_list, 4, 4);
   start_service();
   post_jobs(job_list);
+  wait_cycles(64);
   send_frames(frame_list);
 
   // Third frame held with TREADY low while core 0 holds the first two
@@ -351,8 +355,8 @@ task automatic test_dr3_no_core();
   $display("[%0d] %s: two frames in core 0, the third waiting with TREADY low", cycle, test_name);
   flip_until_fault(0, RAM_ACC, 40, found);
   finish_group(job_list);
-  u_apb.expect_read(REG_CORE_STATUS, 32'h0, 32'hF);
-  u_apb.expect_read(REG_IRQ_STATUS, 32'h0004_0000, 32'h0004_0000);
+  reg_expect(REG_CORE_STATUS, 32'h0, 32'hF);
+  reg_expect(REG_IRQ_STATUS, 32'h0004_0000, 32'h0004_0000);
   foreach (job_list[i]) begin
     if (job_list[i].status_seen != int'(ST_NO_CORE)) begin
       fail($sformatf("job %0d completed %s, expected NO_CORE", job_list[i].id,
@@ -361,10 +365,11 @@ task automatic test_dr3_no_core();
   end
 
   // Cores returned by software, and traffic resumes
-  u_apb.write(REG_CORE_CMD, 32'h0000_000F);
-  u_apb.expect_read(REG_CORE_STATUS, 32'hF, 32'hF);
+  reg_write(REG_CORE_CMD, 32'h0000_000F);
+  reg_expect(REG_CORE_STATUS, 32'hF, 32'hF);
   select_group(1, job_list, frame_list);
   post_jobs(job_list);
+  wait_cycles(64);
   send_frames(frame_list);
   finish_group(job_list);
   stop_service();
@@ -383,12 +388,13 @@ task automatic test_dr2_oldest_fault();
   bring_up();
   classify_macros();
   flip_address_limit = codes[jobs[0].code_id].nb;
-  u_apb.write(REG_FAULT_LIMIT, 32'h0);
+  reg_write(REG_FAULT_LIMIT, 32'h0);
   select_group(0, job_list, frame_list);
   defer_jobs(job_list);
   setup_rings_for(job_list, 4, 4);
   start_service();
   post_jobs(job_list);
+  wait_cycles(64);
   send_frames(frame_list);
   wait_busy(4, status);
   while (!(u_rx.frames_sent >= 8 && rx_tvalid && !rx_tready) && !job_list[0].done) wait_cycles(1);
@@ -417,26 +423,28 @@ task automatic test_core_remove();
   tb_frame frame_list[$];
   logic [31:0] status;
   bring_up();
-  u_apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  reg_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
   select_group(0, job_list, frame_list);
   foreach (job_list[i]) job_list[i].expect_mask[85] = 1'b0;
   setup_rings_for(job_list, 4, 4);
   start_service();
   post_jobs(job_list);
+  wait_cycles(64);
   send_frames(frame_list);
   wait_busy(4, status);
   while (!(u_rx.frames_sent >= 8) && !job_list[0].done) wait_cycles(1);
-  u_apb.write(REG_CORE_CMD, 32'h0000_0200);
+  reg_write(REG_CORE_CMD, 32'h0000_0200);
   $display("[%0d] %s: core 1 taken out of service with its buffers full", cycle, test_name);
-  u_apb.expect_read(REG_CORE_STATUS, 32'hD, 32'hF);
-  u_apb.expect_read(REG_IRQ_STATUS, 32'h0004_0000, 32'h0004_0000);
+  reg_expect(REG_CORE_STATUS, 32'hD, 32'hF);
+  reg_expect(REG_IRQ_STATUS, 32'h0004_0000, 32'h0004_0000);
   finish_group(job_list);
-  u_apb.read(REG_CORE_STATUS, status);
+  reg_read(REG_CORE_STATUS, status);
   if (status[9]) fail("core 1 busy after it left service and the ring drained");
-  u_apb.write(REG_CORE_CMD, 32'h0000_0002);
-  u_apb.expect_read(REG_CORE_STATUS, 32'hF, 32'hF);
+  reg_write(REG_CORE_CMD, 32'h0000_0002);
+  reg_expect(REG_CORE_STATUS, 32'hF, 32'hF);
   select_group(1, job_list, frame_list);
   post_jobs(job_list);
+  wait_cycles(64);
   send_frames(frame_list);
   finish_group(job_list);
   stop_service();
@@ -455,21 +463,22 @@ task automatic test_abort_redecode();
   bring_up();
   classify_macros();
   flip_address_limit = codes[jobs[0].code_id].nb;
-  u_apb.write(REG_FAULT_LIMIT, 32'h0);
+  reg_write(REG_FAULT_LIMIT, 32'h0);
   select_group(0, job_list, frame_list);
   foreach (job_list[i]) job_list[i].expect_mask[85] = 1'b0;
   setup_rings_for(job_list, 4, 4);
   start_service();
   post_jobs(job_list);
+  wait_cycles(64);
   send_frames(frame_list);
   wait_busy(4, status);
   flip_until_fault(0, RAM_ACC, 40, found);
-  u_apb.write(ring_reg(0, RING_CONTROL), 32'h2);
+  reg_write(ring_reg(0, RING_CONTROL), 32'h2);
   $display("[%0d] %s: ring 0 aborted right after the fault", cycle, test_name);
   wait_ring_state(0, RING_STOPPED);
   while (!u_rx.idle()) wait_cycles(8);
   wait_cycles(500);
-  u_apb.read(ring_reg(0, RING_CONSUMER), data);
+  reg_read(ring_reg(0, RING_CONSUMER), data);
   consumed = int'(data[15:0]);
   if (ring_completed[0] != consumed) begin
     fail($sformatf("%0d descriptors consumed but %0d completed after abort", consumed,
@@ -478,12 +487,13 @@ task automatic test_abort_redecode();
   ring_drops_expected[0] = frame_list.size() - consumed;
   while (ring_pending[0].size() > 0) void'(ring_pending[0].pop_back());
   ring_prod[0] = consumed;
-  u_apb.write(ring_reg(0, RING_PRODUCER), 32'(consumed));
-  u_apb.read(REG_CORE_STATUS, status);
+  reg_write(ring_reg(0, RING_PRODUCER), 32'(consumed));
+  reg_read(REG_CORE_STATUS, status);
   if (status[11:8] != 0) fail($sformatf("CORE_STATUS %08h, cores still busy after the abort", status));
   enable_ring(0);
   select_group(1, job_list, frame_list);
   post_jobs(job_list);
+  wait_cycles(64);
   send_frames(frame_list);
   finish_group(job_list);
   stop_service();
@@ -502,8 +512,8 @@ task automatic test_fault_log_multi();
   bring_up();
   classify_macros();
   flip_address_limit = codes[jobs[0].code_id].nb;
-  u_apb.write(REG_FAULT_LIMIT, 32'h0);
-  u_apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  reg_write(REG_FAULT_LIMIT, 32'h0);
+  reg_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
   foreach (codes[id]) if ((codes[id].base + codes[id].count + 7) / 8 > pool_words)
     pool_words = (codes[id].base + codes[id].count + 7) / 8;
   select_group(0, job_list, frame_list);
@@ -511,6 +521,7 @@ task automatic test_fault_log_multi();
   setup_rings_for(job_list, 5, 5);
   start_service();
   post_jobs(job_list);
+  wait_cycles(64);
   send_frames(frame_list);
   start_log_loop();
   wait_busy(4, status);
@@ -520,13 +531,13 @@ task automatic test_fault_log_multi();
     for (int core = 0; core < NUM_CORES; core++) begin
       int macro = choose_macro(RAM_ACC, core);
       if (macro >= 0) flip_only(macro, $urandom_range(crn_macro_pkg::macros[macro].depth - 1),
-                                $urandom_range(crn_macro_pkg::macros[macro].width - 1));
+                                flip_bit_of(macro));
     end
     begin
       int macro = choose_macro(RAM_CODE, -1);
       if (macro >= 0 && pool_words > 0) begin
         flip_only(macro, $urandom_range(pool_words - 1) % crn_macro_pkg::macros[macro].depth,
-                  $urandom_range(crn_macro_pkg::macros[macro].width - 1));
+                  flip_bit_of(macro));
       end
     end
     wait_cycles($urandom_range(600, 200));
@@ -536,13 +547,13 @@ task automatic test_fault_log_multi();
   stop_log_loop();
 
   // Log read back: count, order and fields
-  u_apb.expect_read(REG_LOG_DATA3, 32'h0);
+  reg_expect(REG_LOG_DATA3, 32'h0);
   foreach (log_records[i]) $display("[%0d] %s: record %0d %s", cycle, test_name, i,
                                     log_text(log_records[i]));
   check_log_order(same_cycle);
   $display("[%0d] %s: %0d records, %0d pairs stamped in the same cycle", cycle, test_name,
            log_records.size(), same_cycle);
-  if (log_records.size() > 0) u_apb.expect_read(REG_IRQ_STATUS, 32'h0001_0000, 32'h0001_0000);
+  if (log_records.size() > 0) reg_expect(REG_IRQ_STATUS, 32'h0001_0000, 32'h0001_0000);
   require_count("fault log record", log_records.size());
   if (log_overflows == 0) check_faulted_jobs(job_list, outcomes);
   check_ring_counts(0);

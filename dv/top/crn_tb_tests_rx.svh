@@ -44,12 +44,12 @@ task automatic reset_with_first_access(input int low_cycles);
   reads_before = u_mem.read_bursts;
   writes_before = u_mem.write_bursts;
   repeat (2) @(posedge clk);
-  u_apb.expect_read(REG_ID, CRN_ID_VALUE);
+  reg_expect(REG_ID, CRN_ID_VALUE);
   while (!u_rx.idle()) wait_cycles(1);
   wait_cycles(20);
-  u_apb.expect_read(ring_reg(FIRST_ACCESS_RING, RING_DROPS), 32'h1);
-  u_apb.expect_read(REG_IRQ_STATUS, 32'h0002_0000);
-  u_apb.write(REG_IRQ_STATUS, 32'h0002_0000);
+  reg_expect(ring_reg(FIRST_ACCESS_RING, RING_DROPS), 32'h1);
+  reg_expect(REG_IRQ_STATUS, 32'h0002_0000);
+  reg_write(REG_IRQ_STATUS, 32'h0002_0000);
   if (u_mem.read_bursts != reads_before || u_mem.write_bursts != writes_before) begin
     fail($sformatf("%0d reads and %0d writes issued after reset with every ring disabled",
                    u_mem.read_bursts - reads_before, u_mem.write_bursts - writes_before));
@@ -60,13 +60,13 @@ endtask
 
 // Registers back at their reset values after a reset in mid-traffic
 task automatic check_reset_values(input int rings_used);
-  u_apb.expect_read(REG_CODE_VALID, 32'h0);
-  u_apb.expect_read(REG_CORE_STATUS, 32'h0000_000F);
-  u_apb.expect_read(REG_CORE_FAULTS, 32'h0);
-  u_apb.expect_read(REG_LOG_STATUS, 32'h0);
+  reg_expect(REG_CODE_VALID, 32'h0);
+  reg_expect(REG_CORE_STATUS, 32'h0000_000F);
+  reg_expect(REG_CORE_FAULTS, 32'h0);
+  reg_expect(REG_LOG_STATUS, 32'h0);
   for (int r = 0; r < rings_used; r++) begin
     for (int offset = 0; offset <= 'h30; offset += 4) begin
-      u_apb.expect_read(ring_reg(r, 6'(offset)), 32'h0);
+      reg_expect(ring_reg(r, 6'(offset)), 32'h0);
     end
   end
 endtask
@@ -86,8 +86,8 @@ task automatic wait_reset_point(input string point, input tb_job job_list[$], ou
       reached = waited < RESET_POINT_LIMIT;
     end
     "axi": begin
-      while (waited < RESET_POINT_LIMIT && !(u_mem.reads_outstanding() > 1
-                                             && u_mem.writes_outstanding() > 1)) begin
+      while (waited < RESET_POINT_LIMIT && !(u_mem.reads_outstanding() > 0
+                                             && u_mem.writes_outstanding() > 0)) begin
         wait_cycles(1);
         waited++;
       end
@@ -95,11 +95,11 @@ task automatic wait_reset_point(input string point, input tb_job job_list[$], ou
     end
     "decode": begin
       do begin
-        u_apb.read(REG_CORE_STATUS, data);
+        reg_read(REG_CORE_STATUS, data);
         waited += 4;
       end while (waited < RESET_POINT_LIMIT && data[11:8] == 0);
       wait_cycles($urandom_range(400, 50));
-      u_apb.read(REG_CORE_STATUS, data);
+      reg_read(REG_CORE_STATUS, data);
       reached = data[11:8] != 0;
     end
     "unload": begin
@@ -143,11 +143,18 @@ task automatic test_reset_points();
   bit reached;
   int completed;
   bring_up();
+
+  // Long memory latency keeps bursts outstanding for the AXI reset point
+  u_mem.rd_lat_min = 60;
+  u_mem.rd_lat_max = 300;
+  u_mem.wr_lat_min = 60;
+  u_mem.wr_lat_max = 300;
   foreach (points[p]) begin
     select_group(p, job_list, frame_list);
     setup_rings_for(job_list, 5, 5);
     start_service();
     post_jobs(job_list);
+    wait_cycles(64);
     send_frames(frame_list);
     wait_reset_point(points[p], job_list, reached);
     stop_service();
@@ -192,31 +199,31 @@ task automatic abort_during_image(input int ring, input tb_job job_list[$], inpu
   logic [31:0] data;
   int consumed;
   int waited = 0;
-  string what = saved ? "saved copy" : "output";
+  string what = saved ? "a saved copy" : "an output";
   while (!image_in_progress(job_list, saved) && waited < RESET_POINT_LIMIT) begin
     wait_cycles(1);
     waited++;
   end
-  if (waited >= RESET_POINT_LIMIT) fail($sformatf("ring %0d: no %s write was seen to abort", ring,
+  if (waited >= RESET_POINT_LIMIT) fail($sformatf("ring %0d: no write of %s was seen to abort", ring,
                                                   what));
-  u_apb.write(ring_reg(ring, RING_CONTROL), 32'h2);
-  $display("[%0d] %s: ring %0d aborted during a %s write", cycle, test_name, ring, what);
+  reg_write(ring_reg(ring, RING_CONTROL), 32'h2);
+  $display("[%0d] %s: ring %0d aborted during the write of %s", cycle, test_name, ring, what);
   wait_ring_state(ring, RING_STOPPED);
   while (!u_rx.idle()) wait_cycles(8);
   wait_cycles(500);
 
   // Every consumed descriptor completed once, the rest are discarded
-  u_apb.read(ring_reg(ring, RING_CONSUMER), data);
+  reg_read(ring_reg(ring, RING_CONSUMER), data);
   consumed = int'(data[15:0]);
   if (ring_completed[ring] != consumed) begin
     fail($sformatf("ring %0d: %0d descriptors consumed but %0d completed after abort", ring,
                    consumed, ring_completed[ring]));
   end
-  ring_drops_expected[ring] += frame_count - consumed;
+  if (frame_count > 0) ring_drops_expected[ring] += frame_count - consumed;
   while (ring_pending[ring].size() > 0) void'(ring_pending[ring].pop_back());
   ring_prod[ring] = consumed;
-  u_apb.write(ring_reg(ring, RING_PRODUCER), 32'(consumed));
-  u_apb.expect_read(ring_reg(ring, RING_DROPS), 32'(ring_drops_expected[ring]));
+  reg_write(ring_reg(ring, RING_PRODUCER), 32'(consumed));
+  reg_expect(ring_reg(ring, RING_DROPS), 32'(ring_drops_expected[ring]));
   foreach (job_list[i]) begin
     if (job_list[i].done && job_list[i].status_seen == int'(ST_ABORTED)) begin
       $display("[%0d] %s: ring %0d job %0d completed ABORTED", cycle, test_name, ring,
@@ -225,7 +232,7 @@ task automatic abort_during_image(input int ring, input tb_job job_list[$], inpu
   end
 
   // Cores free again, and the ring runs
-  u_apb.read(REG_CORE_STATUS, data);
+  reg_read(REG_CORE_STATUS, data);
   if (data[3:0] != 4'hF || data[11:8] != 0) begin
     fail($sformatf("CORE_STATUS %08h after the abort, expected every core in service and idle",
                    data));
@@ -247,6 +254,7 @@ task automatic test_abort_unload();
   // Line jobs, aborted in an unload
   select_group(0, job_list, frame_list);
   post_jobs(job_list);
+  wait_cycles(64);
   send_frames(frame_list);
   abort_during_image(0, job_list, frame_list.size(), 1'b0);
 
@@ -258,6 +266,7 @@ task automatic test_abort_unload();
   // Traffic after the restart
   select_group(2, job_list, frame_list);
   post_jobs(job_list);
+  wait_cycles(64);
   send_frames(frame_list);
   wait_jobs(job_list);
   while (!u_rx.idle()) wait_cycles(8);
@@ -270,20 +279,94 @@ task automatic test_abort_unload();
 endtask
 
 // Run one test of this group if the name is one of its tests
+//
+// Each test runs in its own initial block, started by number. Called from one
+// task, Verilator inlines every test into one coroutine, which the C++
+// compiler then takes very long to build.
+int rx_test_go = 0;
+bit rx_test_done = 1'b0;
+
 task automatic run_test_rx(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "line_pauses": test_line_pauses();
-    "reset_points": test_reset_points();
-    "abort_unload": test_abort_unload();
-    "uc3_flips": test_uc3_flips();
-    "repeat_fault": test_repeat_fault();
-    "watchdog_expiry": test_watchdog_expiry();
-    "dr3_no_core": test_dr3_no_core();
-    "dr2_oldest_fault": test_dr2_oldest_fault();
-    "core_remove": test_core_remove();
-    "abort_redecode": test_abort_redecode();
-    "fault_log_multi": test_fault_log_multi();
+    "line_pauses": rx_test_go = 1;
+    "reset_points": rx_test_go = 2;
+    "abort_unload": rx_test_go = 3;
+    "uc3_flips": rx_test_go = 4;
+    "repeat_fault": rx_test_go = 5;
+    "watchdog_expiry": rx_test_go = 6;
+    "dr3_no_core": rx_test_go = 7;
+    "dr2_oldest_fault": rx_test_go = 8;
+    "core_remove": rx_test_go = 9;
+    "abort_redecode": rx_test_go = 10;
+    "fault_log_multi": rx_test_go = 11;
     default: found = 1'b0;
   endcase
+  if (found) wait (rx_test_done);
 endtask
+
+initial begin
+  wait (rx_test_go == 1);
+  test_line_pauses();
+  rx_test_done = 1'b1;
+end
+
+initial begin
+  wait (rx_test_go == 2);
+  test_reset_points();
+  rx_test_done = 1'b1;
+end
+
+initial begin
+  wait (rx_test_go == 3);
+  test_abort_unload();
+  rx_test_done = 1'b1;
+end
+
+initial begin
+  wait (rx_test_go == 4);
+  test_uc3_flips();
+  rx_test_done = 1'b1;
+end
+
+initial begin
+  wait (rx_test_go == 5);
+  test_repeat_fault();
+  rx_test_done = 1'b1;
+end
+
+initial begin
+  wait (rx_test_go == 6);
+  test_watchdog_expiry();
+  rx_test_done = 1'b1;
+end
+
+initial begin
+  wait (rx_test_go == 7);
+  test_dr3_no_core();
+  rx_test_done = 1'b1;
+end
+
+initial begin
+  wait (rx_test_go == 8);
+  test_dr2_oldest_fault();
+  rx_test_done = 1'b1;
+end
+
+initial begin
+  wait (rx_test_go == 9);
+  test_core_remove();
+  rx_test_done = 1'b1;
+end
+
+initial begin
+  wait (rx_test_go == 10);
+  test_abort_redecode();
+  rx_test_done = 1'b1;
+end
+
+initial begin
+  wait (rx_test_go == 11);
+  test_fault_log_multi();
+  rx_test_done = 1'b1;
+end

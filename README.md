@@ -144,6 +144,15 @@ as KNOWN by `make test`.
 - The top-level testbench compares every ring's DROPS with the model at the
   end of a test, but a test stopped by its cycle watchdog ends without that
   comparison, so a drop then shows only through the jobs that follow it.
+- Top-level tests `reset_points` and `abort_unload` fail: after `rst_n` in
+  the middle of a line frame the line jobs of the next run never complete, and
+  a line job that keeps its own status after an abort or a reset during its
+  unload carries an output that differs from the model.
+- The fault recovery tests (`uc3_flips`, `repeat_fault`, `watchdog_expiry`,
+  `dr3_no_core`, `dr2_oldest_fault`, `core_remove`, `abort_redecode`,
+  `fault_log_multi`) fail while fault recovery is not built. `dr3_no_core` and
+  `core_remove` also end in a hang of the line ring. The use case 3 figure is
+  therefore not measured.
 - Fault injection reaches only the RAM macros, one bit of one macro per clock
   edge. The RAM wrappers' flop arrays have no flip facility, and two faults
   from different sources meet in one cycle only by chance.
