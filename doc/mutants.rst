@@ -246,6 +246,41 @@ tests (``dv/dma/run.sh``, ``dv/dma/run_unload.sh``, ``dv/ctrl/run.sh`` and
      - killed
      - unload case 3 output differs from the model
 
+Rows M32 to M35 were drawn from ``rtl/tx/crn_enc_core.sv`` and run with
+``MUTANT_TIMEOUT=1200`` against the encoder core testbench
+(``dv/enc/run.sh BUILD SEED``), whose baseline passed. Each run simulates
+every team code in well under a second after a Verilator build of about a
+minute on an idle machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - kind
+     - fault
+     - result
+     - first failing check
+   * - M32
+     - control
+     - output valid while the queue is empty
+     - killed
+     - assertion ``a_queue_bound`` in the encoder core checker
+   * - M33
+     - control
+     - a column is taken when either valid or ready is high
+     - killed
+     - assertion ``a_queue_no_overflow``
+   * - M34
+     - data
+     - p_0 borrows rotators 1 to 7 instead of rotator 0
+     - killed
+     - parity columns differ from the model
+   * - M35
+     - data
+     - job geometry latched on every column but the first
+     - killed
+     - assertion ``a_parity_lanes``
+
 Survivors
 ---------
 
