@@ -33,5 +33,11 @@ rtl/rx/crn_mem_src.sv
 rtl/rx/crn_rob.sv
 rtl/rx/crn_unload.sv
 rtl/rx/crn_watchdog.sv
+rtl/tx/crn_enc_pkg.sv
+rtl/tx/crn_enc_core.sv
+rtl/tx/crn_enc_table.sv
+rtl/tx/crn_enc_in.sv
+rtl/tx/crn_enc_out.sv
+rtl/tx/crn_encoder.sv
 rtl/tx/crn_tx_reject.sv
 rtl/crn_top.sv

@@ -111,12 +111,12 @@ module crn_top
   localparam int ROB_FILL_TX = 3;
   localparam int ROB_FILLERS = 4;
 
-  // The encoder, the combiner and the statistics are not in this build, so
-  // their jobs complete UNSUPPORTED and CAPABILITY reports them absent.
-  localparam bit BUILD_ENCODER = 1'b0;
+  // The combiner is not in this build, so its jobs complete UNSUPPORTED and
+  // CAPABILITY reports it absent.
+  localparam bit BUILD_ENCODER = ENABLE_ENCODER;
   localparam bit BUILD_ARQ = 1'b0;
   logic unused_options;
-  assign unused_options = ENABLE_ENCODER ^ ENABLE_ARQ ^ tx_tready;
+  assign unused_options = ENABLE_ARQ;
 
   logic                                                sync_rst_n;
 
@@ -217,7 +217,16 @@ module crn_top
   logic                                                code_enc_req_ready;
   logic                                                code_enc_rsp_valid;
   code_rsp_t                                           code_enc_rsp;
-  logic                                                unused_enc_port;
+  logic                                                enc_code_req_valid;
+  logic          [  POOL_WORD_W-1:0]                   enc_code_req_word;
+  logic          [    CODE_ID_W-1:0]                   enc_code_lookup_id;
+  logic                                                code_enc_valid;
+  code_params_t                                        code_enc_params;
+  logic                                                enc_code_job_start;
+  logic          [    CODE_ID_W-1:0]                   enc_code_job_id;
+  logic          [        GEN_W-1:0]                   enc_code_job_gen;
+  dma_req_t                                            enc_rd_req;
+  dma_rd_data_t                                        enc_rd_data;
 
   // Register side of the dispatcher
   logic          [NUM_CORES_MAX-1:0]                   regs_disp_core_return;
@@ -399,12 +408,10 @@ module crn_top
   assign cl_dma_rd_req_valid[RD_ARQ] = 1'b0;
   assign cl_dma_rd_req[RD_ARQ] = '0;
   assign cl_dma_rd_ready[RD_ARQ] = 1'b1;
-  assign cl_dma_rd_req_valid[RD_PAYLOAD] = 1'b0;
-  assign cl_dma_rd_req[RD_PAYLOAD] = '0;
-  assign cl_dma_rd_ready[RD_PAYLOAD] = 1'b1;
-  assign unused_rd_clients = ^{dma_cl_rd_req_ready[RD_ARQ], dma_cl_rd_req_ready[RD_PAYLOAD],
-                               dma_cl_rd_valid[RD_ARQ], dma_cl_rd_valid[RD_PAYLOAD],
-                               dma_cl_rd_data[RD_ARQ], dma_cl_rd_data[RD_PAYLOAD]};
+  assign cl_dma_rd_req[RD_PAYLOAD] = enc_rd_req;
+  assign enc_rd_data = dma_cl_rd_data[RD_PAYLOAD];
+  assign unused_rd_clients = ^{dma_cl_rd_req_ready[RD_ARQ], dma_cl_rd_valid[RD_ARQ],
+                               dma_cl_rd_data[RD_ARQ]};
 
   crn_dma_rd u_dma_rd (
       .clk                (clk),
@@ -495,6 +502,12 @@ module crn_top
       .disp_code_job_start   (disp_code_job_start),
       .disp_code_job_id      (disp_code_job_id),
       .disp_code_job_gen     (disp_code_job_gen),
+      .enc_code_lookup_id    (enc_code_lookup_id),
+      .code_enc_valid        (code_enc_valid),
+      .code_enc_params       (code_enc_params),
+      .enc_code_job_start    (enc_code_job_start),
+      .enc_code_job_id       (enc_code_job_id),
+      .enc_code_job_gen      (enc_code_job_gen),
       .rob_code_job_done     (rob_code_job_done),
       .rob_code_job_id       (rob_code_job_id),
       .rob_code_job_gen      (rob_code_job_gen),
@@ -523,8 +536,8 @@ module crn_top
       .code_chk_req_ready         (code_chk_req_ready),
       .code_chk_rsp_valid         (code_chk_rsp_valid),
       .code_chk_rsp               (code_chk_rsp),
-      .enc_code_req_valid         (1'b0),
-      .enc_code_req_word          ('0),
+      .enc_code_req_valid         (enc_code_req_valid),
+      .enc_code_req_word          (enc_code_req_word),
       .code_enc_req_ready         (code_enc_req_ready),
       .code_enc_rsp_valid         (code_enc_rsp_valid),
       .code_enc_rsp               (code_enc_rsp),
@@ -545,8 +558,6 @@ module crn_top
       .code_log_event             (log_src_event[LOG_CODE]),
       .log_code_ready             (log_src_ready[LOG_CODE])
   );
-
-  assign unused_enc_port = ^{code_enc_req_ready, code_enc_rsp_valid, code_enc_rsp};
 
   // Line ingress
   crn_ingress u_ingress (
@@ -807,29 +818,88 @@ module crn_top
   assign unused_core_outputs = ^{core_perf_stall, core_perf_cause, core_perf_distance,
                                  core_copy_rd_valid, core_copy_rd_word};
 
-  // Transmit jobs complete UNSUPPORTED without the encoder
-  crn_tx_reject u_tx_reject (
-      .clk            (clk),
-      .rst_n          (sync_rst_n),
-      .ring_desc_valid(ring_desc_valid),
-      .ring_desc_job  (ring_desc_job),
-      .tx_ring_pop    (tx_ring_pop),
-      .ring_type      (ring_type),
-      .ring_accepting (ring_accepting),
-      .rob_free       (rob_free),
-      .rob_tail_slot  (rob_tail_slot),
-      .tx_rob_alloc   (creator_rob_alloc[ROB_CREATE_TX]),
-      .tx_rob_valid   (filler_rob_valid[ROB_FILL_TX]),
-      .rob_tx_ready   (rob_filler_ready[ROB_FILL_TX]),
-      .tx_rob_index   (filler_rob_index[ROB_FILL_TX]),
-      .tx_rob_rec     (filler_rob_rec[ROB_FILL_TX])
-  );
+  // Transmit path, or UNSUPPORTED completions without the encoder
+  if (ENABLE_ENCODER) begin : g_encoder
+    crn_encoder #(
+        .LANES(LANES)
+    ) u_encoder (
+        .clk                 (clk),
+        .rst_n               (sync_rst_n),
+        .ring_desc_valid     (ring_desc_valid),
+        .ring_desc_job       (ring_desc_job),
+        .enc_ring_pop        (tx_ring_pop),
+        .ring_type           (ring_type),
+        .ring_accepting      (ring_accepting),
+        .ring_aborting       (ring_aborting),
+        .rob_free            (rob_free),
+        .rob_tail_slot       (rob_tail_slot),
+        .enc_rob_alloc       (creator_rob_alloc[ROB_CREATE_TX]),
+        .enc_rob_valid       (filler_rob_valid[ROB_FILL_TX]),
+        .rob_enc_ready       (rob_filler_ready[ROB_FILL_TX]),
+        .enc_rob_index       (filler_rob_index[ROB_FILL_TX]),
+        .enc_rob_rec         (filler_rob_rec[ROB_FILL_TX]),
+        .enc_code_lookup_id  (enc_code_lookup_id),
+        .code_enc_valid      (code_enc_valid),
+        .code_enc_params     (code_enc_params),
+        .enc_code_job_start  (enc_code_job_start),
+        .enc_code_job_id     (enc_code_job_id),
+        .enc_code_job_gen    (enc_code_job_gen),
+        .enc_code_req_valid  (enc_code_req_valid),
+        .enc_code_req_word   (enc_code_req_word),
+        .code_enc_req_ready  (code_enc_req_ready),
+        .code_enc_rsp_valid  (code_enc_rsp_valid),
+        .code_enc_rsp        (code_enc_rsp),
+        .enc_dma_rd_req_valid(cl_dma_rd_req_valid[RD_PAYLOAD]),
+        .dma_enc_rd_req_ready(dma_cl_rd_req_ready[RD_PAYLOAD]),
+        .enc_dma_rd_req      (enc_rd_req),
+        .dma_enc_rd_valid    (dma_cl_rd_valid[RD_PAYLOAD]),
+        .enc_dma_rd_ready    (cl_dma_rd_ready[RD_PAYLOAD]),
+        .dma_enc_rd_data     (enc_rd_data),
+        .tx_tvalid           (tx_tvalid),
+        .tx_tready           (tx_tready),
+        .tx_tdata            (tx_tdata),
+        .tx_tuser            (tx_tuser),
+        .tx_tdest            (tx_tdest),
+        .tx_tlast            (tx_tlast)
+    );
+  end else begin : g_tx_reject
+    logic unused_tx;
 
-  // Egress is idle without the encoder
-  assign tx_tvalid = 1'b0;
-  assign tx_tdata = '0;
-  assign tx_tuser = 1'b0;
-  assign tx_tdest = '0;
-  assign tx_tlast = 1'b0;
+    crn_tx_reject u_tx_reject (
+        .clk            (clk),
+        .rst_n          (sync_rst_n),
+        .ring_desc_valid(ring_desc_valid),
+        .ring_desc_job  (ring_desc_job),
+        .tx_ring_pop    (tx_ring_pop),
+        .ring_type      (ring_type),
+        .ring_accepting (ring_accepting),
+        .rob_free       (rob_free),
+        .rob_tail_slot  (rob_tail_slot),
+        .tx_rob_alloc   (creator_rob_alloc[ROB_CREATE_TX]),
+        .tx_rob_valid   (filler_rob_valid[ROB_FILL_TX]),
+        .rob_tx_ready   (rob_filler_ready[ROB_FILL_TX]),
+        .tx_rob_index   (filler_rob_index[ROB_FILL_TX]),
+        .tx_rob_rec     (filler_rob_rec[ROB_FILL_TX])
+    );
+
+    // No table, no payload reads and an idle egress
+    assign enc_code_lookup_id = '0;
+    assign enc_code_job_start = 1'b0;
+    assign enc_code_job_id = '0;
+    assign enc_code_job_gen = '0;
+    assign enc_code_req_valid = 1'b0;
+    assign enc_code_req_word = '0;
+    assign cl_dma_rd_req_valid[RD_PAYLOAD] = 1'b0;
+    assign enc_rd_req = '0;
+    assign cl_dma_rd_ready[RD_PAYLOAD] = 1'b1;
+    assign tx_tvalid = 1'b0;
+    assign tx_tdata = '0;
+    assign tx_tuser = 1'b0;
+    assign tx_tdest = '0;
+    assign tx_tlast = 1'b0;
+    assign unused_tx = ^{tx_tready, code_enc_valid, code_enc_params, code_enc_req_ready,
+                         code_enc_rsp_valid, code_enc_rsp, dma_cl_rd_req_ready[RD_PAYLOAD],
+                         dma_cl_rd_valid[RD_PAYLOAD], enc_rd_data};
+  end
 
 endmodule

@@ -21,3 +21,7 @@ dv/chk/crn_ring_mgr_chk.sv
 dv/chk/crn_rob_chk.sv
 dv/chk/crn_shift_chk.sv
 dv/chk/crn_unload_chk.sv
+dv/chk/crn_enc_core_chk.sv
+dv/chk/crn_enc_in_chk.sv
+dv/chk/crn_enc_out_chk.sv
+dv/chk/crn_enc_table_chk.sv

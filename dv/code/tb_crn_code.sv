@@ -60,6 +60,8 @@ module tb_crn_code;
   logic          [   CODE_ID_W-1:0]                   disp_code_lookup_id;
   logic                                               code_disp_valid;
   code_params_t                                       code_disp_params;
+  logic                                               code_enc_valid;
+  code_params_t                                       code_enc_params;
   logic                                               disp_code_job_start;
   logic          [   CODE_ID_W-1:0]                   disp_code_job_id;
   logic          [       GEN_W-1:0]                   disp_code_job_gen;
@@ -136,6 +138,12 @@ module tb_crn_code;
       .disp_code_job_start   (disp_code_job_start),
       .disp_code_job_id      (disp_code_job_id),
       .disp_code_job_gen     (disp_code_job_gen),
+      .enc_code_lookup_id    ('0),
+      .code_enc_valid        (code_enc_valid),
+      .code_enc_params       (code_enc_params),
+      .enc_code_job_start    (1'b0),
+      .enc_code_job_id       ('0),
+      .enc_code_job_gen      ('0),
       .rob_code_job_done     (rob_code_job_done),
       .rob_code_job_id       (rob_code_job_id),
       .rob_code_job_gen      (rob_code_job_gen),

@@ -15,8 +15,8 @@ module crn_tb_top;
   import crn_pkg::*;
 
   localparam int NUM_CORES = 4;
-  // Encoder and combiner are not in this release, so their bits read 0
-  localparam logic [31:0] CAPABILITY_VALUE = 32'h0004_1004;
+  // The combiner is not in this release, so its bit reads 0
+  localparam logic [31:0] CAPABILITY_VALUE = 32'h0005_1004;
 
   // Clock and cycle count
   logic        clk = 1'b0;

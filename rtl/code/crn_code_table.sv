@@ -28,9 +28,18 @@ module crn_code_table
     input  logic                         disp_code_job_start,
     input  logic         [CODE_ID_W-1:0] disp_code_job_id,
     input  logic         [    GEN_W-1:0] disp_code_job_gen,
-    input  logic                         rob_code_job_done,
-    input  logic         [CODE_ID_W-1:0] rob_code_job_id,
-    input  logic         [    GEN_W-1:0] rob_code_job_gen,
+    // Encoder lookup and job counting
+    input  logic         [CODE_ID_W-1:0] enc_code_lookup_id,
+    output logic                         code_enc_valid,
+    output code_params_t                 code_enc_params,
+    input  logic                         enc_code_job_start,
+    input  logic         [CODE_ID_W-1:0] enc_code_job_id,
+    input  logic         [    GEN_W-1:0] enc_code_job_gen,
+
+    // Retirement
+    input logic                 rob_code_job_done,
+    input logic [CODE_ID_W-1:0] rob_code_job_id,
+    input logic [    GEN_W-1:0] rob_code_job_gen,
 
     // Validator port to the code store
     output logic                        chk_code_req_valid,
@@ -133,18 +142,26 @@ module crn_code_table
     for (int code = 0; code < NUM_CODES; code++) begin
       logic start_cur;
       logic start_prev;
+      logic enc_start_cur;
+      logic enc_start_prev;
       logic done_cur;
       logic done_prev;
       start_cur = disp_code_job_start && disp_code_job_id == CODE_ID_W'(code) &&
           cur_valid_q[code] && disp_code_job_gen == cur_gen_q[code];
       start_prev = disp_code_job_start && disp_code_job_id == CODE_ID_W'(code) && !start_cur &&
           disp_code_job_gen == prev_gen_q[code];
+      enc_start_cur = enc_code_job_start && enc_code_job_id == CODE_ID_W'(code) &&
+          cur_valid_q[code] && enc_code_job_gen == cur_gen_q[code];
+      enc_start_prev = enc_code_job_start && enc_code_job_id == CODE_ID_W'(code) &&
+          !enc_start_cur && enc_code_job_gen == prev_gen_q[code];
       done_cur = rob_code_job_done && rob_code_job_id == CODE_ID_W'(code) &&
           cur_valid_q[code] && rob_code_job_gen == cur_gen_q[code];
       done_prev = rob_code_job_done && rob_code_job_id == CODE_ID_W'(code) && !done_cur &&
           rob_code_job_gen == prev_gen_q[code];
-      cur_jobs_next[code] = cur_jobs_q[code] + JOBS_W'(start_cur) - JOBS_W'(done_cur);
-      prev_jobs_next[code] = prev_jobs_q[code] + JOBS_W'(start_prev) - JOBS_W'(done_prev);
+      cur_jobs_next[code] = cur_jobs_q[code] + JOBS_W'(start_cur) + JOBS_W'(enc_start_cur) -
+          JOBS_W'(done_cur);
+      prev_jobs_next[code] = prev_jobs_q[code] + JOBS_W'(start_prev) + JOBS_W'(enc_start_prev) -
+          JOBS_W'(done_prev);
     end
   end
 
@@ -234,6 +251,19 @@ module crn_code_table
 
   always_ff @(posedge clk) begin
     code_disp_params <= params_q[disp_code_lookup_id];
+  end
+
+  // Look up a code for the encoder
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      code_enc_valid <= 1'b0;
+    end else begin
+      code_enc_valid <= cur_valid_q[enc_code_lookup_id];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    code_enc_params <= params_q[enc_code_lookup_id];
   end
 
   // Publish live regions

@@ -1,0 +1,88 @@
+// Egress checker
+
+module crn_enc_out_chk
+  import crn_pkg::*;
+  import crn_enc_pkg::*;
+#(
+    parameter int LANES = LANES_MAX,
+    localparam int BUF_W = LANES + STREAM_W,
+    localparam int FILL_W = $clog2(BUF_W + 1),
+    localparam int TX_COUNT_W = 2,
+    localparam int TX_BEATS_W = LEN_W - $clog2(STREAM_W) + 1
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic                      tx_tvalid,
+    input logic                      tx_tready,
+    input logic     [  STREAM_W-1:0] tx_tdata,
+    input logic                      tx_tuser,
+    input logic     [    RING_W-1:0] tx_tdest,
+    input logic                      tx_tlast,
+    input logic                      out_rob_valid,
+    input logic                      rob_out_ready,
+    input logic     [ROB_ADDR_W-1:0] out_rob_index,
+    input cpl_rec_t                  out_rob_rec,
+    input logic     [TX_COUNT_W-1:0] tx_count_q,
+    input logic     [    FILL_W-1:0] fill_q,
+    input logic                      emit,
+    input logic                      emit_last,
+    input logic     [     BUF_W-1:0] buf_q,
+    input logic     [TX_BEATS_W-1:0] beats_sent_q,
+    input logic     [TX_BEATS_W-1:0] beats_total,
+    input enc_job_t                  job_q
+);
+
+  logic [STREAM_W-1:0] tail_mask;
+
+  // Egress handshake
+  a_tx_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_tvalid && !tx_tready |=> tx_tvalid && $stable(
+      tx_tdata
+  ) && $stable(
+      tx_tlast
+  ) && $stable(
+      tx_tuser
+  ) && $stable(
+      tx_tdest
+  ));
+
+  a_tuser_only_on_tlast :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_tvalid && tx_tuser |-> tx_tlast);
+
+  // Record handshake
+  a_rob_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_rob_valid && !rob_out_ready |=> out_rob_valid && $stable(
+      out_rob_rec
+  ) && $stable(
+      out_rob_index
+  ));
+
+  // The completion waits for the last beat to leave
+  a_rob_after_egress :
+  assert property (@(posedge clk) disable iff (!rst_n) out_rob_valid |-> tx_count_q == '0);
+
+  // Queues and gearbox
+  a_tx_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_count_q <= TX_COUNT_W'(2));
+
+  a_fill_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_q < FILL_W'(BUF_W));
+
+  a_beats_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) emit |-> beats_sent_q < beats_total);
+
+  // Bits past E are zero on the last beat
+  always_comb begin
+    tail_mask = '0;
+    if (job_q.length[5:0] != '0) tail_mask = {STREAM_W{1'b1}} << job_q.length[5:0];
+  end
+
+  a_tail_zero :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      emit && emit_last |-> (buf_q[STREAM_W-1:0] & tail_mask) == '0);
+
+endmodule
+
+bind crn_enc_out crn_enc_out_chk #(.LANES(LANES)) u_enc_out_chk (.*);

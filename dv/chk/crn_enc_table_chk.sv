@@ -1,0 +1,38 @@
+// Encoder table checker
+
+module crn_enc_table_chk
+  import crn_pkg::*;
+(
+    input logic       clk,
+    input logic       rst_n,
+    input logic       busy_q,
+    input logic       in_tbl_build_valid,
+    input logic       core_tbl_rd_en,
+    input logic       code_enc_rsp_valid,
+    input logic [1:0] rsp_count_q,
+    input logic [1:0] credit_used_q,
+    input logic       rsp_pop
+);
+
+  // Builds start only while idle, and never under core reads
+  a_build_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) in_tbl_build_valid |-> !busy_q);
+
+  a_no_read_during_build :
+  assert property (@(posedge clk) disable iff (!rst_n) core_tbl_rd_en |-> !busy_q);
+
+  // Responses always find room
+  a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_used_q <= 2'd2);
+
+  a_rsp_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      code_enc_rsp_valid |-> rsp_count_q < 2'd2 || rsp_pop);
+
+  a_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      code_enc_rsp_valid |-> credit_used_q > rsp_count_q);
+
+endmodule
+
+bind crn_enc_table crn_enc_table_chk u_enc_table_chk (.*);

@@ -1,0 +1,324 @@
+// Rate matcher, egress gearbox and transmit completions
+
+module crn_enc_out
+  import crn_pkg::*;
+  import crn_enc_pkg::*;
+#(
+    parameter int LANES = LANES_MAX
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Jobs from the intake
+    input  logic     in_out_job_valid,
+    output logic     out_in_job_ready,
+    input  enc_job_t in_out_job,
+
+    // Codeword columns
+    input  logic             core_out_valid,
+    output logic             out_core_ready,
+    input  logic [LANES-1:0] core_out_col,
+    input  logic             core_out_last,
+    input  logic             core_out_error,
+
+    // Ring state
+    input logic [NUM_RINGS-1:0] ring_aborting,
+
+    // Transmit egress
+    output logic                tx_tvalid,
+    input  logic                tx_tready,
+    output logic [STREAM_W-1:0] tx_tdata,
+    output logic                tx_tuser,
+    output logic [  RING_W-1:0] tx_tdest,
+    output logic                tx_tlast,
+
+    // Completion record
+    output logic                      out_rob_valid,
+    input  logic                      rob_out_ready,
+    output logic     [ROB_ADDR_W-1:0] out_rob_index,
+    output cpl_rec_t                  out_rob_rec
+);
+
+  localparam int BUF_W = LANES + STREAM_W;
+  localparam int FILL_W = $clog2(BUF_W + 1);
+  localparam int JOB_DEPTH = 2;
+  localparam int JOB_PTR_W = $clog2(JOB_DEPTH);
+  localparam int JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
+  localparam int TX_DEPTH = 2;
+  localparam int TX_PTR_W = $clog2(TX_DEPTH);
+  localparam int TX_COUNT_W = $clog2(TX_DEPTH + 1);
+  localparam int BEAT_SHIFT = $clog2(STREAM_W);
+  localparam int TX_BEATS_W = LEN_W - BEAT_SHIFT + 1;
+
+  typedef enum logic [2:0] {
+    OUT_IDLE  = 3'd0,
+    OUT_RUN   = 3'd1,
+    OUT_CUT   = 3'd2,
+    OUT_DRAIN = 3'd3,
+    OUT_WAIT  = 3'd4,
+    OUT_FILL  = 3'd5
+  } out_state_e;
+
+  typedef struct packed {
+    logic                last;
+    logic                user;
+    logic [STREAM_W-1:0] data;
+  } tx_beat_t;
+
+  // Job queue
+  enc_job_t   [  JOB_DEPTH-1:0] job_fifo_q;
+  logic       [  JOB_PTR_W-1:0] job_rd_q;
+  logic       [  JOB_PTR_W-1:0] job_wr_q;
+  logic       [JOB_COUNT_W-1:0] job_count_q;
+  logic                         job_push;
+  logic                         job_pop;
+
+  // Frame state
+  out_state_e                   state_q;
+  enc_job_t                     job_q;
+  status_e                      status_q;
+  logic       [       NB_W-1:0] col_index_q;
+  logic       [      LEN_W-1:0] col_pos_q;
+  logic       [        Z_W-1:0] keep_q;
+  logic       [        Z_W-1:0] keep_next;
+  logic                         all_in_q;
+  logic                         last_seen_q;
+  logic       [ TX_BEATS_W-1:0] beats_sent_q;
+  logic       [ TX_BEATS_W-1:0] beats_total;
+  logic                         aborting;
+  logic                         unused_fields;
+
+  // Gearbox
+  logic       [      BUF_W-1:0] buf_q;
+  logic       [     FILL_W-1:0] fill_q;
+  logic       [     FILL_W-1:0] fill_after;
+  logic       [      LANES-1:0] keep_mask;
+  logic       [      BUF_W-1:0] col_placed;
+  logic                         emit;
+  logic                         emit_last;
+  logic                         col_take;
+  logic                         cut_now;
+
+  // Egress queue
+  tx_beat_t   [   TX_DEPTH-1:0] tx_fifo_q;
+  logic       [   TX_PTR_W-1:0] tx_rd_q;
+  logic       [   TX_PTR_W-1:0] tx_wr_q;
+  logic       [ TX_COUNT_W-1:0] tx_count_q;
+  logic                         tx_room;
+  logic                         tx_push;
+  logic                         tx_pop;
+  tx_beat_t                     tx_in;
+
+  // Kept lanes of a column: positions below the limit, at most Z
+  function automatic logic [Z_W-1:0] keep_of(input logic [LEN_W-1:0] limit,
+                                             input logic [LEN_W-1:0] pos, input logic [Z_W-1:0] z);
+    logic [LEN_W-1:0] room;
+    if (limit <= pos) return '0;
+    room = limit - pos;
+    return (room < LEN_W'(z)) ? Z_W'(room) : z;
+  endfunction
+
+  // Queue jobs
+  assign out_in_job_ready = job_count_q < JOB_COUNT_W'(JOB_DEPTH);
+  assign job_push = in_out_job_valid && out_in_job_ready;
+  assign job_pop = state_q == OUT_IDLE && job_count_q != '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_rd_q    <= '0;
+      job_wr_q    <= '0;
+      job_count_q <= '0;
+    end else begin
+      if (job_push) job_wr_q <= job_wr_q + 1'b1;
+      if (job_pop) job_rd_q <= job_rd_q + 1'b1;
+      job_count_q <= job_count_q + JOB_COUNT_W'(job_push) - JOB_COUNT_W'(job_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_push) job_fifo_q[job_wr_q] <= in_out_job;
+  end
+
+  // Frame control
+  assign aborting = ring_aborting[job_q.ring];
+  assign beats_total = TX_BEATS_W'((job_q.length + LEN_W'(STREAM_W - 1)) >> BEAT_SHIFT);
+  assign fill_after = !emit ? fill_q :
+      (fill_q >= FILL_W'(STREAM_W)) ? fill_q - FILL_W'(STREAM_W) : '0;
+  assign tx_room = tx_count_q < TX_COUNT_W'(TX_DEPTH);
+  assign emit = state_q == OUT_RUN && !cut_now && tx_room &&
+      (fill_q >= FILL_W'(STREAM_W) || (all_in_q && fill_q != '0));
+  assign emit_last = beats_sent_q == beats_total - 1'b1;
+  assign cut_now = state_q == OUT_RUN &&
+      (aborting || (core_out_valid && core_out_error && !all_in_q));
+  assign col_take = state_q == OUT_RUN && !cut_now && core_out_valid && !all_in_q &&
+      fill_after < FILL_W'(STREAM_W);
+
+  always_comb begin
+    out_core_ready = 1'b0;
+    if (state_q == OUT_RUN) begin
+      out_core_ready = col_take || (!aborting && core_out_error && !all_in_q);
+    end else if (state_q == OUT_DRAIN) begin
+      out_core_ready = !last_seen_q;
+    end
+  end
+
+  // Next column's share of the transmitted positions
+  always_comb begin
+    logic [LEN_W-1:0] pos;
+    logic [ NB_W-1:0] col;
+    pos = col_pos_q + LEN_W'(job_q.z);
+    col = col_index_q + 1'b1;
+    keep_next =
+        keep_of((col < NB_W'(job_q.k_b)) ? job_q.info_limit : job_q.parity_limit, pos, job_q.z);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q      <= OUT_IDLE;
+      status_q     <= ST_OK;
+      col_index_q  <= '0;
+      col_pos_q    <= '0;
+      keep_q       <= '0;
+      all_in_q     <= 1'b0;
+      last_seen_q  <= 1'b0;
+      beats_sent_q <= '0;
+    end else begin
+      case (state_q)
+        OUT_IDLE: begin
+          if (job_pop) begin
+            state_q <= job_fifo_q[job_rd_q].encode ? OUT_RUN : OUT_FILL;
+            status_q     <= (job_fifo_q[job_rd_q].status == ST_CODE_ECC_ERROR &&
+                             ring_aborting[job_fifo_q[job_rd_q].ring]) ? ST_ABORTED :
+                             job_fifo_q[job_rd_q].status;
+            col_index_q <= '0;
+            col_pos_q <= '0;
+            keep_q <= keep_of(job_fifo_q[job_rd_q].info_limit, '0, job_fifo_q[job_rd_q].z);
+            all_in_q <= 1'b0;
+            last_seen_q <= 1'b0;
+            beats_sent_q <= '0;
+          end
+        end
+        OUT_RUN: begin
+          if (cut_now) begin
+            state_q     <= OUT_CUT;
+            status_q    <= aborting ? ST_ABORTED : ST_DMA_READ_ERROR;
+            last_seen_q <= last_seen_q || (!aborting && core_out_last);
+          end else begin
+            if (col_take) begin
+              col_index_q <= col_index_q + 1'b1;
+              col_pos_q   <= col_pos_q + LEN_W'(job_q.z);
+              keep_q      <= keep_next;
+              if (core_out_last) begin
+                all_in_q    <= 1'b1;
+                last_seen_q <= 1'b1;
+              end
+            end
+            if (emit) begin
+              beats_sent_q <= beats_sent_q + 1'b1;
+              if (emit_last) state_q <= OUT_DRAIN;
+            end
+          end
+        end
+        OUT_CUT: begin
+          if (beats_sent_q == '0 || tx_room) state_q <= OUT_DRAIN;
+        end
+        OUT_DRAIN: begin
+          if (last_seen_q || (core_out_valid && core_out_last)) state_q <= OUT_WAIT;
+        end
+        OUT_WAIT: begin
+          if (tx_count_q == '0) state_q <= OUT_FILL;
+        end
+        default: begin
+          if (rob_out_ready) state_q <= OUT_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_pop) job_q <= job_fifo_q[job_rd_q];
+  end
+
+  // Pack kept lanes behind the bits already held
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_keep
+    assign keep_mask[lane] = Z_W'(lane) < keep_q;
+  end
+
+  assign col_placed = BUF_W'(core_out_col & keep_mask) << fill_after;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_q <= '0;
+    end else if (state_q != OUT_RUN) begin
+      fill_q <= '0;
+    end else if (!cut_now) begin
+      fill_q <= fill_after + (col_take ? FILL_W'(keep_q) : '0);
+    end
+  end
+
+  // Bits past the fill are kept zero, so the last beat is zero past E
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_q <= '0;
+    end else if (state_q != OUT_RUN || cut_now) begin
+      buf_q <= '0;
+    end else if (emit || col_take) begin
+      buf_q <= (emit ? buf_q >> STREAM_W : buf_q) | (col_take ? col_placed : '0);
+    end
+  end
+
+  // Queue egress beats, a cut frame ends with a discard beat
+  always_comb begin
+    tx_push = 1'b0;
+    tx_in   = '0;
+    if (emit) begin
+      tx_push    = 1'b1;
+      tx_in.data = buf_q[STREAM_W-1:0];
+      tx_in.last = emit_last;
+    end else if (state_q == OUT_CUT && beats_sent_q != '0 && tx_room) begin
+      tx_push    = 1'b1;
+      tx_in.last = 1'b1;
+      tx_in.user = 1'b1;
+    end
+  end
+
+  assign tx_pop = tx_tvalid && tx_tready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tx_rd_q    <= '0;
+      tx_wr_q    <= '0;
+      tx_count_q <= '0;
+    end else begin
+      if (tx_push) tx_wr_q <= tx_wr_q + 1'b1;
+      if (tx_pop) tx_rd_q <= tx_rd_q + 1'b1;
+      tx_count_q <= tx_count_q + TX_COUNT_W'(tx_push) - TX_COUNT_W'(tx_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tx_push) tx_fifo_q[tx_wr_q] <= tx_in;
+  end
+
+  assign tx_tvalid = tx_count_q != '0;
+  assign tx_tdata  = tx_fifo_q[tx_rd_q].data;
+  assign tx_tlast  = tx_fifo_q[tx_rd_q].last;
+  assign tx_tuser  = tx_fifo_q[tx_rd_q].user;
+  assign tx_tdest  = job_q.dest;
+
+  // Completion record after the last beat has left
+  always_comb begin
+    out_rob_rec            = '0;
+    out_rob_rec.status     = status_q;
+    out_rob_rec.code_id    = job_q.code_id;
+    out_rob_rec.generation = job_q.generation;
+    out_rob_rec.tag        = job_q.tag;
+    out_rob_rec.desc_index = job_q.desc_index;
+    out_rob_rec.ring       = job_q.ring;
+  end
+
+  assign out_rob_valid = state_q == OUT_FILL;
+  assign unused_fields = ^job_q;
+  assign out_rob_index = {job_q.ring, job_q.slot};
+
+endmodule

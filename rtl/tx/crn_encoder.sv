@@ -1,0 +1,186 @@
+// Transmit path
+
+module crn_encoder
+  import crn_pkg::*;
+  import crn_enc_pkg::*;
+#(
+    parameter int LANES = LANES_MAX
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Rings
+    input  logic       [NUM_RINGS-1:0] ring_desc_valid,
+    input  job_t       [NUM_RINGS-1:0] ring_desc_job,
+    output logic       [NUM_RINGS-1:0] enc_ring_pop,
+    input  ring_type_e [NUM_RINGS-1:0] ring_type,
+    input  logic       [NUM_RINGS-1:0] ring_accepting,
+    input  logic       [NUM_RINGS-1:0] ring_aborting,
+
+    // Reorder buffer
+    input  logic     [ NUM_RINGS-1:0]                 rob_free,
+    input  logic     [ NUM_RINGS-1:0][ROB_SLOT_W-1:0] rob_tail_slot,
+    output logic     [ NUM_RINGS-1:0]                 enc_rob_alloc,
+    output logic                                      enc_rob_valid,
+    input  logic                                      rob_enc_ready,
+    output logic     [ROB_ADDR_W-1:0]                 enc_rob_index,
+    output cpl_rec_t                                  enc_rob_rec,
+
+    // Code table and pool
+    output logic         [  CODE_ID_W-1:0] enc_code_lookup_id,
+    input  logic                           code_enc_valid,
+    input  code_params_t                   code_enc_params,
+    output logic                           enc_code_job_start,
+    output logic         [  CODE_ID_W-1:0] enc_code_job_id,
+    output logic         [      GEN_W-1:0] enc_code_job_gen,
+    output logic                           enc_code_req_valid,
+    output logic         [POOL_WORD_W-1:0] enc_code_req_word,
+    input  logic                           code_enc_req_ready,
+    input  logic                           code_enc_rsp_valid,
+    input  code_rsp_t                      code_enc_rsp,
+
+    // Payload reads
+    output logic         enc_dma_rd_req_valid,
+    input  logic         dma_enc_rd_req_ready,
+    output dma_req_t     enc_dma_rd_req,
+    input  logic         dma_enc_rd_valid,
+    output logic         enc_dma_rd_ready,
+    input  dma_rd_data_t dma_enc_rd_data,
+
+    // Transmit egress
+    output logic                tx_tvalid,
+    input  logic                tx_tready,
+    output logic [STREAM_W-1:0] tx_tdata,
+    output logic                tx_tuser,
+    output logic [  RING_W-1:0] tx_tdest,
+    output logic                tx_tlast
+);
+
+  logic                         in_tbl_build_valid;
+  code_params_t                 in_tbl_build_code;
+  logic                         tbl_in_build_done;
+  logic                         tbl_in_build_ecc;
+  logic                         in_core_valid;
+  logic                         core_in_ready;
+  enc_geom_t                    in_core_geom;
+  logic                         in_core_error;
+  logic         [    LANES-1:0] in_core_col;
+  logic                         core_tbl_rd_en;
+  logic         [    COL_W-1:0] core_tbl_rd_col;
+  enc_slot_t    [ENC_SLOTS-1:0] tbl_core_slots;
+  logic                         core_out_valid;
+  logic                         out_core_ready;
+  logic         [    LANES-1:0] core_out_col;
+  logic                         core_out_last;
+  logic                         core_out_error;
+  logic                         in_out_job_valid;
+  logic                         out_in_job_ready;
+  enc_job_t                     in_out_job;
+
+  // Job intake, payload and CRC
+  crn_enc_in #(
+      .LANES(LANES)
+  ) u_in (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ring_desc_valid    (ring_desc_valid),
+      .ring_desc_job      (ring_desc_job),
+      .enc_ring_pop       (enc_ring_pop),
+      .ring_type          (ring_type),
+      .ring_accepting     (ring_accepting),
+      .rob_free           (rob_free),
+      .rob_tail_slot      (rob_tail_slot),
+      .enc_rob_alloc      (enc_rob_alloc),
+      .enc_code_lookup_id (enc_code_lookup_id),
+      .code_enc_valid     (code_enc_valid),
+      .code_enc_params    (code_enc_params),
+      .enc_code_job_start (enc_code_job_start),
+      .enc_code_job_id    (enc_code_job_id),
+      .enc_code_job_gen   (enc_code_job_gen),
+      .in_tbl_build_valid (in_tbl_build_valid),
+      .in_tbl_build_code  (in_tbl_build_code),
+      .tbl_in_build_done  (tbl_in_build_done),
+      .tbl_in_build_ecc   (tbl_in_build_ecc),
+      .in_dma_rd_req_valid(enc_dma_rd_req_valid),
+      .dma_in_rd_req_ready(dma_enc_rd_req_ready),
+      .in_dma_rd_req      (enc_dma_rd_req),
+      .dma_in_rd_valid    (dma_enc_rd_valid),
+      .in_dma_rd_ready    (enc_dma_rd_ready),
+      .dma_in_rd_data     (dma_enc_rd_data),
+      .in_core_valid      (in_core_valid),
+      .core_in_ready      (core_in_ready),
+      .in_core_geom       (in_core_geom),
+      .in_core_error      (in_core_error),
+      .in_core_col        (in_core_col),
+      .in_out_job_valid   (in_out_job_valid),
+      .out_in_job_ready   (out_in_job_ready),
+      .in_out_job         (in_out_job)
+  );
+
+  // Column-ordered table of the active code
+  crn_enc_table u_table (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .in_tbl_build_valid(in_tbl_build_valid),
+      .in_tbl_build_code (in_tbl_build_code),
+      .tbl_in_build_done (tbl_in_build_done),
+      .tbl_in_build_ecc  (tbl_in_build_ecc),
+      .enc_code_req_valid(enc_code_req_valid),
+      .enc_code_req_word (enc_code_req_word),
+      .code_enc_req_ready(code_enc_req_ready),
+      .code_enc_rsp_valid(code_enc_rsp_valid),
+      .code_enc_rsp      (code_enc_rsp),
+      .core_tbl_rd_en    (core_tbl_rd_en),
+      .core_tbl_rd_col   (core_tbl_rd_col),
+      .tbl_core_slots    (tbl_core_slots)
+  );
+
+  // Parity
+  crn_enc_core #(
+      .LANES(LANES)
+  ) u_core (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .in_core_valid  (in_core_valid),
+      .core_in_ready  (core_in_ready),
+      .in_core_geom   (in_core_geom),
+      .in_core_error  (in_core_error),
+      .in_core_col    (in_core_col),
+      .core_tbl_rd_en (core_tbl_rd_en),
+      .core_tbl_rd_col(core_tbl_rd_col),
+      .tbl_core_slots (tbl_core_slots),
+      .core_out_valid (core_out_valid),
+      .out_core_ready (out_core_ready),
+      .core_out_col   (core_out_col),
+      .core_out_last  (core_out_last),
+      .core_out_error (core_out_error)
+  );
+
+  // Rate matching and egress
+  crn_enc_out #(
+      .LANES(LANES)
+  ) u_out (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_out_job_valid(in_out_job_valid),
+      .out_in_job_ready(out_in_job_ready),
+      .in_out_job      (in_out_job),
+      .core_out_valid  (core_out_valid),
+      .out_core_ready  (out_core_ready),
+      .core_out_col    (core_out_col),
+      .core_out_last   (core_out_last),
+      .core_out_error  (core_out_error),
+      .ring_aborting   (ring_aborting),
+      .tx_tvalid       (tx_tvalid),
+      .tx_tready       (tx_tready),
+      .tx_tdata        (tx_tdata),
+      .tx_tuser        (tx_tuser),
+      .tx_tdest        (tx_tdest),
+      .tx_tlast        (tx_tlast),
+      .out_rob_valid   (enc_rob_valid),
+      .rob_out_ready   (rob_enc_ready),
+      .out_rob_index   (enc_rob_index),
+      .out_rob_rec     (enc_rob_rec)
+  );
+
+endmodule
