@@ -90,19 +90,24 @@ list in the README repeats them.
      - The exact recurrence is specified, with P^x p_0 from an idle rotator
        and an assertion on the last row.
      - Model self-test checks the encoder output against H with galois. The
-       RTL encoder is not yet built.
+       encoder core testbench (``dv/enc/run.sh``) matches the model bit for
+       bit on every team code, z16_mb3 included, and its checker asserts the
+       last-row identity on every frame.
    * - DR-9
      - At Z = 32 the encoder's one column per cycle gives 32 bits per cycle,
        not 256, and the egress idles inside frames.
      - medium
      - The 256-bit figure applies at Z = 256. The specification allows egress
        gaps when Z is below 64.
-     - Not yet covered (encoder not built).
+     - The encoder core testbench takes the uc1 information columns one per
+       cycle and reports 256 bits per cycle. Egress gaps at small Z are not
+       yet checked by a top-level test.
    * - DR-10
      - The encoder at about 95,000 cells cannot be routed on these machines.
      - medium-high
      - The encoder width follows ``LANES`` and layout routes it reduced.
-     - Not yet covered (encoder not built).
+     - Not yet run. The encoder follows ``LANES`` and keeps its row sums in
+       flops, but neither ``make synth`` nor ``make pnr`` has included it.
    * - DR-11
      - Message words of two edges make every odd-degree layer stall.
      - low

@@ -853,8 +853,8 @@ Completion entries
      -
      - reserved, zero
 
-A job that is not decoded (every status from 3 to 14 except DMA_WRITE_ERROR
-and ECC_ERROR after a decode) reports 0 in iterations, generation, converged,
+A receive job that is not decoded (every status from 3 to 14 except
+DMA_WRITE_ERROR and ECC_ERROR after a decode) reports 0 in iterations, generation, converged,
 both CRC bits, core, retried, unsatisfied checks, corrected bits, erasures and
 bytes written.
 
@@ -960,9 +960,64 @@ CRC), appends the CRC when the code has one, encodes, and sends the E
 transmitted positions on the egress as ceil(E/64) beats with TLAST on the last
 and zero bits past E. The completion entry is written after the last beat.
 ``tx_tdest`` carries the descriptor's egress TDEST. The egress can idle inside
-a frame when Z is below 64. When an aborted TX job or a read error ends a
-frame that has sent at least one beat, the frame is ended at once with a beat
-that has TLAST and ``tx_tuser`` set, before the completion is written.
+a frame when Z is below 64.
+
+The payload occupies ceil((K - S - 32c)/256) 32-byte beats at ``addr_in``,
+where c is 1 with CRC and 0 without. Information bit b is bit b mod 8 of byte
+b div 8, and the bits of the last beat past the payload are ignored. When the
+payload is empty (S = K without CRC) nothing is read. Codeword positions go
+out in position order, so TDATA bit i of beat j carries the (64j + i)-th
+transmitted position.
+
+Every TX ring shares one encoder, which runs one job at a time and takes the
+next job from the TX rings in rotation. A TX descriptor is consumed only when
+the encoder is free to start its job, so jobs of one ring are encoded and sent
+in descriptor order. Frames on the egress never interleave.
+
+A TX completion entry holds the fields below. Every other field is 0.
+
+.. list-table:: TX completion fields
+   :header-rows: 1
+
+   * - field
+     - value
+   * - status
+     - OK when the frame was sent whole, otherwise as listed below
+   * - code id
+     - from the descriptor
+   * - generation
+     - the generation of the code used, also for CODE_ECC_ERROR,
+       DMA_READ_ERROR and ABORTED. It is 0 for BAD_DESCRIPTOR and
+       CODE_INVALID, because no code was taken
+   * - tag, descriptor index, ring
+     - as for every job
+
+.. list-table:: TX status
+   :header-rows: 1
+
+   * - status
+     - given when
+     - egress
+   * - BAD_DESCRIPTOR
+     - a reserved bit is set, or ``addr_in`` has bits [4:0] or [63:48] set
+     - nothing sent
+   * - CODE_INVALID
+     - the code id names no valid code
+     - nothing sent
+   * - CODE_ECC_ERROR
+     - an uncorrectable code entry was read while the encoder copied the code
+     - nothing sent
+   * - DMA_READ_ERROR
+     - a payload read returned SLVERR or DECERR
+     - the frame is cut
+   * - ABORTED
+     - the ring was aborted before the last beat was queued
+     - the frame is cut
+
+A cut frame that has sent at least one beat is ended at once with one more
+beat that has TLAST and ``tx_tuser`` set and TDATA zero, before the completion
+is written. A frame cut before its first beat sends nothing. A job whose last
+beat is already on the egress completes OK even if the ring is aborted.
 
 Faults and recovery
 -------------------

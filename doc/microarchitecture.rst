@@ -34,6 +34,9 @@ Unit ownership
    * - core support and shared wrappers
      - ``crn_shift``, ``crn_layer_seq``, ``crn_ram_1p``, ``crn_ram_1r1w``,
        ``crn_rst_sync``
+   * - encoder
+     - ``crn_encoder``, ``crn_enc_in``, ``crn_enc_table``, ``crn_enc_core``,
+       ``crn_enc_out``, ``crn_tx_reject``
 
 Shared wrappers
 ---------------
@@ -276,6 +279,13 @@ a job takes the snapshot, and the reorder buffer pulses ``rob_code_job_done``
 with the same when the job retires. The table keeps a count of jobs in flight
 for the current and the previous generation of each code.
 
+The encoder has a second, identical port (``enc_code_lookup_id``,
+``code_enc_valid``, ``code_enc_params``, ``enc_code_job_start``,
+``enc_code_job_id``, ``enc_code_job_gen``). Both start pulses can come in the
+same cycle and both are counted. The reorder buffer releases the generation of
+every record whose generation field is not zero, so a TX record carries the
+generation exactly when its job pulsed ``enc_code_job_start``.
+
 Register side
 -------------
 
@@ -344,3 +354,124 @@ engine and the reorder buffer.
 
 A core's ``core_log_valid`` has no ready, so the top holds one event per core
 until the fault log takes it.
+
+Encoder
+-------
+
+``crn_encoder`` holds the transmit path. It is built when ``ENABLE_ENCODER`` is
+1. Otherwise ``crn_tx_reject`` takes the same ring and reorder buffer ports and
+completes every TX job BAD_DESCRIPTOR or UNSUPPORTED, the code store port and
+the ``RD_PAYLOAD`` client are tied off, and the egress stays idle.
+
+.. list-table:: Encoder units
+   :header-rows: 1
+
+   * - module
+     - work
+   * - ``crn_enc_in``
+     - picks TX rings in rotation, pops the descriptor and allocates its
+       reorder entry, looks up the code, starts a table build when needed,
+       reads the payload through ``RD_PAYLOAD`` in one request, runs CRC-32
+       on it with ``crn_crc32``, and cuts Z-bit information columns
+   * - ``crn_enc_table``
+     - column-ordered copy of the active code, eight 128-entry slot RAMs
+       (``crn_ram_1r1w``) and a fill count per column
+   * - ``crn_enc_core``
+     - row sums, eight rotators and the parity chain
+   * - ``crn_enc_out``
+     - rate matcher, 64-bit gearbox, egress queue, abort and error cuts, and
+       the completion record
+
+.. list-table:: ``crn_enc_core`` ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``in_core_valid``, ``core_in_ready``
+     - in, out
+     - logic
+     - one information column per transfer, columns 0 to k_b - 1 of a job
+       in order
+   * - ``in_core_geom``
+     - in
+     - ``enc_geom_t``
+     - Z, k_b, m_b, r and x of the job, held for every column of the job
+   * - ``in_core_col``, ``in_core_error``
+     - in
+     - ``[LANES-1:0]``, logic
+     - the column, lanes at or above Z zero, and a payload read error
+   * - ``core_tbl_rd_en``, ``core_tbl_rd_col``
+     - out
+     - logic, ``[COL_W-1:0]``
+     - table read, issued with every accepted column
+   * - ``tbl_core_slots``
+     - in
+     - ``enc_slot_t [8]``
+     - the column's circulants (valid, block row, shift), one cycle after
+       the read
+   * - ``core_out_valid``, ``out_core_ready``
+     - out, in
+     - logic
+     - one codeword column per transfer, n_b columns per job
+   * - ``core_out_col``, ``core_out_last``, ``core_out_error``
+     - out
+     - ``[LANES-1:0]``, logic, logic
+     - the column, last column of the job, and the error flag, which is set
+       from the first column with ``in_core_error`` to the end of the job
+
+Information columns go to the output queue as they are accepted. In the same
+cycle the table read is issued, and one cycle later the column enters rotator
+k for each valid slot k with that slot's shift. The rotators are ``crn_shift``
+instances with two register stages. Their outputs are added into the 32 row
+sums and into a running sum of all rows, which is p_0. The row sums are flops
+because up to eight of them change in one cycle. The first column of a job
+replaces the sums instead of adding to them.
+
+Four cycles after the last information column is taken, p_0 is queued and sent
+through rotator 0 with shift x. Two cycles later P^x p_0 is known and the
+chain queues p_1 = lambda_0 + P^x p_0 and then p_(i+1) = lambda_i + p_i, plus
+p_0 when i = r, one column per cycle. The bound checker asserts that the last
+row closes, lambda_(m_b-1) + P^x p_0 + p_(m_b-1) = 0, on every job, and that
+parity lanes at or above Z are zero. The output queue holds four columns, and
+a column is accepted or a parity column produced only when the queue has room,
+so the pipeline itself never stalls. A job costs k_b + m_b + 5 core cycles,
+and the next job's first column is accepted after the last parity column is
+queued.
+
+The table is rebuilt when a job's code id or generation differs from the
+cached copy. The build clears the fill counts, requests the code's pool words
+through the encoder port of the code store, keeping at most two words
+requested or queued, and places one entry per cycle. An entry of layer l in
+column j below k_b is written into slot RAM fill(j) at address j as (l, s),
+and fill(j) is incremented. A build takes one cycle per entry plus the pool
+latency. An uncorrectable entry completes the job CODE_ECC_ERROR and leaves
+the cache invalid. Builds run only between jobs, after the previous job's last
+information column has been read, so a job never sees two generations.
+
+The intake reads the whole payload with one ``RD_PAYLOAD`` request, and the
+DMA engine keeps bursts in flight as far as the client's 64-beat return
+buffer allows. Payload beats are masked past the payload length, fed to
+``crn_crc32`` with their byte counts, and queued as 256-bit information beats.
+The beat that holds the CRC position waits for the CRC result, about ten
+cycles after the last payload beat, and the shortened zeros follow. Columns
+are cut from a window of two queued beats with a bit offset that advances by
+Z per column.
+
+The egress stage keeps the first min(K - S, N - P) positions of the
+information columns and the first N - P of the parity columns, as a kept
+prefix of each column. It packs the kept lanes into a 320-bit buffer behind
+the bits it holds and sends a 64-bit beat whenever 64 bits are ready or the
+job's last bits are in. TLAST goes on beat ceil(E/64) - 1, counted from 0, and
+bits past E are zero because the buffer is zero past its fill. Two beats are
+queued in front of the port, so ``tx_tready`` reaches only the queue. An abort
+of the job's ring, or a column flagged with a read error, cuts the frame: held
+bits are dropped, the discard beat is queued if a beat was already sent, the
+job's remaining columns are drained from the core, and the record is filled
+once the egress queue is empty. Records of jobs that were not encoded go to
+the reorder buffer in job order through the same stage.
+
+At Z = 256 a column is 256 bits, four egress beats, so the egress port and
+not the core sets the rate of a frame. Below Z = 64 a column is less than a
+beat and the egress can idle inside a frame.

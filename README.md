@@ -42,6 +42,12 @@ register block. The RTL is SystemVerilog for one 600 MHz clock on ASAP7.
   ring, written only after the job's data writes have their responses.
 - Parity on every core RAM word with a post-decode sweep, SECDED on shared
   RAMs, per-core watchdog, fault log and core service control.
+- Encoder for TX jobs: payload read from memory, zlib CRC-32 insertion,
+  dual-diagonal parity with eight rotators into 32 row-sum registers at one
+  block column per cycle (256 bits per cycle at Z = 256), a column-ordered
+  copy of the active code rebuilt on a code or generation change, rate
+  matching and a 64-bit egress with TLAST, TDEST and a discard beat on abort
+  or read error.
 
 The interface specification is `doc/interface.rst`. The units and their
 interfaces are in `doc/microarchitecture.rst`, and the C register header is
@@ -54,8 +60,6 @@ receive path, DMA, control and code memory around them. These parts of the
 specification are not built yet, and their jobs complete as the
 specification says for a build without them:
 
-- the encoder, rate matcher and transmit egress (TX jobs complete
-  UNSUPPORTED, `tx_tvalid` stays low, CAPABILITY[16] reads 0);
 - the ARQ combiner (jobs with combine set complete UNSUPPORTED,
   CAPABILITY[17] reads 0);
 - fault recovery: a core fault completes its job with CORE_FAULT instead of a
@@ -123,8 +127,7 @@ CI; the failing top-level tests are listed with their reasons in
 `dv/top/known_failures.txt`, run with a shorter cycle watchdog, and reported
 as KNOWN by `make test`.
 
-- Not built: the encoder, CRC insertion, rate matcher and transmit egress
-  (TX jobs complete UNSUPPORTED), the ARQ combiner, the statistics counters,
+- Not built: the ARQ combiner, the statistics counters,
   and fault recovery (re-decode on another core, moves off a core that left
   service, the spare channel buffer, NO_CORE for a job loaded on a removed
   core). A core fault completes its job with CORE_FAULT.
@@ -174,6 +177,21 @@ as KNOWN by `make test`.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
   with the team's weight table and are reported DECODE_FAIL (`make
   montecarlo`).
+- No top-level test of TX jobs is in the suite yet, so the encoder's
+  intake, table build, CRC insertion, rate matcher, egress and its abort
+  and read-error cuts are checked only by their bound checkers in the
+  top-level build, and the core alone by its unit testbench.
+- The encoder runs one job at a time: the next descriptor is taken only after
+  the previous job's last information column has entered the core, so back
+  to back TX frames are separated by the payload read latency, and the core
+  adds five cycles plus m_b parity cycles per job before it takes the
+  next job's first column.
+- A table build places one code entry per cycle (up to 640 cycles) whenever
+  a TX job's code or generation differs from the last one, so alternating
+  codes on TX rings pay that time on every job.
+- The encoder has not been synthesized. Its row-sum update (eight 256-bit
+  inputs into 32 rows) and the 512-to-256 column cut are the paths to time
+  first.
 - `crn_dispatch.sv` (about 800 lines) and `crn_check_pipe.sv` (about 670
   lines of logic) are past the 600-line split guide.
 
