@@ -1016,8 +1016,12 @@ A TX completion entry holds the fields below. Every other field is 0.
 
 A cut frame that has sent at least one beat is ended at once with one more
 beat that has TLAST and ``tx_tuser`` set and TDATA zero, before the completion
-is written. A frame cut before its first beat sends nothing. A job whose last
-beat is already on the egress completes OK even if the ring is aborted.
+is written. This discard beat is never a data beat, so a cut frame has from 2
+to ceil(E/64) beats. A frame cut before its first beat sends nothing. A frame
+whose last beat has been offered on the egress (``tx_tvalid`` with TLAST and
+without ``tx_tuser``) completes OK even if its ring is aborted before the
+record enters the reorder buffer. This is an exception to the abort row of
+the table under Meeting requests.
 
 Faults and recovery
 -------------------
