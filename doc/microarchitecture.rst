@@ -358,10 +358,11 @@ until the fault log takes it.
 Encoder
 -------
 
-``crn_encoder`` holds the transmit path. It is built when ``ENABLE_ENCODER`` is
-1. Otherwise ``crn_tx_reject`` takes the same ring and reorder buffer ports and
-completes every TX job BAD_DESCRIPTOR or UNSUPPORTED, the code store port and
-the ``RD_PAYLOAD`` client are tied off, and the egress stays idle.
+``crn_encoder`` holds the transmit path and is present when the build sets
+``ENABLE_ENCODER`` to 1. Otherwise ``crn_tx_reject`` takes the same ring and
+reorder buffer ports and completes every TX job BAD_DESCRIPTOR or UNSUPPORTED,
+the code store port and the ``RD_PAYLOAD`` client are tied off, and the egress
+stays idle.
 
 .. list-table:: Encoder units
    :header-rows: 1
