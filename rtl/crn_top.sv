@@ -132,6 +132,7 @@ module crn_top
   logic          [    NUM_RINGS-1:0]                   ring_aborting;
   ring_state_e   [    NUM_RINGS-1:0]                   ring_state;
   logic          [    NUM_RINGS-1:0]                   ring_error;
+  logic          [    NUM_RINGS-1:0]                   ring_desc_posted;
   logic          [    NUM_RINGS-1:0]                   ingr_regs_drop;
 
   // Reorder buffer
@@ -334,6 +335,7 @@ module crn_top
       .rob_ring_count             (rob_ring_count),
       .rob_cq_valid               (rob_cq_valid),
       .rob_cq_ring                (rob_cq_ring),
+      .ring_desc_posted           (ring_desc_posted),
       .rob_cq_rec                 (rob_cq_rec),
       .rob_cq_discard             (rob_cq_discard),
       .cq_rob_ready               (cq_rob_ready),
@@ -574,6 +576,7 @@ module crn_top
       .ingr_rob_rec        (filler_rob_rec[ROB_FILL_INGR]),
       .disp_ingr_in_service(disp_ingr_in_service),
       .ingr_disp_req_valid (ingr_disp_req_valid),
+      .ring_desc_posted    (ring_desc_posted),
       .ingr_disp_req_job   (ingr_disp_req_job),
       .disp_ingr_rsp_valid (disp_ingr_rsp_valid),
       .disp_ingr_rsp_status(disp_ingr_rsp_status),

@@ -27,10 +27,12 @@ module crn_ingress_chk
   localparam logic [3:0] IN_IDLE = 4'd0;
   localparam logic [3:0] IN_CHECK = 4'd1;
   localparam logic [3:0] IN_ADMIT = 4'd3;
+  localparam logic [3:0] IN_FETCH = 4'd9;
 
   // A new frame waits with TREADY low until it is judged
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == IN_IDLE || state_q == IN_CHECK || state_q == IN_ADMIT |-> !rx_tready)
+      state_q == IN_IDLE || state_q == IN_CHECK || state_q == IN_ADMIT || state_q == IN_FETCH
+      |-> !rx_tready)
   else $error("beat taken before the frame was judged");
 
   // Each frame is either accepted or dropped, once

@@ -33,6 +33,7 @@ module tb_crn_ctrl;
   logic          [      NUM_RINGS-1:0]      ring_aborting;
   ring_state_e   [      NUM_RINGS-1:0]      ring_state;
   logic          [      NUM_RINGS-1:0]      rob_ring_empty;
+  logic          [      NUM_RINGS-1:0]      ring_desc_posted;
   logic          [      NUM_RINGS-1:0][5:0] rob_ring_count;
   logic                                     rob_cq_valid;
   logic          [         RING_W-1:0]      rob_cq_ring;
@@ -172,6 +173,7 @@ module tb_crn_ctrl;
       .regs_disp_watchdog(regs_disp_watchdog),
       .ingr_regs_drop(ingr_regs_drop),
       .log_src_valid(log_src_valid),
+      .ring_desc_posted(ring_desc_posted),
       .log_src_event(log_src_event),
       .log_src_ready(log_src_ready)
   );

@@ -260,6 +260,7 @@ module tb_crn_rx;
       .ring_type           (ring_type),
       .ring_accepting      (ring_accepting),
       .ring_aborting       (ring_aborting),
+      .ring_desc_posted    (ring_desc_valid & ring_accepting),
       .ingr_regs_drop      (ingr_regs_drop),
       .rob_free            (rob_free),
       .rob_tail_slot       (rob_tail_slot),

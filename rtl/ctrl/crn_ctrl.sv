@@ -36,6 +36,7 @@ module crn_ctrl
     output logic        [NUM_RINGS-1:0] ring_accepting,
     output logic        [NUM_RINGS-1:0] ring_aborting,
     output ring_state_e [NUM_RINGS-1:0] ring_state,
+    output logic        [NUM_RINGS-1:0] ring_desc_posted,
 
     // Reorder buffer
     input  logic     [NUM_RINGS-1:0]                  rob_ring_empty,
@@ -264,6 +265,7 @@ module crn_ctrl
       .dma_cl_rd_req_ready(dma_cl_rd_req_ready),
       .cl_dma_rd_req(cl_dma_rd_req),
       .dma_cl_rd_valid(dma_cl_rd_valid),
+      .ring_desc_posted(ring_desc_posted),
       .cl_dma_rd_ready(cl_dma_rd_ready),
       .dma_cl_rd_data(dma_cl_rd_data)
   );

@@ -44,6 +44,7 @@ module crn_ring_mgr
     output ring_type_e [NUM_RINGS-1:0] ring_type,
     output logic       [NUM_RINGS-1:0] ring_accepting,
     output logic       [NUM_RINGS-1:0] ring_aborting,
+    output logic       [NUM_RINGS-1:0] ring_desc_posted,
 
     // DMA read client RD_DESC
     output logic         cl_dma_rd_req_valid,
@@ -257,6 +258,9 @@ module crn_ring_mgr
 
     assign ring_desc_valid[r] = running[r] && (held_q[r] != '0);
     assign ring_aborting[r]   = (state_q[r] == RING_STOPPING) && abort_q[r];
+
+    // Posted means PRODUCER is ahead of CONSUMER, whether or not the fetch has returned
+    assign ring_desc_posted[r] = running[r] && (producer_q[r] != consumer_q[r]);
   end
 
   // Pick the next ring in rotation

@@ -21,6 +21,7 @@ module crn_ingress
     input  ring_type_e [NUM_RINGS-1:0] ring_type,
     input  logic       [NUM_RINGS-1:0] ring_accepting,
     input  logic       [NUM_RINGS-1:0] ring_aborting,
+    input  logic       [NUM_RINGS-1:0] ring_desc_posted,
     output logic       [NUM_RINGS-1:0] ingr_regs_drop,
 
     // Reorder buffer
@@ -58,7 +59,8 @@ module crn_ingress
     IN_STREAM,
     IN_FLUSH,
     IN_DRAIN,
-    IN_RECORD
+    IN_RECORD,
+    IN_FETCH
   } in_state_e;
 
   in_state_e               state_q;
@@ -68,7 +70,9 @@ module crn_ingress
   logic      [  GEN_W-1:0] generation_q;
   logic      [BEATS_W-1:0] beat_count_q;
   logic                    last_seen_q;
+  logic                    eligible;
   logic                    accept;
+  logic                    fetch_wait;
   logic                    beat_take;
   logic                    beat_final;
   logic                    length_bad;
@@ -83,8 +87,12 @@ module crn_ingress
   logic                    derate_ready;
 
   // Acceptance of a new frame, on the registered ring of its first beat
-  assign accept = ring_type[ring_q] == RING_RX_LINE && ring_accepting[ring_q] &&
-      ring_desc_valid[ring_q] && rob_free[ring_q] && disp_ingr_in_service;
+  assign eligible = ring_type[ring_q] == RING_RX_LINE && ring_accepting[ring_q] &&
+      rob_free[ring_q] && disp_ingr_in_service;
+  assign accept = eligible && ring_desc_valid[ring_q];
+
+  // A posted descriptor still in fetch holds the frame instead of dropping it
+  assign fetch_wait = eligible && ring_desc_posted[ring_q] && !ring_desc_valid[ring_q];
 
   // Frame sequence
   always_comb begin
@@ -108,7 +116,14 @@ module crn_ingress
     end else begin
       case (state_q)
         IN_IDLE:   if (rx_tvalid) state_q <= IN_CHECK;
-        IN_CHECK:  state_q <= accept ? IN_ADMIT : IN_DROP;
+        IN_CHECK: begin
+          if (accept) state_q <= IN_ADMIT;
+          else if (fetch_wait) state_q <= IN_FETCH;
+          else state_q <= IN_DROP;
+        end
+        IN_FETCH: begin
+          if (ring_desc_valid[ring_q] || !ring_accepting[ring_q]) state_q <= IN_CHECK;
+        end
         IN_DROP:   if (beat_take && rx_tlast) state_q <= IN_IDLE;
         IN_ADMIT: begin
           if (disp_ingr_rsp_valid) begin
@@ -161,7 +176,7 @@ module crn_ingress
     ingr_regs_drop = '0;
     if (state_q == IN_CHECK) begin
       ingr_ring_pop[ring_q]  = accept;
-      ingr_regs_drop[ring_q] = !accept;
+      ingr_regs_drop[ring_q] = !accept && !fetch_wait;
     end
   end
 
