@@ -21,6 +21,7 @@ rtl/ctrl/crn_cq.sv
 rtl/ctrl/crn_ctrl.sv
 rtl/ctrl/crn_fault_log.sv
 rtl/ctrl/crn_irq.sv
+rtl/ctrl/crn_log_hold.sv
 rtl/ctrl/crn_regs.sv
 rtl/ctrl/crn_ring_mgr.sv
 rtl/dma/crn_dma_rd.sv

@@ -100,6 +100,8 @@ module crn_top
   localparam int LOG_DMA_WR = LOG_DMA_RD + 1;
   localparam int LOG_ROB = LOG_DMA_WR + 1;
   localparam int LOG_SOURCES = LOG_ROB + 1;
+  localparam int LOG_LOST_W = 3;
+  localparam int CORE_LOG_DEPTH = 4;
   localparam int ROB_COUNT_W = ROB_SLOT_W + 1;
   localparam int ROB_CREATE_INGR = 0;
   localparam int ROB_CREATE_DISP = 1;
@@ -130,9 +132,9 @@ module crn_top
   ring_type_e    [    NUM_RINGS-1:0]                   ring_type;
   logic          [    NUM_RINGS-1:0]                   ring_accepting;
   logic          [    NUM_RINGS-1:0]                   ring_aborting;
+  logic          [    NUM_RINGS-1:0]                   ring_desc_posted;
   ring_state_e   [    NUM_RINGS-1:0]                   ring_state;
   logic          [    NUM_RINGS-1:0]                   ring_error;
-  logic          [    NUM_RINGS-1:0]                   ring_desc_posted;
   logic          [    NUM_RINGS-1:0]                   ingr_regs_drop;
 
   // Reorder buffer
@@ -179,6 +181,7 @@ module crn_top
   dma_req_t                                            ctrl_wr_req;
   dma_req_t                                            unld_wr_req;
   logic                                                unused_rd_clients;
+  logic                                                dma_wr_log_lost;
 
   // Code memory
   logic          [    CODE_ID_W-1:0]                   regs_code_sel;
@@ -234,6 +237,7 @@ module crn_top
   logic          [  LOG_SOURCES-1:0]                   log_src_valid;
   fault_event_t  [  LOG_SOURCES-1:0]                   log_src_event;
   logic          [  LOG_SOURCES-1:0]                   log_src_ready;
+  logic          [  LOG_SOURCES-1:0][  LOG_LOST_W-1:0] log_src_lost;
 
   // Ingress and dispatcher
   logic                                                ingr_disp_req_valid;
@@ -283,8 +287,7 @@ module crn_top
   logic                                                unused_core_outputs;
   logic          [    NUM_CORES-1:0]                   core_log_valid;
   fault_event_t  [    NUM_CORES-1:0]                   core_log_event;
-  logic          [    NUM_CORES-1:0]                   core_log_held_q;
-  fault_event_t  [    NUM_CORES-1:0]                   core_log_event_q;
+  logic          [    NUM_CORES-1:0]                   core_log_lost;
 
   // Unload
   logic                                                disp_unld_valid;
@@ -309,7 +312,8 @@ module crn_top
       .ENABLE_ENCODER (BUILD_ENCODER),
       .ENABLE_ARQ     (BUILD_ARQ),
       .ENABLE_STATS   (ENABLE_STATS),
-      .NUM_LOG_SOURCES(LOG_SOURCES)
+      .NUM_LOG_SOURCES(LOG_SOURCES),
+      .LOG_LOST_W     (LOG_LOST_W)
   ) u_ctrl (
       .clk                        (clk),
       .rst_n                      (sync_rst_n),
@@ -330,12 +334,12 @@ module crn_top
       .ring_type                  (ring_type),
       .ring_accepting             (ring_accepting),
       .ring_aborting              (ring_aborting),
+      .ring_desc_posted           (ring_desc_posted),
       .ring_state                 (ring_state),
       .rob_ring_empty             (rob_ring_empty),
       .rob_ring_count             (rob_ring_count),
       .rob_cq_valid               (rob_cq_valid),
       .rob_cq_ring                (rob_cq_ring),
-      .ring_desc_posted           (ring_desc_posted),
       .rob_cq_rec                 (rob_cq_rec),
       .rob_cq_discard             (rob_cq_discard),
       .cq_rob_ready               (cq_rob_ready),
@@ -385,6 +389,7 @@ module crn_top
       .ingr_regs_drop             (ingr_regs_drop),
       .log_src_valid              (log_src_valid),
       .log_src_event              (log_src_event),
+      .log_src_lost               (log_src_lost),
       .log_src_ready              (log_src_ready)
   );
 
@@ -434,7 +439,8 @@ module crn_top
       .axi_rready         (axi_rready),
       .dma_log_valid      (log_src_valid[LOG_DMA_RD]),
       .dma_log_event      (log_src_event[LOG_DMA_RD]),
-      .log_dma_ready      (log_src_ready[LOG_DMA_RD])
+      .log_dma_ready      (log_src_ready[LOG_DMA_RD]),
+      .dma_log_lost       (log_src_lost[LOG_DMA_RD])
   );
 
   // DMA write clients
@@ -472,8 +478,11 @@ module crn_top
       .axi_bready         (axi_bready),
       .dma_log_valid      (log_src_valid[LOG_DMA_WR]),
       .dma_log_event      (log_src_event[LOG_DMA_WR]),
-      .log_dma_ready      (log_src_ready[LOG_DMA_WR])
+      .log_dma_ready      (log_src_ready[LOG_DMA_WR]),
+      .dma_log_lost       (dma_wr_log_lost)
   );
+
+  assign log_src_lost[LOG_DMA_WR] = LOG_LOST_W'(dma_wr_log_lost);
 
   // Code table and pool
   crn_code_table #(
@@ -566,6 +575,7 @@ module crn_top
       .ring_type           (ring_type),
       .ring_accepting      (ring_accepting),
       .ring_aborting       (ring_aborting),
+      .ring_desc_posted    (ring_desc_posted),
       .ingr_regs_drop      (ingr_regs_drop),
       .rob_free            (rob_free),
       .rob_tail_slot       (rob_tail_slot),
@@ -576,7 +586,6 @@ module crn_top
       .ingr_rob_rec        (filler_rob_rec[ROB_FILL_INGR]),
       .disp_ingr_in_service(disp_ingr_in_service),
       .ingr_disp_req_valid (ingr_disp_req_valid),
-      .ring_desc_posted    (ring_desc_posted),
       .ingr_disp_req_job   (ingr_disp_req_job),
       .disp_ingr_rsp_valid (disp_ingr_rsp_valid),
       .disp_ingr_rsp_status(disp_ingr_rsp_status),
@@ -786,26 +795,29 @@ module crn_top
     );
   end
 
-  // Hold channel parity events for the log. The core pulses them without a
-  // ready, so an event that meets a held one of the same core is lost.
+  // Hold channel parity events for the log
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_log
-    always_ff @(posedge clk or negedge sync_rst_n) begin
-      if (!sync_rst_n) begin
-        core_log_held_q[c] <= 1'b0;
-      end else if (core_log_valid[c] && !core_log_held_q[c]) begin
-        core_log_held_q[c] <= 1'b1;
-      end else if (log_src_ready[LOG_CORE+c]) begin
-        core_log_held_q[c] <= 1'b0;
-      end
-    end
+    crn_log_hold #(
+        .DEPTH(CORE_LOG_DEPTH)
+    ) u_log_hold (
+        .clk           (clk),
+        .rst_n         (sync_rst_n),
+        .src_hold_valid(core_log_valid[c]),
+        .src_hold_event(core_log_event[c]),
+        .hold_log_valid(log_src_valid[LOG_CORE+c]),
+        .hold_log_event(log_src_event[LOG_CORE+c]),
+        .log_hold_ready(log_src_ready[LOG_CORE+c]),
+        .hold_log_lost (core_log_lost[c])
+    );
 
-    always_ff @(posedge clk) begin
-      if (core_log_valid[c] && !core_log_held_q[c]) core_log_event_q[c] <= core_log_event[c];
-    end
-
-    assign log_src_valid[LOG_CORE+c] = core_log_held_q[c];
-    assign log_src_event[LOG_CORE+c] = core_log_event_q[c];
+    assign log_src_lost[LOG_CORE+c] = LOG_LOST_W'(core_log_lost[c]);
   end
+
+  // The dispatcher holds each event until taken. The code store and the reorder
+  // buffer have no loss output, so the events they drop are not counted.
+  assign log_src_lost[LOG_DISP] = '0;
+  assign log_src_lost[LOG_CODE] = '0;
+  assign log_src_lost[LOG_ROB]  = '0;
 
   assign unused_core_outputs = ^{core_perf_stall, core_perf_cause, core_perf_distance,
                                  core_copy_rd_valid, core_copy_rd_word};

@@ -14,6 +14,7 @@ dv/chk/crn_dma_wr_chk.sv
 dv/chk/crn_fault_log_chk.sv
 dv/chk/crn_ingress_chk.sv
 dv/chk/crn_irq_chk.sv
+dv/chk/crn_log_hold_chk.sv
 dv/chk/crn_layer_seq_chk.sv
 dv/chk/crn_mem_src_chk.sv
 dv/chk/crn_regs_chk.sv

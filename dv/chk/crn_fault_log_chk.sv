@@ -13,7 +13,8 @@ module crn_fault_log_chk
     input logic         [    NUM_SOURCES-1:0] log_src_ready,
     input logic         [$clog2(DEPTH+1)-1:0] count_q,
     input logic                               overflow_q,
-    input logic                               drop
+    input logic                               drop,
+    input logic                               lost_any
 );
 
   count_bound :
@@ -26,7 +27,10 @@ module crn_fault_log_chk
   assert property (@(posedge clk) disable iff (!rst_n) drop |-> 32'(count_q) == DEPTH);
 
   overflow_cause :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(overflow_q) |-> $past(drop));
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(overflow_q) |-> $past(lost_any));
+
+  lost_counted :
+  assert property (@(posedge clk) disable iff (!rst_n) drop |-> lost_any);
 
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source
     // Sources hold their event until taken
@@ -60,5 +64,6 @@ bind crn_fault_log crn_fault_log_chk #(
     .log_src_ready(log_src_ready),
     .count_q(count_q),
     .overflow_q(overflow_q),
-    .drop(drop)
+    .drop(drop),
+    .lost_any(lost_sum != '0)
 );

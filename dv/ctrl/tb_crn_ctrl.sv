@@ -3,7 +3,9 @@
 module tb_crn_ctrl;
   import crn_pkg::*;
 
-  localparam int NUM_LOG_SOURCES = 3;
+  localparam int NUM_LOG_SOURCES = 4;
+  localparam int HOLD_SOURCES = 2;
+  localparam int DIRECT_SOURCES = 2;
   localparam int NUM_CORES = 4;
   localparam int LANES = 256;
   localparam int TIMEOUT = 200000;
@@ -31,9 +33,9 @@ module tb_crn_ctrl;
   ring_type_e    [      NUM_RINGS-1:0]      ring_type;
   logic          [      NUM_RINGS-1:0]      ring_accepting;
   logic          [      NUM_RINGS-1:0]      ring_aborting;
+  logic          [      NUM_RINGS-1:0]      ring_desc_posted;
   ring_state_e   [      NUM_RINGS-1:0]      ring_state;
   logic          [      NUM_RINGS-1:0]      rob_ring_empty;
-  logic          [      NUM_RINGS-1:0]      ring_desc_posted;
   logic          [      NUM_RINGS-1:0][5:0] rob_ring_count;
   logic                                     rob_cq_valid;
   logic          [         RING_W-1:0]      rob_cq_ring;
@@ -92,6 +94,57 @@ module tb_crn_ctrl;
   logic          [NUM_LOG_SOURCES-1:0]      log_src_valid;
   fault_event_t  [NUM_LOG_SOURCES-1:0]      log_src_event;
   logic          [NUM_LOG_SOURCES-1:0]      log_src_ready;
+  logic          [NUM_LOG_SOURCES-1:0][2:0] log_src_lost;
+
+  // Fault sources: 0 and 3 hold their event until taken, 1 and 2 are pulsed
+  // like a core and pass through the holding queue used at the top level
+  logic          [ DIRECT_SOURCES-1:0]      direct_valid;
+  fault_event_t  [ DIRECT_SOURCES-1:0]      direct_event;
+  logic          [ DIRECT_SOURCES-1:0]      direct_ready;
+  logic          [                2:0]      direct_lost;
+  fault_event_t                             direct_queue    [DIRECT_SOURCES][$];
+  logic          [   HOLD_SOURCES-1:0]      pulse_valid;
+  fault_event_t  [   HOLD_SOURCES-1:0]      pulse_event;
+  logic          [   HOLD_SOURCES-1:0]      hold_lost;
+
+  for (genvar h = 0; h < HOLD_SOURCES; h++) begin : g_hold
+    crn_log_hold #(
+        .DEPTH(4)
+    ) u_hold (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .src_hold_valid(pulse_valid[h]),
+        .src_hold_event(pulse_event[h]),
+        .hold_log_valid(log_src_valid[h+1]),
+        .hold_log_event(log_src_event[h+1]),
+        .log_hold_ready(log_src_ready[h+1]),
+        .hold_log_lost (hold_lost[h])
+    );
+
+    assign log_src_lost[h+1] = 3'(hold_lost[h]);
+  end
+
+  assign log_src_valid[0] = direct_valid[0];
+  assign log_src_event[0] = direct_event[0];
+  assign log_src_valid[3] = direct_valid[1];
+  assign log_src_event[3] = direct_event[1];
+  assign direct_ready = {log_src_ready[3], log_src_ready[0]};
+  assign log_src_lost[0] = '0;
+  assign log_src_lost[3] = direct_lost;
+
+  // Present queued events on the direct sources, each held until taken
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      direct_valid <= '0;
+      direct_event <= '0;
+    end else begin
+      for (int d = 0; d < DIRECT_SOURCES; d++) begin
+        if (direct_valid[d] && direct_ready[d]) void'(direct_queue[d].pop_front());
+        direct_valid[d] <= direct_queue[d].size() > 0;
+        if (direct_queue[d].size() > 0) direct_event[d] <= direct_queue[d][0];
+      end
+    end
+  end
 
   crn_ctrl #(
       .NUM_CORES(NUM_CORES),
@@ -120,6 +173,7 @@ module tb_crn_ctrl;
       .ring_type(ring_type),
       .ring_accepting(ring_accepting),
       .ring_aborting(ring_aborting),
+      .ring_desc_posted(ring_desc_posted),
       .ring_state(ring_state),
       .rob_ring_empty(rob_ring_empty),
       .rob_ring_count(rob_ring_count),
@@ -173,9 +227,9 @@ module tb_crn_ctrl;
       .regs_disp_watchdog(regs_disp_watchdog),
       .ingr_regs_drop(ingr_regs_drop),
       .log_src_valid(log_src_valid),
-      .ring_desc_posted(ring_desc_posted),
       .log_src_event(log_src_event),
-      .log_src_ready(log_src_ready)
+      .log_src_ready(log_src_ready),
+      .log_src_lost(log_src_lost)
   );
 
   // Clock
@@ -544,8 +598,10 @@ module tb_crn_ctrl;
     disp_regs_fault_counts = 32'h0403_0201;
     disp_regs_core_left = 1'b0;
     ingr_regs_drop = '0;
-    log_src_valid = '0;
-    log_src_event = '0;
+    for (int d = 0; d < DIRECT_SOURCES; d++) direct_queue[d].delete();
+    pulse_valid = '0;
+    pulse_event = '0;
+    direct_lost = '0;
     rd_error_lo = '0;
     rd_error_hi = '0;
     wr_error_lo = '0;
@@ -991,50 +1047,99 @@ module tb_crn_ctrl;
     end_test();
   endtask
 
-  task automatic test_fault_log();
+  // Event with its source and number in the descriptor index
+  function automatic fault_event_t log_event(input int source, input int number);
     fault_event_t fault;
+    fault = '0;
+    fault.kind = FK_PARITY;
+    fault.source = MEM_MSG;
+    fault.core = 2'(source);
+    fault.addr = 16'hA000 + 16'(number);
+    fault.ring = 3'(source + 3);
+    fault.desc_index = 16'(source * 256 + number);
+    return fault;
+  endfunction
+
+  // Pulse events on one held source in consecutive cycles
+  task automatic pulse_source(input int hold, input int first, input int count);
+    for (int n = 0; n < count; n++) begin
+      pulse_valid[hold] <= 1'b1;
+      pulse_event[hold] <= log_event(hold + 1, first + n);
+      @(posedge clk);
+    end
+    pulse_valid[hold] <= 1'b0;
+  endtask
+
+  // Read and remove the oldest record
+  task automatic expect_record(input int source, input int number);
+    logic [31:0] data;
+    apb_read(REG_LOG_DATA1, data);
+    check(data[31:16] == 16'(source * 256 + number) && data[9:8] == 2'(source),
+          $sformatf("log record %h, expected source %0d event %0d", data, source, number));
+    apb_write(REG_LOG_POP, 1);
+  endtask
+
+  task automatic test_fault_log();
     logic [31:0] data;
     begin_test("fault_log");
-    // Two sources in one cycle, the lower index first
+
+    // Check one record from every source in one cycle
     @(posedge clk);
-    for (int s = 0; s < 2; s++) begin
-      fault = '0;
-      fault.kind = FK_PARITY;
-      fault.source = MEM_MSG;
-      fault.core = 2'(s + 1);
-      fault.addr = 16'hA000 + 16'(s);
-      fault.ring = 3'(s + 3);
-      fault.desc_index = 16'h7700 + 16'(s);
-      log_src_event[s] <= fault;
-    end
-    log_src_valid <= 3'b011;
-    for (int n = 0; n < 2;) begin
-      @(posedge clk);
-      for (int s = 0; s < 2; s++) begin
-        if (log_src_valid[s] && log_src_ready[s]) begin
-          check(n == s, "fault sources taken out of order");
-          log_src_valid[s] <= 1'b0;
-          n++;
-        end
-      end
-    end
-    apb_expect(REG_LOG_STATUS, 2);
-    apb_expect(REG_LOG_DATA1, 32'h7700_3110);
-    apb_expect(REG_LOG_DATA2, 32'h0000_A000);
-    apb_write(REG_LOG_POP, 1);
-    apb_expect(REG_LOG_DATA1, 32'h7701_4210);
-    apb_expect(REG_LOG_DATA2, 32'h0000_A001);
-    apb_write(REG_LOG_POP, 1);
+    direct_queue[0].push_back(log_event(0, 0));
+    direct_queue[1].push_back(log_event(3, 0));
+    fork
+      pulse_source(0, 0, 1);
+      pulse_source(1, 0, 1);
+    join
+    repeat (8) @(posedge clk);
+    apb_expect(REG_LOG_STATUS, 4);
+    apb_expect(REG_LOG_DATA2, 32'h0000_A000, 32'h0000_FFFF);
+    expect_record(0, 0);
+    expect_record(1, 0);
+    expect_record(2, 0);
+    expect_record(3, 0);
     apb_expect(REG_LOG_STATUS, 0);
     apb_expect(REG_LOG_DATA1, 0);
-    // Fill past 16 to set overflow
-    log_src_event[2] <= '0;
-    log_src_valid[2] <= 1'b1;
-    repeat (20) @(posedge clk);
-    log_src_valid[2] <= 1'b0;
-    apb_expect(REG_LOG_STATUS, 32'h110);
+
+    // Check back-to-back pulses of two sources while a lower source holds the log
+    for (int n = 0; n < 4; n++) direct_queue[0].push_back(log_event(0, n + 1));
+    repeat (2) @(posedge clk);
+    fork
+      pulse_source(0, 1, 4);
+      pulse_source(1, 1, 4);
+    join
+    repeat (16) @(posedge clk);
+    apb_expect(REG_LOG_STATUS, 12);
+    for (int n = 1; n <= 4; n++) expect_record(0, n);
+    for (int n = 1; n <= 4; n++) expect_record(1, n);
+    for (int n = 1; n <= 4; n++) expect_record(2, n);
+    apb_expect(REG_LOG_STATUS, 0);
+
+    // Count events that a full holding queue and a source report as lost
+    for (int n = 0; n < 8; n++) direct_queue[0].push_back(log_event(0, n + 5));
+    repeat (2) @(posedge clk);
+    fork
+      pulse_source(0, 5, 6);
+      begin
+        direct_lost <= 3'd3;
+        @(posedge clk);
+        direct_lost <= 3'd0;
+      end
+    join
+    repeat (16) @(posedge clk);
+    apb_expect(REG_LOG_STATUS, 32'h0005_010C);
+    for (int n = 5; n <= 12; n++) expect_record(0, n);
+    for (int n = 5; n <= 8; n++) expect_record(1, n);
+    apb_write(REG_LOG_POP, 2);
+    apb_expect(REG_LOG_STATUS, 0);
+
+    // Fill past 16 records, then clear the count
+    for (int n = 0; n < 20; n++) direct_queue[1].push_back(log_event(3, n + 1));
+    repeat (30) @(posedge clk);
+    apb_expect(REG_LOG_STATUS, 32'h0004_0110);
     apb_write(REG_LOG_POP, 3);
-    apb_expect(REG_LOG_STATUS, 32'h00F);
+    apb_expect(REG_LOG_STATUS, 32'h0000_000F);
+    expect_record(3, 2);
     apb_expect(REG_IRQ_STATUS, 32'h1_0000, 32'h1_0000);
     end_test();
   endtask

@@ -9,6 +9,7 @@ module crn_ctrl
     parameter bit ENABLE_ARQ = 1'b1,
     parameter bit ENABLE_STATS = 1'b1,
     parameter int NUM_LOG_SOURCES = 4,
+    parameter int LOG_LOST_W = 3,
     localparam int ROB_COUNT_W = 6,
     localparam int CORE_MASK_W = 4
 ) (
@@ -35,8 +36,8 @@ module crn_ctrl
     output ring_type_e  [NUM_RINGS-1:0] ring_type,
     output logic        [NUM_RINGS-1:0] ring_accepting,
     output logic        [NUM_RINGS-1:0] ring_aborting,
-    output ring_state_e [NUM_RINGS-1:0] ring_state,
     output logic        [NUM_RINGS-1:0] ring_desc_posted,
+    output ring_state_e [NUM_RINGS-1:0] ring_state,
 
     // Reorder buffer
     input  logic     [NUM_RINGS-1:0]                  rob_ring_empty,
@@ -104,7 +105,8 @@ module crn_ctrl
     input  logic         [      NUM_RINGS-1:0] ingr_regs_drop,
     input  logic         [NUM_LOG_SOURCES-1:0] log_src_valid,
     input  fault_event_t [NUM_LOG_SOURCES-1:0] log_src_event,
-    output logic         [NUM_LOG_SOURCES-1:0] log_src_ready
+    output logic         [NUM_LOG_SOURCES-1:0] log_src_ready,
+    input  logic         [NUM_LOG_SOURCES-1:0][LOG_LOST_W-1:0] log_src_lost
 );
 
   localparam int LOG2_W = 4;
@@ -152,6 +154,7 @@ module crn_ctrl
   logic                                           regs_log_clear_overflow;
   logic         [LOG_COUNT_W-1:0]                 log_regs_count;
   logic                                           log_regs_overflow;
+  logic         [             15:0]                 log_regs_lost;
   logic         [    STAMP_W-1:0]                 log_regs_stamp;
   fault_event_t                                   log_regs_fault;
   logic                                           log_irq_logged;
@@ -205,6 +208,7 @@ module crn_ctrl
       .regs_log_clear_overflow(regs_log_clear_overflow),
       .log_regs_count(log_regs_count),
       .log_regs_overflow(log_regs_overflow),
+      .log_regs_lost(log_regs_lost),
       .log_regs_stamp(log_regs_stamp),
       .log_regs_fault(log_regs_fault),
       .regs_code_sel(regs_code_sel),
@@ -261,11 +265,11 @@ module crn_ctrl
       .ring_type(ring_type),
       .ring_accepting(ring_accepting),
       .ring_aborting(ring_aborting),
+      .ring_desc_posted(ring_desc_posted),
       .cl_dma_rd_req_valid(cl_dma_rd_req_valid),
       .dma_cl_rd_req_ready(dma_cl_rd_req_ready),
       .cl_dma_rd_req(cl_dma_rd_req),
       .dma_cl_rd_valid(dma_cl_rd_valid),
-      .ring_desc_posted(ring_desc_posted),
       .cl_dma_rd_ready(cl_dma_rd_ready),
       .dma_cl_rd_data(dma_cl_rd_data)
   );
@@ -318,17 +322,20 @@ module crn_ctrl
   );
 
   crn_fault_log #(
-      .NUM_SOURCES(NUM_LOG_SOURCES)
+      .NUM_SOURCES(NUM_LOG_SOURCES),
+      .LOST_W     (LOG_LOST_W)
   ) u_fault_log (
       .clk(clk),
       .rst_n(rst_n),
       .log_src_valid(log_src_valid),
       .log_src_event(log_src_event),
       .log_src_ready(log_src_ready),
+      .log_src_lost(log_src_lost),
       .regs_log_pop(regs_log_pop),
       .regs_log_clear_overflow(regs_log_clear_overflow),
       .log_regs_count(log_regs_count),
       .log_regs_overflow(log_regs_overflow),
+      .log_regs_lost(log_regs_lost),
       .log_regs_stamp(log_regs_stamp),
       .log_regs_fault(log_regs_fault),
       .log_irq_logged(log_irq_logged)

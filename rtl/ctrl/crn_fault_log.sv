@@ -5,6 +5,9 @@ module crn_fault_log
 #(
     parameter int NUM_SOURCES = 4,
     parameter int DEPTH = 16,
+    parameter int LOST_W = 3,
+    localparam int LOST_COUNT_W = 16,
+    localparam int LOST_SUM_W = LOST_W + $clog2(NUM_SOURCES + 1),
     localparam int STAMP_W = 48,
     localparam int PTR_W = $clog2(DEPTH),
     localparam int COUNT_W = $clog2(DEPTH + 1)
@@ -17,11 +20,15 @@ module crn_fault_log
     input  fault_event_t [NUM_SOURCES-1:0] log_src_event,
     output logic         [NUM_SOURCES-1:0] log_src_ready,
 
+    // Events that sources could not hold
+    input logic [NUM_SOURCES-1:0][LOST_W-1:0] log_src_lost,
+
     // Register side
     input  logic                       regs_log_pop,
     input  logic                       regs_log_clear_overflow,
     output logic         [COUNT_W-1:0] log_regs_count,
     output logic                       log_regs_overflow,
+    output logic  [LOST_COUNT_W-1:0]   log_regs_lost,
     output logic         [STAMP_W-1:0] log_regs_stamp,
     output fault_event_t               log_regs_fault,
 
@@ -48,6 +55,10 @@ module crn_fault_log
   logic                           pop;
   logic                           push;
   logic                           drop;
+  logic         [ LOST_SUM_W-1:0] lost_sum;
+  logic         [ LOST_SUM_W-1:0] lost_sum_s1;
+  logic         [ LOST_COUNT_W:0] lost_next;
+  logic         [LOST_COUNT_W-1:0] lost_q;
 
   // Count cycles since reset
   always_ff @(posedge clk or negedge rst_n) begin
@@ -96,15 +107,35 @@ module crn_fault_log
     end
   end
 
+  // Sum the events lost this cycle
+  always_comb begin
+    lost_sum = LOST_SUM_W'(drop);
+    for (int i = 0; i < NUM_SOURCES; i++) lost_sum = lost_sum + LOST_SUM_W'(log_src_lost[i]);
+  end
+
+  // Count lost events one cycle later, saturating
+  assign lost_next = {1'b0, lost_q} + (LOST_COUNT_W + 1)'(lost_sum_s1);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_sum_s1 <= '0;
+      lost_q      <= '0;
+    end else begin
+      lost_sum_s1 <= lost_sum;
+      if (regs_log_clear_overflow) lost_q <= '0;
+      else if (lost_sum_s1 != '0) lost_q <= lost_next[LOST_COUNT_W] ? '1 : lost_next[LOST_COUNT_W-1:0];
+    end
+  end
+
   // Overflow flag and interrupt pulse
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       overflow_q <= 1'b0;
       logged_q   <= 1'b0;
     end else begin
-      if (drop) overflow_q <= 1'b1;
+      if (lost_sum != '0) overflow_q <= 1'b1;
       else if (regs_log_clear_overflow) overflow_q <= 1'b0;
-      logged_q <= take;
+      logged_q <= take || (log_src_lost != '0);
     end
   end
 
@@ -120,6 +151,7 @@ module crn_fault_log
 
   assign log_regs_count    = count_q;
   assign log_regs_overflow = overflow_q;
+  assign log_regs_lost     = lost_q;
   assign log_irq_logged    = logged_q;
 
 endmodule

@@ -42,8 +42,9 @@ module crn_dma_rd
 
     // Return buffer ECC events
     output logic         dma_log_valid,
-    output fault_event_t dma_log_event,
-    input  logic         log_dma_ready
+    output fault_event_t       dma_log_event,
+    input  logic               log_dma_ready,
+    output logic         [2:0] dma_log_lost
 );
 
   localparam int CLIENT_W = (CLIENTS > 1) ? $clog2(CLIENTS) : 1;
@@ -466,9 +467,8 @@ module crn_dma_rd
     end
   end
 
-  // Log one ECC event at a time. Events that meet a pending one are dropped,
-  // uncorrectable ones first, because the fault log keeps only an overflow
-  // flag for more than it can hold.
+  // Log one ECC event at a time, uncorrectable ones first. Events that meet a
+  // pending one are not held but counted as lost by the fault log.
   logic         log_take;
   logic         log_found;
   fault_event_t log_next;
@@ -494,6 +494,15 @@ module crn_dma_rd
   end
 
   assign log_take = log_found && (!dma_log_valid || log_dma_ready);
+
+  // Count the events left behind
+  always_comb begin
+    dma_log_lost = '0;
+    for (int c = 0; c < CLIENTS; c++) begin
+      dma_log_lost = dma_log_lost + 3'(ecc_event_corrected[c] || ecc_event_uncorr[c]);
+    end
+    dma_log_lost = dma_log_lost - 3'(log_take);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

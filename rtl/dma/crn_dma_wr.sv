@@ -52,7 +52,8 @@ module crn_dma_wr
     // Staging buffer ECC events
     output logic         dma_log_valid,
     output fault_event_t dma_log_event,
-    input  logic         log_dma_ready
+    input  logic         log_dma_ready,
+    output logic         dma_log_lost
 );
 
   localparam int CLIENT_W = (CLIENTS > 1) ? $clog2(CLIENTS) : 1;
@@ -553,6 +554,7 @@ module crn_dma_wr
 
   assign log_take = w_valid_s2 && (w_corrected_s2 || w_uncorr_s2) &&
       (!dma_log_valid || log_dma_ready);
+  assign dma_log_lost = w_valid_s2 && (w_corrected_s2 || w_uncorr_s2) && !log_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
