@@ -296,6 +296,7 @@ module crn_top
   logic                                                unld_disp_done;
   logic          [       CORE_W-1:0]                   unld_disp_core;
   logic                                                unused_unld_done;
+  logic                                                unld_disp_killed;
   mem_id_e                                             unld_core_mem               [ NUM_CORES];
 
   // Reset
@@ -716,6 +717,8 @@ module crn_top
       .disp_unld_valid      (disp_unld_valid),
       .unld_disp_ready      (unld_disp_ready),
       .disp_unld_job        (disp_unld_job),
+      .disp_unld_kill       (1'b0),
+      .unld_disp_killed     (unld_disp_killed),
       .unld_core_start      (unld_core_start),
       .core_unld_valid      (core_unld_valid),
       .unld_core_ready      (unld_core_ready),
@@ -744,7 +747,7 @@ module crn_top
       .unld_disp_core       (unld_disp_core)
   );
 
-  assign unused_unld_done = ^{unld_disp_done, unld_disp_core};
+  assign unused_unld_done = ^{unld_disp_done, unld_disp_core, unld_disp_killed};
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_unld_mem
     assign unld_core_mem[c] = core_disp_unld_mem[c];
   end

@@ -25,7 +25,10 @@ module crn_unload_chk
     input logic      [ROB_ADDR_W-1:0]            unld_rob_index,
     input cpl_rec_t                              unld_rob_rec,
     input logic                                  rob_unld_ready,
-    input logic                                  unld_disp_done
+    input logic                                  unld_disp_done,
+    input logic                                  disp_unld_kill,
+    input logic                                  unld_disp_killed,
+    input logic      [   BEATS_W-1:0]            beats_due_q
 );
 
   // Quiet in reset
@@ -76,6 +79,32 @@ module crn_unload_chk
   done_with_record :
   assert property (@(posedge clk) disable iff (!rst_n)
     unld_disp_done |-> unld_rob_valid && rob_unld_ready && unld_core_release != '0);
+
+  // A killed job writes no record and gives its core back
+  logic kill_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) kill_open_q <= 1'b0;
+    else if (unld_disp_killed) kill_open_q <= 1'b0;
+    else if (disp_unld_kill && !unld_disp_ready && !unld_disp_done) kill_open_q <= 1'b1;
+  end
+
+  killed_releases :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    unld_disp_killed |-> unld_core_release != '0 && !unld_rob_valid && !unld_disp_done);
+
+  killed_only_after_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) unld_disp_killed |-> kill_open_q);
+
+  no_record_after_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_open_q |-> !unld_rob_valid);
+
+  no_column_on_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) disp_unld_kill |-> unld_core_ready == '0);
+
+  // Every requested beat is made before the record
+  beats_complete :
+  assert property (@(posedge clk) disable iff (!rst_n) unld_rob_valid |-> beats_due_q == '0);
 
   // Columns arrive in order after each start
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core

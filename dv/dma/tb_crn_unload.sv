@@ -19,6 +19,8 @@ module tb_crn_unload;
   logic                                      disp_unld_valid;
   logic                                      unld_disp_ready;
   unld_job_t                                 disp_unld_job;
+  logic                                      disp_unld_kill;
+  logic                                      unld_disp_killed;
   logic      [ NUM_CORES-1:0]                unld_core_start;
   logic      [ NUM_CORES-1:0]                core_unld_valid;
   logic      [ NUM_CORES-1:0]                unld_core_ready;
@@ -54,6 +56,8 @@ module tb_crn_unload;
       .disp_unld_valid      (disp_unld_valid),
       .unld_disp_ready      (unld_disp_ready),
       .disp_unld_job        (disp_unld_job),
+      .disp_unld_kill       (disp_unld_kill),
+      .unld_disp_killed     (unld_disp_killed),
       .unld_core_start      (unld_core_start),
       .core_unld_valid      (core_unld_valid),
       .unld_core_ready      (unld_core_ready),
@@ -110,6 +114,22 @@ module tb_crn_unload;
   int case_index = 0;
   bit full_rate = 0;
 
+  // Kill points: none, a random cycle, the parity sweep, the save pass, the write answers
+  typedef enum int {
+    KILL_NONE,
+    KILL_RANDOM,
+    KILL_SWEEP,
+    KILL_SAVE,
+    KILL_ANSWERS
+  } kill_mode_e;
+
+  kill_mode_e kill_mode = KILL_NONE;
+  bit killed_seen = 0;
+  bit stop_stream = 0;
+  int kills_done = 0;
+  int kills_ignored = 0;
+  int kill_filter = -1;
+
   // Handshakes are sampled at the rising edge, and the testbench drives its
   // inputs at the falling edge
   int col_next = 0;
@@ -140,8 +160,16 @@ module tb_crn_unload;
         end
         check_record();
       end
+      if (unld_disp_killed) begin
+        killed_seen = 1;
+        if (rsp_delay.size() != 0 || answered != requests.size()) begin
+          $display("ERROR kill ended before every write was answered");
+          case_errors++;
+        end
+      end
       if (unld_core_release != '0) begin
         release_seen = 1;
+        stop_stream  = 1;
         if (unld_core_release != NUM_CORES'(1 << core)) begin
           $display("ERROR release %b for core %0d", unld_core_release, core);
           case_errors++;
@@ -166,8 +194,15 @@ module tb_crn_unload;
         col_next++;
         if (col_next == nb) begin
           streaming = 0;
-          if (passes == 1) done_countdown = $urandom_range(6);
+          // A long sweep leaves room to kill inside it
+          if (passes == 1) done_countdown = (kill_mode == KILL_SWEEP) ? 40 : $urandom_range(6);
         end
+      end
+      // A released core stops its unload
+      if (stop_stream) begin
+        streaming = 0;
+        done_countdown = -1;
+        stop_stream = 0;
       end
       col_taken = 0;
       if (start_seen) begin
@@ -288,6 +323,93 @@ module tb_crn_unload;
     if (errors != 0) case_errors++;
   endtask
 
+  // Pulse the kill at the chosen point, then check that the job ended cleanly
+  task automatic run_kill(input kill_mode_e mode, inout int passed, inout int failed);
+    int waited;
+    int owed;
+    int kill_pass;
+    int kill_column;
+    string outcome;
+    waited = 0;
+    case (mode)
+      KILL_RANDOM: repeat ($urandom_range(nb + 10)) @(negedge clk);
+      KILL_SWEEP: begin
+        while (!(passes >= 1 && !streaming && done_countdown > 2) && !record_seen &&
+               waited < CASE_TIMEOUT) begin
+          @(negedge clk);
+          waited++;
+        end
+        repeat ($urandom_range(done_countdown - 1)) @(negedge clk);
+      end
+      KILL_SAVE: begin
+        while (!(passes == 2 && streaming) && !record_seen && waited < CASE_TIMEOUT) begin
+          @(negedge clk);
+          waited++;
+        end
+        repeat ($urandom_range(nb)) @(negedge clk);
+      end
+      default: begin
+        while (beats_seen.size() < exp_out_beats + exp_save_beats && waited < CASE_TIMEOUT) begin
+          @(negedge clk);
+          waited++;
+        end
+      end
+    endcase
+    kill_pass = passes;
+    kill_column = col_next;
+    disp_unld_kill = 1'b1;
+    @(negedge clk);
+    disp_unld_kill = 1'b0;
+
+    // Wait for the kill to end the job, or for the record of a job already done
+    waited = 0;
+    while (!killed_seen && !(record_seen && done_seen) && waited < CASE_TIMEOUT) begin
+      @(negedge clk);
+      waited++;
+    end
+    owed = 0;
+    foreach (requests[r]) owed += int'(requests[r].beats);
+    if (killed_seen) begin
+      kills_done++;
+      if (record_seen || done_seen) begin
+        $display("ERROR case %0d wrote a record after its kill", case_index);
+        case_errors++;
+      end
+      if (!release_seen) begin
+        $display("ERROR case %0d kill did not release the core", case_index);
+        case_errors++;
+      end
+      if (beats_seen.size() != owed) begin
+        $display("ERROR case %0d kill left %0d beats for %0d requested", case_index,
+                 beats_seen.size(), owed);
+        case_errors++;
+      end
+    end else if (record_seen && done_seen) begin
+      kills_ignored++;
+      check_memory(disp_unld_job.job.desc.addr_out[AXI_ADDR_W-1:0],
+                   disp_unld_job.job.desc.addr_save[AXI_ADDR_W-1:0]);
+    end else begin
+      $display("ERROR case %0d neither killed nor done", case_index);
+      case_errors++;
+    end
+
+    // The unit takes the next job at once
+    repeat (2) @(negedge clk);
+    if (!unld_disp_ready) begin
+      $display("ERROR case %0d unit not ready after the kill", case_index);
+      case_errors++;
+    end
+    if (case_errors == 0) begin
+      passed++;
+      outcome = killed_seen ? "job ended" : "record already written";
+      $display("PASS case %0d: kill at point %0d (%s) in pass %0d at column %0d of %0d, %s",
+               case_index, int'(mode), mode.name(), kill_pass, kill_column, nb, outcome);
+    end else begin
+      failed++;
+      $display("FAIL case %0d: killed at point %0d (%s)", case_index, int'(mode), mode.name());
+    end
+  endtask
+
   initial begin
     string path;
     int file;
@@ -302,6 +424,7 @@ module tb_crn_unload;
     passed = 0;
     failed = 0;
     disp_unld_valid = 1'b0;
+    disp_unld_kill = 1'b0;
     disp_unld_job = '0;
     core_unld_valid = '0;
     core_unld_col = '0;
@@ -320,6 +443,8 @@ module tb_crn_unload;
     core = 0;
 
     if (!$value$plusargs("vectors=%s", path)) path = "unload_vectors.txt";
+    if ($value$plusargs("kill=%d", kill_filter))
+      $display("Running only the cases killed at point %0d", kill_filter);
     file = $fopen(path, "r");
     if (file == 0) begin
       $display("FAIL tb_crn_unload: cannot open %s", path);
@@ -390,6 +515,8 @@ module tb_crn_unload;
       record_seen = 0;
       release_seen = 0;
       done_seen = 0;
+      killed_seen = 0;
+      stop_stream = 0;
       case_errors = 0;
       passes = 0;
       streaming = 0;
@@ -420,6 +547,12 @@ module tb_crn_unload;
       disp_unld_job.result.converged = converged != 0;
       disp_unld_job.result.unsat = UNSAT_W'(unsat);
       full_rate = case_index == 0;
+
+      // Kill every third case at a point picked from the case number
+      kill_mode = KILL_NONE;
+      if (case_index % 3 == 2) kill_mode = kill_mode_e'(1 + (case_index / 3) % 4);
+      if (kill_mode == KILL_SAVE && exp_save_beats == 0) kill_mode = KILL_RANDOM;
+      if (kill_filter >= 0 && int'(kill_mode) != kill_filter) continue;
       disp_unld_valid = 1'b1;
       waited = 0;
       while (!unld_disp_ready && waited < CASE_TIMEOUT) begin
@@ -433,6 +566,12 @@ module tb_crn_unload;
       end
       @(negedge clk);
       disp_unld_valid = 1'b0;
+
+      if (kill_mode != KILL_NONE) begin
+        run_kill(kill_mode, passed, failed);
+        repeat ($urandom_range(5)) @(negedge clk);
+        continue;
+      end
 
       // Wait for the record
       waited = 0;
@@ -475,6 +614,12 @@ module tb_crn_unload;
       repeat ($urandom_range(5)) @(negedge clk);
     end
 
+    $display("%0d kills ended jobs, %0d came too late and the record was written", kills_done,
+             kills_ignored);
+    if (kill_filter < 0 && kills_done == 0) begin
+      $display("FAIL no job was killed");
+      failed++;
+    end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) $display("PASS tb_crn_unload");
     else $display("FAIL tb_crn_unload");

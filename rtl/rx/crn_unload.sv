@@ -13,6 +13,8 @@ module crn_unload
     input  logic      disp_unld_valid,
     output logic      unld_disp_ready,
     input  unld_job_t disp_unld_job,
+    input  logic      disp_unld_kill,
+    output logic      unld_disp_killed,
 
     // Core unload ports
     output logic    [NUM_CORES-1:0]                unld_core_start,
@@ -78,7 +80,8 @@ module crn_unload
     UL_SAVE_COLUMNS,
     UL_SAVE_DRAIN,
     UL_RESPONSES,
-    UL_RECORD
+    UL_RECORD,
+    UL_KILL
   } unload_state_e;
 
   // Lengths of the job, in positions
@@ -115,6 +118,10 @@ module crn_unload
   logic                          crc_match;
   logic          [    CRC_W-1:0] crc_value_q;
   logic          [    CRC_W-1:0] crc_field_q;
+  logic                          kill_take;
+  logic                          kill_pad;
+  logic                          kill_finish;
+  logic          [  BEATS_W-1:0] beats_due_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) running_q <= 1'b0;
@@ -155,6 +162,10 @@ module crn_unload
     end
   end
 
+  // A kill ends any job that has not yet handed over its record
+  assign kill_take = disp_unld_kill && (state_q != UL_IDLE) && (state_q != UL_KILL) &&
+      !((state_q == UL_RECORD) && rob_unld_ready);
+
   // Control
   assign cols_done = col_count_q == job_q.code.n_b;
   assign good = !core_fault_seen_q && job_q.result.converged && (!job_q.code.crc_en || crc_match);
@@ -165,6 +176,8 @@ module crn_unload
       state_q      <= UL_IDLE;
       setup_step_q <= '0;
       save_pass_q  <= 1'b0;
+    end else if (kill_take) begin
+      state_q <= UL_KILL;
     end else begin
       case (state_q)
         UL_IDLE: begin
@@ -200,6 +213,7 @@ module crn_unload
           if (!req_valid_q && rsp_pending_q == '0 && !unld_dma_wr_valid) state_q <= UL_RECORD;
         end
         UL_RECORD:       if (rob_unld_ready) state_q <= UL_IDLE;
+        UL_KILL:         if (kill_finish) state_q <= UL_IDLE;
         default:         state_q <= UL_IDLE;
       endcase
     end
@@ -213,7 +227,7 @@ module crn_unload
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     assign unld_core_start[c] = ((state_q == UL_START) || (state_q == UL_SAVE_START)) &&
         (core_sel == CORE_W'(c));
-    assign unld_core_release[c] = (state_q == UL_RECORD) && rob_unld_ready &&
+    assign unld_core_release[c] = (((state_q == UL_RECORD) && rob_unld_ready) || kill_finish) &&
         (core_sel == CORE_W'(c));
   end
 
@@ -253,7 +267,8 @@ module crn_unload
       (32'(out_count_q) + 32'(pipe_count_q) + 2 <= OUT_DEPTH);
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_ready
-    assign unld_core_ready[c] = col_phase && take_room && (core_sel == CORE_W'(c));
+    assign unld_core_ready[c] = col_phase && take_room && !disp_unld_kill &&
+        (core_sel == CORE_W'(c));
   end
 
   assign col_take = core_unld_valid[core_sel] && unld_core_ready[core_sel];
@@ -566,6 +581,9 @@ module crn_unload
       out_push_data = pipe_wide_s6[BEAT_W-1:0];
     end else if (pipe_valid_s6 && pipe_emit_s6) begin
       out_push = 1'b1;
+    end else if (kill_pad) begin
+      out_push      = 1'b1;
+      out_push_data = '0;
     end
   end
 
@@ -707,6 +725,26 @@ module crn_unload
       if (out_push != out_pop) out_count_q <= out_push ? out_count_q + 1'b1 : out_count_q - 1'b1;
     end
   end
+
+  // Beats still owed to issued write requests
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_due_q <= '0;
+    end else if ((state_q == UL_START) || (state_q == UL_SAVE_START) || out_push) begin
+      beats_due_q <= beats_due_q - BEATS_W'(out_push) +
+          ((state_q == UL_START) ? len_q.out_beats : '0) +
+          ((state_q == UL_SAVE_START) ? BEATS_W'({job_q.code.n_b, 1'b0}) : '0);
+    end
+  end
+
+  // Pad a killed job's writes with zero beats once the columns in flight are out, because the
+  // write client needs exactly the beats it asked for
+  assign kill_pad = (state_q == UL_KILL) && pipe_empty && !flush_pending_q && !erase_pending_q &&
+      (beats_due_q != '0) && (32'(out_count_q) < OUT_DEPTH);
+  assign kill_finish = (state_q == UL_KILL) && pipe_empty && !flush_pending_q &&
+      !erase_pending_q && (beats_due_q == '0) && !req_valid_q && (rsp_pending_q == '0) &&
+      !unld_dma_wr_valid;
+  assign unld_disp_killed = kill_finish;
 
   // Write requests, output at the start and the saved copy after the decision
   logic req_take;
