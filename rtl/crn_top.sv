@@ -174,6 +174,7 @@ module crn_top
   logic          [   WR_CLIENTS-1:0][  AXI_DATA_W-1:0] cl_dma_wr_data;
   logic          [   WR_CLIENTS-1:0]                   dma_cl_wr_rsp_valid;
   logic          [   WR_CLIENTS-1:0]                   dma_cl_wr_rsp_error;
+  logic          [   WR_CLIENTS-1:0]                   dma_cl_wr_rsp_ecc;
   dma_req_t                                            ctrl_rd_req;
   dma_rd_data_t                                        ctrl_rd_data;
   dma_req_t                                            disp_rd_req;
@@ -358,7 +359,7 @@ module crn_top
       .dma_cl_wr_ready            (dma_cl_wr_ready[WR_CPL]),
       .cl_dma_wr_data             (cl_dma_wr_data[WR_CPL]),
       .dma_cl_wr_rsp_valid        (dma_cl_wr_rsp_valid[WR_CPL]),
-      .dma_cl_wr_rsp_error        (dma_cl_wr_rsp_error[WR_CPL]),
+      .dma_cl_wr_rsp_error        (dma_cl_wr_rsp_error[WR_CPL] || dma_cl_wr_rsp_ecc[WR_CPL]),
       .regs_code_sel              (regs_code_sel),
       .regs_code_stage            (regs_code_stage),
       .regs_code_commit           (regs_code_commit),
@@ -459,6 +460,7 @@ module crn_top
       .cl_dma_wr_data     (cl_dma_wr_data),
       .dma_cl_wr_rsp_valid(dma_cl_wr_rsp_valid),
       .dma_cl_wr_rsp_error(dma_cl_wr_rsp_error),
+      .dma_cl_wr_rsp_ecc  (dma_cl_wr_rsp_ecc),
       .axi_awid           (axi_awid),
       .axi_awaddr         (axi_awaddr),
       .axi_awlen          (axi_awlen),
@@ -739,6 +741,7 @@ module crn_top
       .unld_dma_wr_data     (cl_dma_wr_data[WR_DATA]),
       .dma_unld_wr_rsp_valid(dma_cl_wr_rsp_valid[WR_DATA]),
       .dma_unld_wr_rsp_error(dma_cl_wr_rsp_error[WR_DATA]),
+      .dma_unld_wr_rsp_ecc  (dma_cl_wr_rsp_ecc[WR_DATA]),
       .unld_rob_valid       (filler_rob_valid[ROB_FILL_UNLD]),
       .unld_rob_index       (filler_rob_index[ROB_FILL_UNLD]),
       .unld_rob_rec         (filler_rob_rec[ROB_FILL_UNLD]),
@@ -820,7 +823,7 @@ module crn_top
   // buffer have no loss output, so the events they drop are not counted.
   assign log_src_lost[LOG_DISP] = '0;
   assign log_src_lost[LOG_CODE] = '0;
-  assign log_src_lost[LOG_ROB]  = '0;
+  assign log_src_lost[LOG_ROB] = '0;
 
   assign unused_core_outputs = ^{core_perf_stall, core_perf_cause, core_perf_distance,
                                  core_copy_rd_valid, core_copy_rd_word};

@@ -41,10 +41,13 @@ module tb_crn_dma;
   logic         [WR_CLIENTS-1:0][AXI_DATA_W-1:0] cl_dma_wr_data;
   logic         [WR_CLIENTS-1:0]                 dma_cl_wr_rsp_valid;
   logic         [WR_CLIENTS-1:0]                 dma_cl_wr_rsp_error;
+  logic         [WR_CLIENTS-1:0]                 dma_cl_wr_rsp_ecc;
   logic                                          rd_log_valid;
   fault_event_t                                  rd_log_event;
   logic                                          wr_log_valid;
   fault_event_t                                  wr_log_event;
+  logic         [           2:0]                 rd_log_lost;
+  logic                                          wr_log_lost;
 
   // AXI4
   logic         [  AXI_ID_W-1:0]                 axi_arid;
@@ -107,7 +110,8 @@ module tb_crn_dma;
       .axi_rready         (axi_rready),
       .dma_log_valid      (rd_log_valid),
       .dma_log_event      (rd_log_event),
-      .log_dma_ready      (1'b1)
+      .log_dma_ready      (1'b1),
+      .dma_log_lost       (rd_log_lost)
   );
 
   crn_dma_wr u_wr (
@@ -121,6 +125,7 @@ module tb_crn_dma;
       .cl_dma_wr_data     (cl_dma_wr_data),
       .dma_cl_wr_rsp_valid(dma_cl_wr_rsp_valid),
       .dma_cl_wr_rsp_error(dma_cl_wr_rsp_error),
+      .dma_cl_wr_rsp_ecc  (dma_cl_wr_rsp_ecc),
       .axi_awid           (axi_awid),
       .axi_awaddr         (axi_awaddr),
       .axi_awlen          (axi_awlen),
@@ -141,7 +146,8 @@ module tb_crn_dma;
       .axi_bready         (axi_bready),
       .dma_log_valid      (wr_log_valid),
       .dma_log_event      (wr_log_event),
-      .log_dma_ready      (1'b1)
+      .log_dma_ready      (1'b1),
+      .dma_log_lost       (wr_log_lost)
   );
 
   crn_axi_mem_model u_mem (
@@ -194,6 +200,7 @@ module tb_crn_dma;
     logic [AXI_ADDR_W-1:0] addr;
     int                    beats;
     logic                  error;
+    logic                  ecc;
   } wr_expect_t;
 
   rd_expect_t rd_expect[RD_CLIENTS][$];
@@ -218,6 +225,13 @@ module tb_crn_dma;
   int log_corrected = 0;
   int log_uncorr = 0;
   int log_other = 0;
+  int wr_log_corrected = 0;
+  int wr_log_uncorr = 0;
+  int wr_log_other = 0;
+  int log_lost = 0;
+  int wr_requests_posted = WR_JOBS;
+  int wr_ecc_responses = 0;
+  int wr_ecc_mismatch = 0;
   int passed = 0;
   int failed = 0;
 
@@ -329,6 +343,7 @@ module tb_crn_dma;
       entry.addr  = addr;
       entry.beats = beats;
       entry.error = 1'b0;
+      entry.ecc   = 1'b0;
       for (int k = 0; k < beats; k++)
       if (addr_resp(addr + AXI_ADDR_W'(k * BEAT_BYTES)) != AXI_RESP_OKAY) entry.error = 1'b1;
       wr_expect[c].push_back(entry);
@@ -422,7 +437,13 @@ module tb_crn_dma;
                        dma_cl_wr_rsp_error[c], entry.error);
               wr_rsp_mismatch++;
             end
-            if (!entry.error) begin
+            if (dma_cl_wr_rsp_ecc[c]) wr_ecc_responses++;
+            if (dma_cl_wr_rsp_ecc[c] !== entry.ecc) begin
+              $display("ERROR write client %0d addr %h ECC flag %0d expected %0d", c, entry.addr,
+                       dma_cl_wr_rsp_ecc[c], entry.ecc);
+              wr_ecc_mismatch++;
+            end
+            if (!entry.error && !entry.ecc) begin
               for (int k = 0; k < entry.beats; k++) begin
                 logic [AXI_ADDR_W-1:0] addr;
                 addr = entry.addr + AXI_ADDR_W'(k * BEAT_BYTES);
@@ -451,7 +472,14 @@ module tb_crn_dma;
       else if (rd_log_event.kind == FK_RAM_UNCORR && rd_log_event.source == MEM_STAGE) log_uncorr++;
       else log_other++;
     end
-    if (rst_n && wr_log_valid) log_other++;
+    if (rst_n && wr_log_valid) begin
+      if (wr_log_event.kind == FK_RAM_CORRECTED && wr_log_event.source == MEM_STAGE)
+        wr_log_corrected++;
+      else if (wr_log_event.kind == FK_RAM_UNCORR && wr_log_event.source == MEM_STAGE)
+        wr_log_uncorr++;
+      else wr_log_other++;
+    end
+    if (rst_n && (rd_log_lost != '0 || wr_log_lost)) log_lost++;
   end
 
   // Invert one bit of a return buffer word through the macro model
@@ -472,6 +500,58 @@ module tb_crn_dma;
     crn_macro_pkg::flip_id = -1;
   endtask
 
+  // Invert one bit of a write staging word through the macro model
+  task automatic flip_stage_bit(input int client, input int address, input int bit_index);
+    int ids[$];
+    string tile;
+    tile = $sformatf("u_wr.g_client[%0d].u_stage.g_macros.g_row[0].g_col[%0d]", client,
+                     bit_index / 64);
+    crn_macro_pkg::find_macros(tile, ids);
+    if (ids.size() != 1) begin
+      $display("ERROR no single macro for %s (%0d found)", tile, ids.size());
+      return;
+    end
+    crn_macro_pkg::flip_id = ids[0];
+    crn_macro_pkg::flip_addr = address;
+    crn_macro_pkg::flip_bit_index = bit_index % 64;
+    @(negedge clk);
+    crn_macro_pkg::flip_id = -1;
+  endtask
+
+  // Post one write request and the first part of its beats, so that the burst waits in staging
+  task automatic stage_write(input int c, input logic [AXI_ADDR_W-1:0] addr, input int beats,
+                             input int send, input logic ecc, output int stage_base);
+    wr_expect_t entry;
+    entry.addr  = addr;
+    entry.beats = beats;
+    entry.error = 1'b0;
+    entry.ecc   = ecc;
+    wr_expect[c].push_back(entry);
+    stage_base = int'(c == 0 ? u_wr.g_client[0].stage_wr_ptr : u_wr.g_client[1].stage_wr_ptr);
+    cl_dma_wr_req_valid[c] = 1'b1;
+    cl_dma_wr_req[c].addr = addr;
+    cl_dma_wr_req[c].beats = BEATS_W'(beats);
+    while (!dma_cl_wr_req_ready[c]) @(negedge clk);
+    @(negedge clk);
+    cl_dma_wr_req_valid[c] = 1'b0;
+    send_beats(c, addr, 0, send);
+  endtask
+
+  // Send beats first to last of a request, remembering what memory should hold
+  task automatic send_beats(input int c, input logic [AXI_ADDR_W-1:0] addr, input int first,
+                            input int last);
+    for (int k = first; k < last; k++) begin
+      logic [AXI_DATA_W-1:0] data;
+      for (int w = 0; w < AXI_DATA_W / 32; w++) data[32*w+:32] = $urandom;
+      cl_dma_wr_valid[c] = 1'b1;
+      cl_dma_wr_data[c]  = data;
+      while (!dma_cl_wr_ready[c]) @(negedge clk);
+      @(negedge clk);
+      cl_dma_wr_valid[c] = 1'b0;
+      written[addr+AXI_ADDR_W'(k*BEAT_BYTES)] = data;
+    end
+  endtask
+
   // Nothing moves while reset is asserted
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -483,6 +563,14 @@ module tb_crn_dma;
       end
     end
   end
+
+  // Phases picked with +phases=DIGITS, every phase by default
+  string phases = "2345";
+
+  function automatic bit run_phase(input int phase);
+    for (int i = 0; i < phases.len(); i++) if (phases[i] == 8'("0" + phase)) return 1'b1;
+    return 1'b0;
+  endfunction
 
   task automatic report(input string name, input bit ok, input string detail);
     if (ok) begin
@@ -500,6 +588,7 @@ module tb_crn_dma;
     int seed;
     if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     else void'($urandom(32'hd3a0_0001));
+    if ($value$plusargs("phases=%s", phases)) $display("Running phases %s only", phases);
     cl_dma_rd_req_valid = '0;
     cl_dma_wr_req_valid = '0;
     cl_dma_wr_valid = '0;
@@ -534,54 +623,59 @@ module tb_crn_dma;
     traffic_on = 1;
 
     // Reads from every client at once, with long latency so that many are in flight
-    $display("Phase 2: %0d read requests over %0d clients", RD_JOBS, RD_CLIENTS);
-    u_mem.latency_max = 200;
-    fork
-      read_client(0);
-      read_client(1);
-      read_client(2);
-      read_client(3);
-    join
-    cycles   = 0;
-    rd_total = 0;
-    while (cycles < TIMEOUT) begin
+    if (run_phase(2)) begin
+      $display("Phase 2: %0d read requests over %0d clients", RD_JOBS, RD_CLIENTS);
+      u_mem.latency_max = 200;
+      fork
+        read_client(0);
+        read_client(1);
+        read_client(2);
+        read_client(3);
+      join
+      cycles   = 0;
       rd_total = 0;
-      for (int c = 0; c < RD_CLIENTS; c++) rd_total += rd_requests_done[c];
-      if (rd_total == RD_JOBS) break;
-      @(negedge clk);
-      cycles++;
-      if (cycles % 20000 == 0) $display("  waiting for reads, %0d of %0d done", rd_total, RD_JOBS);
+      while (cycles < TIMEOUT) begin
+        rd_total = 0;
+        for (int c = 0; c < RD_CLIENTS; c++) rd_total += rd_requests_done[c];
+        if (rd_total == RD_JOBS) break;
+        @(negedge clk);
+        cycles++;
+        if (cycles % 20000 == 0)
+          $display("  waiting for reads, %0d of %0d done", rd_total, RD_JOBS);
+      end
+      $display(
+          "  %0d read beats checked, %0d with error, max %0d read bursts in flight, %0d interleaved",
+          rd_beats_checked, rd_error_beats, u_mem.reads_in_flight_max, u_mem.interleaved_returns);
     end
-    $display(
-        "  %0d read beats checked, %0d with error, max %0d read bursts in flight, %0d interleaved",
-        rd_beats_checked, rd_error_beats, u_mem.reads_in_flight_max, u_mem.interleaved_returns);
 
     // Writes from both clients, error ranges moved to the write region
-    $display("Phase 3: %0d write requests over %0d clients", WR_JOBS, WR_CLIENTS);
-    u_mem.slverr_base  = WR_SLVERR_BASE;
-    u_mem.slverr_limit = WR_SLVERR_BASE + ERR_SIZE;
-    u_mem.decerr_base  = WR_DECERR_BASE;
-    u_mem.decerr_limit = WR_DECERR_BASE + ERR_SIZE;
-    u_mem.latency_max  = 120;
-    fork
-      write_client(0);
-      write_client(1);
-    join
-    cycles = 0;
-    while (wr_requests_done < WR_JOBS && cycles < TIMEOUT) begin
-      @(negedge clk);
-      cycles++;
+    if (run_phase(3)) begin
+      $display("Phase 3: %0d write requests over %0d clients", WR_JOBS, WR_CLIENTS);
+      u_mem.slverr_base  = WR_SLVERR_BASE;
+      u_mem.slverr_limit = WR_SLVERR_BASE + ERR_SIZE;
+      u_mem.decerr_base  = WR_DECERR_BASE;
+      u_mem.decerr_limit = WR_DECERR_BASE + ERR_SIZE;
+      u_mem.latency_max  = 120;
+      fork
+        write_client(0);
+        write_client(1);
+      join
+      cycles = 0;
+      while (wr_requests_done < WR_JOBS && cycles < TIMEOUT) begin
+        @(negedge clk);
+        cycles++;
+      end
+      $display("  %0d write requests answered, %0d with error, max %0d write bursts in flight",
+               wr_requests_done, wr_error_responses, u_mem.writes_in_flight_max);
     end
-    $display("  %0d write requests answered, %0d with error, max %0d write bursts in flight",
-             wr_requests_done, wr_error_responses, u_mem.writes_in_flight_max);
     repeat (50) @(negedge clk);
 
     // Single and double flips in a return buffer held by a stalled client
-    $display("Phase 4: return buffer flips");
-    begin
+    if (run_phase(4)) begin
       int base;
       int done_before;
       logic [AXI_ADDR_W-1:0] addr;
+      $display("Phase 4: return buffer flips");
       u_mem.latency_max = 20;
       hold_client0 = 1;
       base = int'(u_rd.g_client[0].buf_wr_ptr);
@@ -622,34 +716,94 @@ module tb_crn_dma;
              ));
     end
 
+    // Single and double flips in write staging while a burst waits for its last beats
+    if (run_phase(5)) begin
+      int base_single;
+      int base_double;
+      int done_before;
+      logic [AXI_ADDR_W-1:0] addr_single;
+      logic [AXI_ADDR_W-1:0] addr_double;
+      logic [AXI_ADDR_W-1:0] addr_clean;
+      $display("Phase 5: write staging flips");
+      u_mem.latency_max = 20;
+      done_before = wr_requests_done;
+      wr_requests_posted += 3;
+      addr_single = WR_REGION + 48'h6_0000;
+      addr_double = WR_REGION + 48'h6_1000;
+      addr_clean  = WR_REGION + 48'h6_2000;
+
+      // Client 1 stages six of eight beats for each flipped request, client 0 writes alongside
+      stage_write(1, addr_single, 8, 6, 1'b0, base_single);
+      repeat (20) @(negedge clk);
+      flip_stage_bit(1, (base_single + 2) % 64, 3);
+      fork
+        send_beats(1, addr_single, 6, 8);
+        begin
+          int unused_base;
+          stage_write(0, addr_clean, 8, 8, 1'b0, unused_base);
+        end
+      join
+      stage_write(1, addr_double, 8, 6, 1'b1, base_double);
+      repeat (20) @(negedge clk);
+      flip_stage_bit(1, (base_double + 4) % 64, 75);
+      flip_stage_bit(1, (base_double + 4) % 64, 80);
+      send_beats(1, addr_double, 6, 8);
+      cycles = 0;
+      while (wr_requests_done < done_before + 3 && cycles < 2000) begin
+        @(negedge clk);
+        cycles++;
+      end
+      repeat (10) @(negedge clk);
+      report("stage_ecc",
+             wr_requests_done == done_before + 3 && wr_rsp_mismatch == 0 &&
+             wr_ecc_mismatch == 0 && wr_data_errors == 0 && wr_ecc_responses == 1 &&
+             wr_log_corrected == 1 && wr_log_uncorr == 1 && wr_log_other == 0 && log_lost == 0,
+             $sformatf(
+             "%0d corrected and %0d uncorrectable events logged, %0d other, %0d ECC responses",
+             wr_log_corrected,
+             wr_log_uncorr,
+             wr_log_other,
+             wr_ecc_responses
+             ));
+    end
+
     report("reset_quiet", reset_errors == 0, $sformatf(
            "%0d valid or ready seen in reset", reset_errors));
-    report("read_data", rd_total == RD_JOBS && rd_data_errors == 0, $sformatf(
-           "%0d of %0d requests, %0d beats, %0d data errors",
-           rd_total,
-           RD_JOBS,
-           rd_beats_checked,
-           rd_data_errors
-           ));
-    report("read_errors", rd_error_mismatch == 0 && rd_error_beats > 0, $sformatf(
-           "%0d error beats, %0d mismatches", rd_error_beats, rd_error_mismatch));
-    report("read_in_flight", u_mem.reads_in_flight_max == AXI_RD_OUTSTANDING, $sformatf(
-           "max %0d read bursts in flight, limit %0d", u_mem.reads_in_flight_max, AXI_RD_OUTSTANDING
-           ));
-    report("read_out_of_order", u_mem.interleaved_returns > 0, $sformatf(
-           "%0d returns switched ID inside a burst", u_mem.interleaved_returns));
-    report("write_data", wr_requests_done == WR_JOBS && wr_data_errors == 0, $sformatf(
-           "%0d of %0d requests, %0d data errors", wr_requests_done, WR_JOBS, wr_data_errors));
-    report("write_errors", wr_rsp_mismatch == 0 && wr_error_responses > 0, $sformatf(
-           "%0d error responses, %0d mismatches", wr_error_responses, wr_rsp_mismatch));
-    report("write_in_flight",
-           u_mem.writes_in_flight_max <= AXI_WR_OUTSTANDING &&
+    if (run_phase(2)) begin
+      report("read_data", rd_total == RD_JOBS && rd_data_errors == 0, $sformatf(
+             "%0d of %0d requests, %0d beats, %0d data errors",
+             rd_total,
+             RD_JOBS,
+             rd_beats_checked,
+             rd_data_errors
+             ));
+      report("read_errors", rd_error_mismatch == 0 && rd_error_beats > 0, $sformatf(
+             "%0d error beats, %0d mismatches", rd_error_beats, rd_error_mismatch));
+      report(
+          "read_in_flight", u_mem.reads_in_flight_max == AXI_RD_OUTSTANDING, $sformatf(
+          "max %0d read bursts in flight, limit %0d", u_mem.reads_in_flight_max, AXI_RD_OUTSTANDING
+          ));
+      report("read_out_of_order", u_mem.interleaved_returns > 0, $sformatf(
+             "%0d returns switched ID inside a burst", u_mem.interleaved_returns));
+    end
+    if (run_phase(3)) begin
+      report("write_data", wr_requests_done == wr_requests_posted && wr_data_errors == 0, $sformatf(
+             "%0d of %0d requests, %0d data errors",
+             wr_requests_done,
+             wr_requests_posted,
+             wr_data_errors
+             ));
+      report("write_errors", wr_rsp_mismatch == 0 && wr_error_responses > 0, $sformatf(
+             "%0d error responses, %0d mismatches", wr_error_responses, wr_rsp_mismatch));
+      report("write_in_flight",
+             u_mem.writes_in_flight_max <= AXI_WR_OUTSTANDING &&
            u_mem.writes_in_flight_max >= AXI_WR_OUTSTANDING / 2,
-           $sformatf(
-           "max %0d write bursts in flight, limit %0d",
-           u_mem.writes_in_flight_max,
-           AXI_WR_OUTSTANDING
-           ));
+             $sformatf(
+             "max %0d write bursts in flight, limit %0d",
+             u_mem.writes_in_flight_max,
+             AXI_WR_OUTSTANDING
+             ));
+    end
     report("axi_rules", u_mem.protocol_errors == 0, $sformatf(
            "%0d protocol errors seen by the memory", u_mem.protocol_errors));
 

@@ -78,6 +78,7 @@ module tb_crn_unload;
       .unld_dma_wr_data     (unld_dma_wr_data),
       .dma_unld_wr_rsp_valid(dma_unld_wr_rsp_valid),
       .dma_unld_wr_rsp_error(dma_unld_wr_rsp_error),
+      .dma_unld_wr_rsp_ecc  (1'b0),
       .unld_rob_valid       (unld_rob_valid),
       .unld_rob_index       (unld_rob_index),
       .unld_rob_rec         (unld_rob_rec),
@@ -129,6 +130,7 @@ module tb_crn_unload;
   int kills_done = 0;
   int kills_ignored = 0;
   int kill_filter = -1;
+  int only_case = -1;
 
   // Handshakes are sampled at the rising edge, and the testbench drives its
   // inputs at the falling edge
@@ -443,6 +445,7 @@ module tb_crn_unload;
     core = 0;
 
     if (!$value$plusargs("vectors=%s", path)) path = "unload_vectors.txt";
+    if ($value$plusargs("only=%d", only_case)) $display("Running case %0d only", only_case);
     if ($value$plusargs("kill=%d", kill_filter))
       $display("Running only the cases killed at point %0d", kill_filter);
     file = $fopen(path, "r");
@@ -505,6 +508,8 @@ module tb_crn_unload;
       ));
       for (int b = 0; b < exp_out_beats; b++) void'($fscanf(file, "%h\n", exp_out[b]));
       for (int b = 0; b < exp_save_beats; b++) void'($fscanf(file, "%h\n", exp_save[b]));
+
+      if (only_case >= 0 && case_index != only_case) continue;
 
       // Start the job
       requests.delete();
@@ -616,7 +621,7 @@ module tb_crn_unload;
 
     $display("%0d kills ended jobs, %0d came too late and the record was written", kills_done,
              kills_ignored);
-    if (kill_filter < 0 && kills_done == 0) begin
+    if (kill_filter < 0 && only_case < 0 && kills_done == 0) begin
       $display("FAIL no job was killed");
       failed++;
     end

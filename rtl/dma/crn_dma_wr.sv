@@ -24,6 +24,7 @@ module crn_dma_wr
     // One response per request
     output logic [CLIENTS-1:0] dma_cl_wr_rsp_valid,
     output logic [CLIENTS-1:0] dma_cl_wr_rsp_error,
+    output logic [CLIENTS-1:0] dma_cl_wr_rsp_ecc,
 
     // AXI4 write address
     output logic [  AXI_ID_W-1:0] axi_awid,
@@ -243,8 +244,9 @@ module crn_dma_wr
     logic                 burst_last_mem  [CLIENT_BURSTS];
     logic                 burst_ecc_mem   [CLIENT_BURSTS];
     logic                 b_take;
-    logic                 b_burst_error;
+    logic                 b_burst_ecc;
     logic                 rsp_error_acc;
+    logic                 rsp_ecc_acc;
 
     assign burst_fifo_full = (burst_issue_ptr[BURST_PTR_W] != burst_resp_ptr[BURST_PTR_W]) &&
         (burst_issue_ptr[BURST_PTR_W-1:0] == burst_resp_ptr[BURST_PTR_W-1:0]);
@@ -267,23 +269,28 @@ module crn_dma_wr
 
     // Answer the request after the B response of its last burst
     assign b_take = b_valid_s1 && (b_client_s1 == CLIENT_W'(c));
-    assign b_burst_error = b_error_s1 || burst_ecc_mem[burst_resp_ptr[BURST_PTR_W-1:0]];
+    assign b_burst_ecc = burst_ecc_mem[burst_resp_ptr[BURST_PTR_W-1:0]];
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         burst_resp_ptr         <= '0;
         rsp_error_acc          <= 1'b0;
+        rsp_ecc_acc            <= 1'b0;
         dma_cl_wr_rsp_valid[c] <= 1'b0;
         dma_cl_wr_rsp_error[c] <= 1'b0;
+        dma_cl_wr_rsp_ecc[c]   <= 1'b0;
       end else begin
         dma_cl_wr_rsp_valid[c] <= b_take && burst_last_mem[burst_resp_ptr[BURST_PTR_W-1:0]];
         if (b_take) begin
           burst_resp_ptr <= burst_resp_ptr + 1'b1;
           if (burst_last_mem[burst_resp_ptr[BURST_PTR_W-1:0]]) begin
             rsp_error_acc          <= 1'b0;
-            dma_cl_wr_rsp_error[c] <= rsp_error_acc || b_burst_error;
+            rsp_ecc_acc            <= 1'b0;
+            dma_cl_wr_rsp_error[c] <= rsp_error_acc || b_error_s1;
+            dma_cl_wr_rsp_ecc[c]   <= rsp_ecc_acc || b_burst_ecc;
           end else begin
-            rsp_error_acc <= rsp_error_acc || b_burst_error;
+            rsp_error_acc <= rsp_error_acc || b_error_s1;
+            rsp_ecc_acc   <= rsp_ecc_acc || b_burst_ecc;
           end
         end
       end
@@ -486,7 +493,7 @@ module crn_dma_wr
     if (w_valid_s1) w_data_s2 <= w_data_fixed;
   end
 
-  // An uncorrectable beat still goes out, and its burst answers with an error
+  // An uncorrectable beat still goes out, and its request answers with the ECC flag
   assign ecc_mark_valid  = w_valid_s2 && w_uncorr_s2;
   assign ecc_mark_client = w_client_s2;
   assign ecc_mark_slot   = w_slot_s2;

@@ -39,6 +39,7 @@ module crn_unload
     output logic     [AXI_DATA_W-1:0] unld_dma_wr_data,
     input  logic                      dma_unld_wr_rsp_valid,
     input  logic                      dma_unld_wr_rsp_error,
+    input  logic                      dma_unld_wr_rsp_ecc,
 
     // Reorder buffer write
     output logic                      unld_rob_valid,
@@ -112,6 +113,7 @@ module crn_unload
   logic                          crc_result_seen_q;
   logic                          field_ready_q;
   logic                          write_error_q;
+  logic                          write_ecc_q;
   logic          [RSP_CNT_W-1:0] rsp_pending_q;
   logic                          req_valid_q;
   logic                          good;
@@ -774,11 +776,17 @@ module crn_unload
     if (!rst_n) begin
       rsp_pending_q <= '0;
       write_error_q <= 1'b0;
+      write_ecc_q   <= 1'b0;
     end else begin
       if (req_take != dma_unld_wr_rsp_valid)
         rsp_pending_q <= req_take ? rsp_pending_q + 1'b1 : rsp_pending_q - 1'b1;
-      if (state_q == UL_SETUP) write_error_q <= 1'b0;
-      else if (dma_unld_wr_rsp_valid && dma_unld_wr_rsp_error) write_error_q <= 1'b1;
+      if (state_q == UL_SETUP) begin
+        write_error_q <= 1'b0;
+        write_ecc_q   <= 1'b0;
+      end else if (dma_unld_wr_rsp_valid) begin
+        if (dma_unld_wr_rsp_error) write_error_q <= 1'b1;
+        if (dma_unld_wr_rsp_ecc) write_ecc_q <= 1'b1;
+      end
     end
   end
 
@@ -792,6 +800,7 @@ module crn_unload
     else decode_status = ST_OK;
     if (core_fault_seen_q) status = ST_CORE_FAULT;
     else if (write_error_q) status = ST_DMA_WRITE_ERROR;
+    else if (write_ecc_q) status = ST_ECC_ERROR;
     else status = decode_status;
   end
 
