@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Build and run the control block testbench
+# Usage: dv/ctrl/run.sh [BUILD] [SEED] [+test=NAME]
 set -u
 build=${1:-build/ctrl}
 seed=${2:-1}
@@ -27,7 +28,7 @@ if ! verilator --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-INITIALDLY \
   exit 1
 fi
 echo "ctrl: running with seed $seed"
-"$build/obj/tb_crn_ctrl" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" | tee "$build/run.log"
+"$build/obj/tb_crn_ctrl" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" "${@:3}" | tee "$build/run.log"
 # An assertion stops the simulation before its result line
 if ! grep -qE '^[0-9]+ passed, [0-9]+ failed' "$build/run.log"; then
   echo "FAIL tb_crn_ctrl stopped early, see $build/run.log"

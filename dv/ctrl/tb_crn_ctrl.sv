@@ -1362,36 +1362,66 @@ module tb_crn_ctrl;
 
   initial begin
     int seed;
+    string only_test;
     tests_passed = 0;
     tests_failed = 0;
     cycle = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     idle_inputs();
-    do_reset();
-    test_reset_values();
-    do_reset();
-    test_register_access();
-    do_reset();
-    test_pool_window();
-    do_reset();
-    test_ring_basic();
-    do_reset();
-    test_abort();
-    do_reset();
-    test_dma_errors();
-    do_reset();
-    test_interrupts();
-    do_reset();
-    test_fault_log();
-    do_reset();
-    test_all_rings();
-    do_reset();
-    test_index_wrap();
-    do_reset();
-    test_abort_restart();
-    do_reset();
-    test_reset_traffic();
+    if (!$value$plusargs("test=%s", only_test)) only_test = "";
+    if (only_test == "" || only_test == "reset_values") begin
+      do_reset();
+      test_reset_values();
+    end
+    if (only_test == "" || only_test == "register_access") begin
+      do_reset();
+      test_register_access();
+    end
+    if (only_test == "" || only_test == "pool_window") begin
+      do_reset();
+      test_pool_window();
+    end
+    if (only_test == "" || only_test == "ring_basic") begin
+      do_reset();
+      test_ring_basic();
+    end
+    if (only_test == "" || only_test == "abort") begin
+      do_reset();
+      test_abort();
+    end
+    if (only_test == "" || only_test == "dma_errors") begin
+      do_reset();
+      test_dma_errors();
+    end
+    if (only_test == "" || only_test == "interrupts") begin
+      do_reset();
+      test_interrupts();
+    end
+    if (only_test == "" || only_test == "fault_log") begin
+      do_reset();
+      test_fault_log();
+    end
+    if (only_test == "" || only_test == "all_rings") begin
+      do_reset();
+      test_all_rings();
+    end
+    if (only_test == "" || only_test == "index_wrap") begin
+      do_reset();
+      test_index_wrap();
+    end
+    if (only_test == "" || only_test == "abort_restart") begin
+      do_reset();
+      test_abort_restart();
+    end
+    if (only_test == "" || only_test == "reset_traffic") begin
+      do_reset();
+      test_reset_traffic();
+    end
+    if (tests_passed + tests_failed == 0) begin
+      $display("FAIL no test named %s", only_test);
+      tests_failed++;
+    end
     $display("%0d passed, %0d failed", tests_passed, tests_failed);
     $finish;
   end

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Build and run the DMA engine testbench
+# Usage: dv/dma/run.sh [BUILD] [SEED] [+phases=DIGITS]
 set -u
 build=${1:-build}/dma
 seed=${2:-1}
@@ -20,5 +21,5 @@ if ! verilator --binary --timing --assert -Wall -j 0 --x-assign unique --x-initi
   exit 1
 fi
 echo "dma: running seed $seed"
-"$build/obj/Vtb_crn_dma" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" | tee "$build/run.log"
+"$build/obj/Vtb_crn_dma" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" "${@:3}" | tee "$build/run.log"
 grep -q "^PASS tb_crn_dma" "$build/run.log"

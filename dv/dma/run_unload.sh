@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
 # Build and run the unload unit testbench
+# Usage: dv/dma/run_unload.sh [BUILD] [SEED] [+only=CASE] [+kill=POINT]
 set -u
 build=${1:-build}/unload
 seed=${2:-1}
@@ -21,5 +22,5 @@ if ! verilator --binary --timing --assert -Wall -j 0 --x-assign unique --x-initi
 fi
 echo "unload: running seed $seed"
 "$build/obj/Vtb_crn_unload" +verilator+rand+reset+2 +verilator+seed+"$seed" \
-  +vectors="$build/unload_vectors.txt" | tee "$build/run.log"
+  +vectors="$build/unload_vectors.txt" "${@:3}" | tee "$build/run.log"
 grep -q "^PASS tb_crn_unload" "$build/run.log"

@@ -102,10 +102,10 @@ module crn_ctrl
     output logic [           23:0] regs_disp_watchdog,
 
     // Line drops and fault events
-    input  logic         [      NUM_RINGS-1:0] ingr_regs_drop,
-    input  logic         [NUM_LOG_SOURCES-1:0] log_src_valid,
-    input  fault_event_t [NUM_LOG_SOURCES-1:0] log_src_event,
-    output logic         [NUM_LOG_SOURCES-1:0] log_src_ready,
+    input  logic         [      NUM_RINGS-1:0]                 ingr_regs_drop,
+    input  logic         [NUM_LOG_SOURCES-1:0]                 log_src_valid,
+    input  fault_event_t [NUM_LOG_SOURCES-1:0]                 log_src_event,
+    output logic         [NUM_LOG_SOURCES-1:0]                 log_src_ready,
     input  logic         [NUM_LOG_SOURCES-1:0][LOG_LOST_W-1:0] log_src_lost
 );
 
@@ -154,7 +154,7 @@ module crn_ctrl
   logic                                           regs_log_clear_overflow;
   logic         [LOG_COUNT_W-1:0]                 log_regs_count;
   logic                                           log_regs_overflow;
-  logic         [             15:0]                 log_regs_lost;
+  logic         [           15:0]                 log_regs_lost;
   logic         [    STAMP_W-1:0]                 log_regs_stamp;
   fault_event_t                                   log_regs_fault;
   logic                                           log_irq_logged;

@@ -24,13 +24,13 @@ module crn_fault_log
     input logic [NUM_SOURCES-1:0][LOST_W-1:0] log_src_lost,
 
     // Register side
-    input  logic                       regs_log_pop,
-    input  logic                       regs_log_clear_overflow,
-    output logic         [COUNT_W-1:0] log_regs_count,
-    output logic                       log_regs_overflow,
-    output logic  [LOST_COUNT_W-1:0]   log_regs_lost,
-    output logic         [STAMP_W-1:0] log_regs_stamp,
-    output fault_event_t               log_regs_fault,
+    input  logic                            regs_log_pop,
+    input  logic                            regs_log_clear_overflow,
+    output logic         [     COUNT_W-1:0] log_regs_count,
+    output logic                            log_regs_overflow,
+    output logic         [LOST_COUNT_W-1:0] log_regs_lost,
+    output logic         [     STAMP_W-1:0] log_regs_stamp,
+    output fault_event_t                    log_regs_fault,
 
     // Interrupt
     output logic log_irq_logged
@@ -41,23 +41,23 @@ module crn_fault_log
     fault_event_t       fault;
   } log_rec_t;
 
-  logic         [    STAMP_W-1:0] stamp_q;
-  log_rec_t     [      DEPTH-1:0] store_q;
-  logic         [      PTR_W-1:0] rd_ptr_q;
-  logic         [      PTR_W-1:0] wr_ptr_q;
-  logic         [    COUNT_W-1:0] count_q;
-  logic                           overflow_q;
-  logic                           logged_q;
+  logic         [     STAMP_W-1:0] stamp_q;
+  log_rec_t     [       DEPTH-1:0] store_q;
+  logic         [       PTR_W-1:0] rd_ptr_q;
+  logic         [       PTR_W-1:0] wr_ptr_q;
+  logic         [     COUNT_W-1:0] count_q;
+  logic                            overflow_q;
+  logic                            logged_q;
 
-  logic         [NUM_SOURCES-1:0] grant;
-  logic                           take;
-  fault_event_t                   take_event;
-  logic                           pop;
-  logic                           push;
-  logic                           drop;
-  logic         [ LOST_SUM_W-1:0] lost_sum;
-  logic         [ LOST_SUM_W-1:0] lost_sum_s1;
-  logic         [ LOST_COUNT_W:0] lost_next;
+  logic         [ NUM_SOURCES-1:0] grant;
+  logic                            take;
+  fault_event_t                    take_event;
+  logic                            pop;
+  logic                            push;
+  logic                            drop;
+  logic         [  LOST_SUM_W-1:0] lost_sum;
+  logic         [  LOST_SUM_W-1:0] lost_sum_s1;
+  logic         [  LOST_COUNT_W:0] lost_next;
   logic         [LOST_COUNT_W-1:0] lost_q;
 
   // Count cycles since reset
@@ -123,7 +123,8 @@ module crn_fault_log
     end else begin
       lost_sum_s1 <= lost_sum;
       if (regs_log_clear_overflow) lost_q <= '0;
-      else if (lost_sum_s1 != '0) lost_q <= lost_next[LOST_COUNT_W] ? '1 : lost_next[LOST_COUNT_W-1:0];
+      else if (lost_sum_s1 != '0)
+        lost_q <= lost_next[LOST_COUNT_W] ? '1 : lost_next[LOST_COUNT_W-1:0];
     end
   end
 

@@ -74,7 +74,7 @@ module crn_regs
     output logic                           regs_log_clear_overflow,
     input  logic         [LOG_COUNT_W-1:0] log_regs_count,
     input  logic                           log_regs_overflow,
-    input  logic         [             15:0] log_regs_lost,
+    input  logic         [           15:0] log_regs_lost,
     input  logic         [    STAMP_W-1:0] log_regs_stamp,
     input  fault_event_t                   log_regs_fault,
 

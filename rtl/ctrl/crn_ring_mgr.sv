@@ -257,7 +257,7 @@ module crn_ring_mgr
     end
 
     assign ring_desc_valid[r] = running[r] && (held_q[r] != '0);
-    assign ring_aborting[r]   = (state_q[r] == RING_STOPPING) && abort_q[r];
+    assign ring_aborting[r] = (state_q[r] == RING_STOPPING) && abort_q[r];
 
     // Posted means PRODUCER is ahead of CONSUMER, whether or not the fetch has returned
     assign ring_desc_posted[r] = running[r] && (producer_q[r] != consumer_q[r]);

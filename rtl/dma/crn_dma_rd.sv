@@ -41,7 +41,7 @@ module crn_dma_rd
     output logic                  axi_rready,
 
     // Return buffer ECC events
-    output logic         dma_log_valid,
+    output logic               dma_log_valid,
     output fault_event_t       dma_log_event,
     input  logic               log_dma_ready,
     output logic         [2:0] dma_log_lost

@@ -34,15 +34,15 @@ module crn_ingress
     output cpl_rec_t                                  ingr_rob_rec,
 
     // Dispatcher
-    input  logic                      disp_ingr_in_service,
-    output logic                      ingr_disp_req_valid,
-    output job_t                      ingr_disp_req_job,
-    input  logic                      disp_ingr_rsp_valid,
-    input  status_e                   disp_ingr_rsp_status,
-    input  code_params_t              disp_ingr_rsp_code,
-    input  logic         [CORE_W-1:0] disp_ingr_rsp_core,
-    input  logic [    CHAN_SEL_W-1:0] disp_ingr_rsp_buffer,
-    output logic                      ingr_disp_loaded,
+    input  logic                          disp_ingr_in_service,
+    output logic                          ingr_disp_req_valid,
+    output job_t                          ingr_disp_req_job,
+    input  logic                          disp_ingr_rsp_valid,
+    input  status_e                       disp_ingr_rsp_status,
+    input  code_params_t                  disp_ingr_rsp_code,
+    input  logic         [    CORE_W-1:0] disp_ingr_rsp_core,
+    input  logic         [CHAN_SEL_W-1:0] disp_ingr_rsp_buffer,
+    output logic                          ingr_disp_loaded,
 
     // Load bus source
     output logic       ingr_disp_load_valid,
@@ -155,9 +155,14 @@ module crn_ingress
     end
   end
 
-  // Frame ring and job
+  // Ring of the frame, from its first beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ring_q <= '0;
+    else if (state_q == IN_IDLE) ring_q <= rx_tdest;
+  end
+
+  // Frame job
   always_ff @(posedge clk) begin
-    if (state_q == IN_IDLE) ring_q <= rx_tdest;
     if (state_q == IN_CHECK && accept) begin
       job_q      <= ring_desc_job[ring_q];
       job_q.slot <= rob_tail_slot[ring_q];
