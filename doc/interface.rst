@@ -453,7 +453,7 @@ WO (reads return 0).
      - LOG_STATUS
      - RO
      - 0
-     - [4:0] records held, [8] overflow
+     - [4:0] records held, [8] overflow, [31:16] events lost, saturating
    * - 0x0044
      - LOG_DATA0
      - RO
@@ -479,7 +479,7 @@ WO (reads return 0).
      - LOG_POP
      - WO
      -
-     - [0] remove the oldest record, [1] clear overflow
+     - [0] remove the oldest record, [1] clear overflow and events lost
    * - 0x0060
      - STATS_SNAP
      - WO
@@ -989,6 +989,16 @@ error marks the lanes of its 64-bit slice as erased, is logged, and the decode
 continues. A single error in a code entry or a shared RAM word is corrected,
 written back and logged. A double error in a code entry completes the job with
 CODE_ECC_ERROR, and in a shared RAM with ECC_ERROR.
+
+Every fault event goes to the fault log, which holds 16 records and takes one
+event per cycle, the lowest source first. Each core has its own queue of four
+events in front of the log, so a core can report an event every cycle while
+other sources are logged. An event is lost only when the log is full, when a
+core's queue is full, or when a DMA engine finds a second buffer error
+before its first is logged. Each lost event increments LOG_STATUS[31:16] and
+sets LOG_STATUS[8], both of which LOG_POP[1] clears. IRQ_STATUS[16] is set for
+lost events as well. Events that the code store and the reorder buffer drop
+when their own queues are full are not yet counted.
 
 A core runs a re-decode before the other frame already loaded in its buffers.
 One spare channel buffer, used only by re-decode and move copies, guarantees

@@ -250,6 +250,45 @@ of its last burst, with ``error`` set if any burst had SLVERR or DECERR.
      - out, out
      - one pulse per request
 
+Unload unit
+-----------
+
+``crn_unload`` takes one ``unld_job_t`` at a time from the dispatcher, starts
+the core's column stream, packs the output beats and writes them through
+``WR_DATA``, optionally writes a saved copy in a second pass, and writes the
+completion record into the reorder buffer. It then releases the core with
+``unld_core_release`` and pulses ``unld_disp_done``.
+
+The dispatcher can end the job being unloaded with a kill, for example on an
+abort or a watchdog expiry during the unload.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``disp_unld_kill``
+     - in
+     - pulse, end the job being unloaded
+   * - ``unld_disp_killed``
+     - out
+     - pulse, the killed job has ended and the unit is idle
+
+A kill takes effect from the cycle the job is accepted until the cycle before
+its record is taken. A kill in the cycle the record is taken, or while the
+unit is idle, is ignored, and the job ends with ``unld_disp_done`` as usual.
+From the kill cycle on, ``unld_core_ready`` is low, so no further column is
+taken. Columns already in the packing pipeline drain into the output queue.
+Every write request already issued, including one still waiting for
+``dma_unld_wr_req_ready``, gets exactly its beats, the missing ones as zero
+beats, and the unit waits for every write response. It then releases the core
+and pulses ``unld_disp_killed`` in the same cycle, writes no record, and is
+ready for the next job in the following cycle. A write error seen after a
+kill is discarded. The time from the kill to ``unld_disp_killed`` is bounded by
+the write path, at most the beats still owed (up to 2 n_b plus the output
+beats) plus the write response latency.
+
 Control and rings
 -----------------
 
@@ -258,7 +297,20 @@ per ring. It offers the oldest as ``ring_desc_valid[r]`` with
 ``ring_desc_job[r]`` (a ``job_t`` whose ``slot`` is not yet filled) and pops it
 on ``desc_ring_pop[r]``. Popping consumes the descriptor and moves the
 consumer index. It also drives ``ring_type[r]``, ``ring_accepting[r]`` (running
-and not aborting) and ``ring_aborting[r]``.
+and not aborting) and ``ring_aborting[r]``. ``ring_desc_posted[r]`` is high
+while the ring runs and PRODUCER differs from CONSUMER. A line frame that
+finds ``ring_desc_posted`` high and ``ring_desc_valid`` low waits in the
+ingress state ``IN_FETCH`` with ``rx_tready`` low, and is judged again once
+the descriptor arrives or the ring stops accepting.
+
+A fetch is granted in rotation among running rings that have a posted
+descriptor not yet fetched and room in their two-entry buffer. The request is
+formed over three cycles, and up to eight fetches can be outstanding. An empty
+buffer fetches two descriptors in one burst when they are contiguous in the
+ring. After a pop the ring refills one descriptor, so a
+line stream whose frames are at least L + 40 beats long, for an AXI read
+latency of L cycles, never waits on a fetch. Use case 1 frames are about 500
+beats long.
 
 The reorder buffer offers retirements to the completion queues as
 ``rob_cq_valid`` with ``rob_cq_ring``, ``rob_cq_rec`` and ``rob_cq_discard``
@@ -342,5 +394,11 @@ frees the job's channel buffer. The fault log sources are, in order, the
 dispatcher, one per core, the code store, the DMA read engine, the DMA write
 engine and the reorder buffer.
 
-A core's ``core_log_valid`` has no ready, so the top holds one event per core
-until the fault log takes it.
+A core's ``core_log_valid`` has no ready. The top places a ``crn_log_hold``
+queue of four events in front of each core's log source, and the queue
+reports an event it cannot hold on ``hold_log_lost``. Each log source also has
+a ``log_src_lost`` count (3 bits) of events it dropped in the cycle. The fault
+log adds these counts, one cycle later, into the 16-bit saturating count read
+in LOG_STATUS[31:16]. The DMA read engine reports the buffer errors of other
+clients that meet a logged one, and the DMA write engine reports a staging
+error that meets a pending one.
