@@ -34,6 +34,9 @@ def random_code(rng, index):
         k = (nb - mb) * z
         n = nb * z
         crc = rng.random() < 0.6
+        if index == 4:
+            # Every information bit shortened, so the output is empty
+            return Code(name=f"case{index}", z=z, nb=nb, mb=mb, layers=[], s=k, p=0, crc=False)
         if crc and k < 40:
             continue
         if crc:

@@ -296,18 +296,23 @@ module tb_crn_unload;
                               input logic [AXI_ADDR_W-1:0] addr_save);
     int want_requests;
     int errors;
-    want_requests = (exp_save_beats > 0) ? 2 : 1;
+    int save_request;
+    // An empty output is not requested
+    want_requests = int'(exp_out_beats > 0) + int'(exp_save_beats > 0);
+    save_request  = int'(exp_out_beats > 0);
     if (requests.size() != want_requests) begin
       $display("ERROR case %0d made %0d write requests, expected %0d", case_index, requests.size(),
                want_requests);
       case_errors++;
       return;
     end
-    expect_field("output address", longint'(requests[0].addr), longint'(addr_out));
-    expect_field("output beats", longint'(requests[0].beats), exp_out_beats);
-    if (want_requests == 2) begin
-      expect_field("save address", longint'(requests[1].addr), longint'(addr_save));
-      expect_field("save beats", longint'(requests[1].beats), exp_save_beats);
+    if (exp_out_beats > 0) begin
+      expect_field("output address", longint'(requests[0].addr), longint'(addr_out));
+      expect_field("output beats", longint'(requests[0].beats), exp_out_beats);
+    end
+    if (exp_save_beats > 0) begin
+      expect_field("save address", longint'(requests[save_request].addr), longint'(addr_save));
+      expect_field("save beats", longint'(requests[save_request].beats), exp_save_beats);
     end
     expect_field("beats written", beats_seen.size(), exp_out_beats + exp_save_beats);
     errors = 0;

@@ -748,7 +748,8 @@ module crn_unload
       !unld_dma_wr_valid;
   assign unld_disp_killed = kill_finish;
 
-  // Write requests, output at the start and the saved copy after the decision
+  // Write requests, output at the start and the saved copy after the decision. An empty output is
+  // not requested, because the write client takes no request of zero beats.
   logic req_take;
 
   assign req_take = unld_dma_wr_req_valid && dma_unld_wr_req_ready;
@@ -759,7 +760,7 @@ module crn_unload
       req_valid_q     <= 1'b0;
       unld_dma_wr_req <= '0;
     end else if (state_q == UL_START) begin
-      req_valid_q           <= 1'b1;
+      req_valid_q           <= len_q.out_beats != '0;
       unld_dma_wr_req.addr  <= job_q.job.desc.addr_out[AXI_ADDR_W-1:0];
       unld_dma_wr_req.beats <= len_q.out_beats;
     end else if (state_q == UL_SAVE_START) begin
