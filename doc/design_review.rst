@@ -143,7 +143,9 @@ list in the README repeats them.
        SECDED, corrects on read and logs. A double error gives ECC_ERROR.
      - Built for the reorder buffer and the DMA return and staging buffers.
        The DMA testbench flips return-buffer bits (corrected, and a double
-       error reported). Top-level test ``rob_flip`` flips a bit of a held
+       error reported) and write-staging bits during a write (corrected and
+       logged, and a double error answered with the ECC flag that completes
+       the job ECC_ERROR). Top-level test ``rob_flip`` flips a bit of a held
        DECODE_FAIL record: every completion matches the model and the fault
        log holds the corrected error.
    * - LR-3

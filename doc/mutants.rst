@@ -219,8 +219,9 @@ tests (``dv/dma/run.sh``, ``dv/dma/run_unload.sh``, ``dv/ctrl/run.sh`` and
      - killed
      - assertion ``ar_page`` in the read engine checker
    * - M17
-     - survived
-     - see below
+     - killed
+     - DMA check ``stage_ecc`` sees no ECC flag on the request whose staged
+       beat had a double error (``MUTANT_IDS=M17 scripts/mutants.sh``)
    * - M18
      - killed
      - assertion ``data_stable`` in the read engine checker
@@ -249,12 +250,10 @@ tests (``dv/dma/run.sh``, ``dv/dma/run_unload.sh``, ``dv/ctrl/run.sh`` and
 Survivors
 ---------
 
-M17 survives. It marks an uncorrectable staging-buffer ECC error on the
-burst slots of every other client of the write engine instead of its own.
-It is not equivalent, because the error then reaches the wrong requester, but
-the DMA testbench never injects a staging-buffer ECC error during a write. A
-new test is needed that flips a staging bit under one client while another
-client writes and checks which response carries the error.
+M17 survived the first run because no test injected a staging-buffer error
+during a write. The DMA testbench now flips one bit and then two bits of a
+beat staged for client 1 while client 0 writes alongside (phase 5,
+``stage_ecc``), and the mutant is killed.
 
 M26 to M30 are dispatcher lines: two answers to the ingress, the watchdog
 fault event, the kill on abort or watchdog, and the fault-limit compare. The

@@ -142,9 +142,7 @@ as KNOWN by `make test`.
   not proved.
 - The top-level testbench stops at its cycle watchdog without reading DROPS,
   so a drop shows only through the jobs that follow it.
-- Mutants: M17 (DMA write engine marks a staging ECC error on the wrong
-  client) survives, because no test injects a staging error during a write.
-  M26 to M30 (dispatcher lines) survive or time out against the receive-path
+- Mutants: M26 to M30 (dispatcher lines) survive or time out against the receive-path
   unit tests, which do not reach those branches, and M29 ends on the
   wall-clock limit because the receive-path abort test has no cycle watchdog.
   These need new tests. Mutant runs are outside CI in this release, because
@@ -163,10 +161,14 @@ as KNOWN by `make test`.
   has been laid out, and the gate-level test of a synthesized netlist has not
   been run. One 256-lane core synthesizes to 358,910 cells, well above the
   architecture's estimate of 110,000 to 150,000.
-- A core's fault log output has no ready, so the top holds one event per
-  core, and a second event that arrives while one is held is lost.
-- The unload unit waits for the core's unload-done pulse and does not handle
-  a kill in the middle of an unload.
+- The code store and the reorder buffer drop a fault event when their own
+  log queue is full or an event is pending, and they have no loss output, so
+  LOG_STATUS[31:16] does not count those losses.
+- The dispatcher does not drive the unload unit's kill yet (`disp_unld_kill`
+  is tied low), so an abort or watchdog expiry during an unload waits for the
+  unload to end.
+- `rtl/rx/crn_unload.sv` holds about 700 lines of logic, above the 600-line
+  guide for splitting a file.
 - Each DMA read client has a 64-beat return buffer, so a long memory latency
   limits a frame read to 64 beats per round trip.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
