@@ -19,9 +19,11 @@ Unit ownership
    * - unit
      - modules
    * - control
-     - ``crn_regs``, ``crn_ring_mgr``, ``crn_cq``, ``crn_irq``, ``crn_fault_log``
+     - ``crn_regs``, ``crn_ring_mgr``, ``crn_cq``, ``crn_irq``, ``crn_fault_log``,
+       ``crn_log_hold``
    * - DMA engine and unload
-     - ``crn_dma_rd``, ``crn_dma_wr``, ``crn_unload``, ``crn_crc32``
+     - ``crn_dma_rd``, ``crn_dma_wr``, ``crn_unload``, ``crn_unload_pack``,
+       ``crn_crc32``
    * - code memory
      - ``crn_code_store``, ``crn_code_table``, ``crn_code_check``,
        ``crn_secded_enc``, ``crn_secded_dec``
@@ -257,7 +259,10 @@ Unload unit
 the core's column stream, packs the output beats and writes them through
 ``WR_DATA``, optionally writes a saved copy in a second pass, and writes the
 completion record into the reorder buffer. It then releases the core with
-``unld_core_release`` and pulses ``unld_disp_done``.
+``unld_core_release`` and pulses ``unld_disp_done``. The six-stage pipeline
+that clips, shifts and counts each column is placed in ``crn_unload_pack``.
+An empty output (every information bit shortened, no CRC, information only)
+is not requested from the write client.
 
 The dispatcher can end the job being unloaded with a kill, for example on an
 abort or a watchdog expiry during the unload.

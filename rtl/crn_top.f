@@ -33,6 +33,7 @@ rtl/rx/crn_ingress.sv
 rtl/rx/crn_mem_src.sv
 rtl/rx/crn_rob.sv
 rtl/rx/crn_unload.sv
+rtl/rx/crn_unload_pack.sv
 rtl/rx/crn_watchdog.sv
 rtl/tx/crn_tx_reject.sv
 rtl/crn_top.sv

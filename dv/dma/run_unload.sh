@@ -14,7 +14,7 @@ echo "unload: building"
 if ! verilator --binary --timing --assert -Wall -j 0 --x-assign unique --x-initial unique \
     --timescale 1ns/1ps --top-module tb_crn_unload --Mdir "$build/obj" \
     rtl/lint/waivers.vlt dv/dma/waivers.vlt \
-    rtl/crn_pkg.sv rtl/rx/crn_crc32.sv rtl/rx/crn_unload.sv dv/chk/crn_unload_chk.sv \
+    rtl/crn_pkg.sv rtl/rx/crn_crc32.sv rtl/rx/crn_unload.sv rtl/rx/crn_unload_pack.sv dv/chk/crn_unload_chk.sv \
     dv/dma/tb_crn_unload.sv >"$build/build.log" 2>&1; then
   grep -E "%(Error|Warning)" "$build/build.log" | head -30
   echo "FAIL tb_crn_unload (build)"

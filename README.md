@@ -167,8 +167,6 @@ as KNOWN by `make test`.
 - The dispatcher does not drive the unload unit's kill yet (`disp_unld_kill`
   is tied low), so an abort or watchdog expiry during an unload waits for the
   unload to end.
-- `rtl/rx/crn_unload.sv` holds about 700 lines of logic, above the 600-line
-  guide for splitting a file.
 - Each DMA read client has a 64-beat return buffer, so a long memory latency
   limits a frame read to 64 beats per round trip.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
