@@ -992,9 +992,13 @@ written back and logged. A double error in a code entry completes the job with
 CODE_ECC_ERROR, and in a shared RAM with ECC_ERROR.
 
 Every fault event goes to the fault log, which holds 16 records and takes one
-event per cycle, the lowest source first. Each core has its own queue of four
-events in front of the log, so a core can report an event every cycle while
-other sources are logged. An event is lost only when the log is full, when a
+event per cycle. Events waiting in the same cycle are taken in this source
+order: the dispatcher, cores 0 to 3, the code store, the DMA read engine, the
+DMA write engine and the reorder buffer. A record is stamped with the cycle it
+enters the log, so stamps never decrease, and a record can be stamped later
+than the fault it reports. Each core has its own queue of four events in front
+of the log, so a core can report an event every cycle while other sources are
+logged. An event is lost only when the log is full, when a
 core's queue is full, or when a DMA engine finds a second buffer error
 before its first is logged. Each lost event increments LOG_STATUS[31:16] and
 sets LOG_STATUS[8], both of which LOG_POP[1] clears. IRQ_STATUS[16] is set for

@@ -52,6 +52,7 @@ module crn_unload
     output logic [CORE_W-1:0] unld_disp_core
 );
 
+  localparam int SEL_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
   localparam int BEAT_W = AXI_DATA_W;
   localparam int WIDE_W = 2 * BEAT_W;
   localparam int FILL_W = $clog2(BEAT_W);
@@ -218,8 +219,10 @@ module crn_unload
 
   // Core handshakes
   logic [CORE_W-1:0] core_sel;
+  logic [ SEL_W-1:0] core_index;
 
-  assign core_sel = job_q.core;
+  assign core_sel   = job_q.core;
+  assign core_index = SEL_W'(job_q.core);
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     assign unld_core_start[c] = ((state_q == UL_START) || (state_q == UL_SAVE_START)) &&
@@ -237,8 +240,8 @@ module crn_unload
       core_done_seen_q  <= 1'b0;
       core_fault_seen_q <= 1'b0;
     end else begin
-      if (core_disp_unld_done[core_sel]) core_done_seen_q <= 1'b1;
-      if (core_disp_unld_fault[core_sel]) core_fault_seen_q <= 1'b1;
+      if (core_disp_unld_done[core_index]) core_done_seen_q <= 1'b1;
+      if (core_disp_unld_fault[core_index]) core_fault_seen_q <= 1'b1;
     end
   end
 
@@ -268,7 +271,7 @@ module crn_unload
         (core_sel == CORE_W'(c));
   end
 
-  assign col_take = core_unld_valid[core_sel] && unld_core_ready[core_sel];
+  assign col_take = core_unld_valid[core_index] && unld_core_ready[core_index];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -304,9 +307,9 @@ module crn_unload
       .unld_pack_sent_end     (len_q.sent_end),
       .unld_pack_take         (col_take),
       .unld_pack_last         (col_count_q == job_q.code.n_b - 1'b1),
-      .unld_pack_dec          (core_unld_dec[core_sel]),
-      .unld_pack_hard         (core_unld_hard[core_sel]),
-      .unld_pack_erase        (core_unld_erase[core_sel]),
+      .unld_pack_dec          (core_unld_dec[core_index]),
+      .unld_pack_hard         (core_unld_hard[core_index]),
+      .unld_pack_erase        (core_unld_erase[core_index]),
       .pack_unld_valid_s6     (pipe_valid_s6),
       .pack_unld_last_s6      (pipe_last_s6),
       .pack_unld_emit_s6      (pipe_emit_s6),
