@@ -549,7 +549,8 @@ module tb_crn_ctrl;
     forever begin
       @(posedge clk);
       pool_regs_rsp_valid <= 1'b0;
-      if (regs_pool_req_valid && !pool_regs_rsp_valid) begin
+      // Answer only requests made out of reset
+      if (rst_n === 1'b1 && regs_pool_req_valid && !pool_regs_rsp_valid) begin
         repeat ($urandom_range(1, 6)) @(posedge clk);
         pool_regs_rsp_valid <= 1'b1;
         pool_regs_rsp_refused <= regs_pool_req_write && (int'(regs_pool_req_addr) == pool_refuse_addr);
