@@ -59,9 +59,7 @@ specification says for a build without them:
 - the ARQ combiner (jobs with combine set complete UNSUPPORTED,
   CAPABILITY[17] reads 0);
 - fault recovery: a core fault completes its job with CORE_FAULT instead of a
-  re-decode on another core, and the spare channel buffer does not exist;
-- the statistics counters (STATS registers read 0). The per-frame
-  corrected-bit count in the completion entry is built.
+  re-decode on another core, and the spare channel buffer does not exist.
 
 ## Running
 
@@ -72,9 +70,11 @@ bash .ci/run
 ```
 
 It installs the Python packages of `dv/model/requirements.txt`, checks that
-Verilator, slang, Yosys and Python are present, and runs `make ci`, which runs
-`make lint`, `make test` and `make elab` and ends with one line
-`N passed, M failed`. Other targets:
+Verilator, slang, Yosys and Python are present, and runs `make ci`. That runs
+`make lint`, `make test`, `make elab` and the mutants' targeted tests side by
+side, prints one result line per step, and ends with one line
+`N passed, M failed`. The test suites also run side by side, and the
+top-level tests run one per core on a testbench built once. Other targets:
 
 | target | what it runs |
 |---|---|
@@ -83,9 +83,10 @@ Verilator, slang, Yosys and Python are present, and runs `make ci`, which runs
 | `make elab` | Yosys elaboration of each build with checks for latches, loops and driver faults |
 | `make formal` | SymbiYosys proofs under `dv/formal` |
 | `make model` | the Murphi models of `doc/protocol_models.rst` (needs the Debian package rumur) |
-| `make mutants` | the mutant table of `doc/mutants.rst` |
+| `make mutants` | the mutant table of `doc/mutants.rst`, each row against its unit's whole suite |
+| `make mutants-ci` | the rows with a targeted command, as `make ci` runs them |
 | `make montecarlo` | BSC Monte Carlo of the use case 1 code |
-| `make synth`, `make pnr` | the OpenROAD flow of `doc/implementation.rst` |
+| `make synth`, `make pnr` | the OpenROAD flow of `doc/implementation.rst`; `make synth` also counts the cells of each build |
 
 ## Measured results
 
@@ -124,8 +125,7 @@ CI; the failing top-level tests are listed with their reasons in
 as KNOWN by `make test`.
 
 - Not built: the encoder, CRC insertion, rate matcher and transmit egress
-  (TX jobs complete UNSUPPORTED), the ARQ combiner, the statistics counters,
-  and fault recovery (re-decode on another core, moves off a core that left
+  (TX jobs complete UNSUPPORTED), the ARQ combiner, and fault recovery (re-decode on another core, moves off a core that left
   service, the spare channel buffer, NO_CORE for a job loaded on a removed
   core). A core fault completes its job with CORE_FAULT.
 - Top-level tests `small_codes`, `length_errors` and `all_erasure` fail: a
@@ -142,12 +142,13 @@ as KNOWN by `make test`.
   not proved.
 - The top-level testbench stops at its cycle watchdog without reading DROPS,
   so a drop shows only through the jobs that follow it.
-- Mutants: M26 to M30 (dispatcher lines) survive or time out against the receive-path
-  unit tests, which do not reach those branches, and M29 ends on the
-  wall-clock limit because the receive-path abort test has no cycle watchdog.
-  These need new tests. Mutant runs are outside CI in this release, because
-  the decoder-core share alone takes about 30 minutes; the last results are
-  in `dv/mutants/results.tsv` and `doc/mutants.rst`.
+- Mutants: M26 to M30 (dispatcher lines) survive or time out against the
+  receive-path unit tests, which do not reach those branches, and M29 ends on
+  the wall-clock limit because the receive-path abort test has no cycle
+  watchdog. These need new tests. M26 to M30 have no targeted command and stay
+  out of the CI mutant run, because the receive-path suite (`dv/rx/run.sh`)
+  fails its `rx_path` and `rx_abort` tests on this release ("missing
+  completions").
 - Coverage (`make coverage`) is not set up, so the 90% line and branch target
   is not measured.
 - The dispatch progress proof is bounded at depth 16. The unbounded proof did
@@ -161,9 +162,9 @@ as KNOWN by `make test`.
   has been laid out, and the gate-level test of a synthesized netlist has not
   been run. One 256-lane core synthesizes to 358,910 cells, well above the
   architecture's estimate of 110,000 to 150,000.
-- The code store and the reorder buffer drop a fault event when their own
-  log queue is full or an event is pending, and they have no loss output, so
-  LOG_STATUS[31:16] does not count those losses.
+- The reorder buffer drops a fault event that meets a pending one and has no
+  loss output, so LOG_STATUS[31:16] does not count it. The code store counts
+  one loss per pool word it cannot queue, not per entry.
 - The dispatcher does not drive the unload unit's kill yet (`disp_unld_kill`
   is tied low), so an abort or watchdog expiry during an unload waits for the
   unload to end.
