@@ -52,9 +52,8 @@ list in the README repeats them.
      - No soft reset. ``rst_n`` resets everything at once. Rings recover by
        abort, and indices are writable only while a ring is stopped.
      - Top-level tests ``reset_regs`` (an access in the first cycle after
-       reset) and ``abort_restart``. The mid-traffic reset test
-       ``reset_traffic`` fails in this release (see the README's known
-       issues).
+       reset), ``abort_restart`` and ``reset_traffic`` (``rst_n`` in
+       mid-traffic, then a clean run).
    * - DR-5
      - An all-erasure frame without CRC is marked good after one iteration
        with arbitrary data.
@@ -62,8 +61,7 @@ list in the README repeats them.
      - Ternary decision, undecided when erased with V = 0, and a check with an
        undecided position is unsatisfied.
      - Decoder-core vectors with all-erasure and mostly erased frames, and the
-       model self-test. The top-level ``all_erasure`` test fails in this
-       release for a receive-path reason unrelated to the decision rule.
+       model self-test, and the top-level test ``all_erasure``.
    * - DR-6
      - A message flip after a word's last read is never detected, and unused
        message slots fault every frame from power-up contents.
@@ -155,8 +153,7 @@ list in the README repeats them.
      - The load bus is arbitrated per column word. Each source keeps its own
        destination buffer and column index.
      - Top-level test ``paused_line``. The memory frames complete during the
-       pause, but the resumed line frame never completes, so the test fails
-       and is listed as a known issue.
+       pause, and the resumed line frame completes.
    * - LR-4
      - A payload read error in a TX job that has sent beats leaves the egress
        frame without TLAST, or sends it with a matching CRC.

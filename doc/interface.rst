@@ -924,26 +924,27 @@ A line frame starts with its first beat. It is accepted when its ring (from
 ``rx_tdest``) is RX_LINE and RUNNING, has a posted descriptor and a free
 reorder entry, and at least one core is in service. The ring has a posted
 descriptor when PRODUCER differs from CONSUMER at the first beat, whether or
-not the block has read that descriptor from memory yet. Otherwise every beat up to
-TLAST is taken with ``rx_tready`` high and dropped, the ring's DROPS counter
-increments, and IRQ_STATUS[17] is set. An accepted frame can wait with
-``rx_tready`` low until a core buffer is free.
-
-A frame whose descriptor is posted but still being read waits with
-``rx_tready`` low. It takes the descriptor no later than 2L + 80 cycles after
-its first beat is presented, where L is the longest time in cycles from the
-address handshake of a read burst to its last data beat. The bound assumes
-that ``axi_arready`` is high whenever ``axi_arvalid`` is, and grows by the
-cycles in which an address waits for it. Each ring reads up to two
-descriptors ahead of its frames. When software posts descriptors ahead of the
-line, frames of at least L + 40 beats therefore never wait.
-If the ring leaves RUNNING while the frame waits, the frame is dropped as
-above. This happens when the descriptor read ends with SLVERR or DECERR (the
-ring goes to ERROR) and when the ring is aborted or disabled. TLAST must arrive on beat
+not the block has read that descriptor from memory yet. Otherwise every beat
+up to TLAST is taken with ``rx_tready`` high and dropped, the ring's DROPS
+counter increments, and IRQ_STATUS[17] is set. An accepted frame can wait with
+``rx_tready`` low until a core buffer is free. TLAST must arrive on beat
 ceil(E/64), and the bits past E in the last beat are ignored. A frame whose
 TLAST comes early, or that has no TLAST on that beat, completes with
 LENGTH_ERROR and is not decoded. Its remaining beats up to TLAST are taken and
 dropped.
+
+A frame whose descriptor is posted but still being read waits with
+``rx_tready`` low. The conditions above are checked again when the descriptor
+arrives, and the frame is then accepted or dropped. It takes the descriptor no
+later than 2L + 80 cycles after its first beat is presented, where L is the
+longest time in cycles from the address handshake of a read burst to its last
+data beat. The bound assumes that ``axi_arready`` is high whenever
+``axi_arvalid`` is, and grows by the cycles in which an address waits for it.
+Each ring reads up to two descriptors ahead of its frames, so when software
+posts descriptors ahead of the line, frames of at least L + 40 beats never
+wait. If the ring leaves RUNNING while the frame waits, the frame is dropped as
+above. This happens when the descriptor read ends with SLVERR or DECERR (the
+ring goes to ERROR) and when the ring is aborted or disabled.
 
 The line bits fill transmitted positions in order. Shortened positions are
 filled with hard bit 0, not erased, and punctured positions are erased. With
