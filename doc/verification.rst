@@ -292,6 +292,22 @@ bound checker asserts the last-row identity of the dual diagonal on every
 frame. A cycle watchdog ends the run after 5,000 cycles without an output
 column.
 
+Statistics counter testbench
+----------------------------
+
+``dv/stats/run.sh [BUILD] [SEED]`` tests ``crn_stats`` alone, with three
+cores so that the fourth core's counters must read 0. The testbench keeps its
+own 48-bit count of every counter from the inputs it drives and copies them
+all when it pulses the snapshot, then reads every one of the 256 selections
+(the 72 counters and every empty selection) and compares. The tests are:
+reset values, sparse events, 20 snapshots taken and read under dense traffic
+on every source, every source in every cycle, a snapshot that must hold while
+the counters move on, one sum counter driven past 2^48 with 65,600 maximum
+addends, and a reset in mid-traffic. The bound checker of every counter
+asserts that its settled value grows by exactly the addend of each event and
+that the snapshot halves move only on their pulses. A cycle watchdog ends the
+run after 400,000 cycles.
+
 Known limits
 ------------
 
