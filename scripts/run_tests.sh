@@ -53,35 +53,42 @@ run_core_chain() {
   run_suite core dv/core/run.sh "$build/core" "$build/vectors" "$seed"
 }
 
+# Run a suite at a slightly lower priority. The top-level suite is the
+# longest chain, and the other suites fill the cores it leaves idle.
+low() {
+  renice -n 3 -p "$BASHPID" >/dev/null 2>&1
+  "$@"
+}
+
 echo "test: starting every suite, seed $seed"
 pids=()
 run_suite --progress top dv/top/run.sh all "$seed" &
 pids+=($!)
 run_core_chain &
 pids+=($!)
-run_suite model python3 dv/model/selftest.py &
+low run_suite model python3 dv/model/selftest.py &
 pids+=($!)
-run_suite ram dv/common_tb/run.sh "$build/common_tb" "$seed" &
+low run_suite ram dv/common_tb/run.sh "$build/common_tb" "$seed" &
 pids+=($!)
-run_suite secded_code dv/code/run.sh "$build/code" "$seed" &
+low run_suite secded_code dv/code/run.sh "$build/code" "$seed" &
 pids+=($!)
-run_suite regs_header python3 scripts/gen_regs.py --check &
+low run_suite regs_header python3 scripts/gen_regs.py --check &
 pids+=($!)
-run_suite ctrl dv/ctrl/run.sh "$build/ctrl" "$seed" &
+low run_suite ctrl dv/ctrl/run.sh "$build/ctrl" "$seed" &
 pids+=($!)
-run_suite stats dv/stats/run.sh "$build/stats" "$seed" &
+low run_suite stats dv/stats/run.sh "$build/stats" "$seed" &
 pids+=($!)
-run_suite crc dv/crc/run.sh "$build/crc" "$seed" &
+low run_suite crc dv/crc/run.sh "$build/crc" "$seed" &
 pids+=($!)
-run_suite dma dv/dma/run.sh "$build/dma" "$seed" &
+low run_suite dma dv/dma/run.sh "$build/dma" "$seed" &
 pids+=($!)
-run_suite unload dv/dma/run_unload.sh "$build/unload" "$seed" &
+low run_suite unload dv/dma/run_unload.sh "$build/unload" "$seed" &
 pids+=($!)
-run_suite rx dv/rx/run.sh "$build/rx" "$seed" &
+low run_suite rx dv/rx/run.sh "$build/rx" "$seed" &
 pids+=($!)
-run_suite arq dv/rx/run_arq.sh "$build/arq" "$seed" &
+low run_suite arq dv/rx/run_arq.sh "$build/arq" "$seed" &
 pids+=($!)
-run_suite enc dv/enc/run.sh "$build/enc" "$seed" &
+low run_suite enc dv/enc/run.sh "$build/enc" "$seed" &
 pids+=($!)
 for pid in "${pids[@]}"; do
   wait "$pid" || status=1
