@@ -1,10 +1,12 @@
 #!/usr/bin/env bash
 # Build and run the code-memory testbenches
 set -u
-# Usage: dv/code/run.sh [build folder] [seed]
+# Usage: dv/code/run.sh [build folder] [seed] [testbench]
+# The optional testbench (secded or code) runs that one alone.
 ROOT=$(cd "$(dirname "$0")/../.." && pwd)
 BUILD=${1:-${BUILD:-$ROOT/build/code}}
 SEED=${2:-${SEED:-1}}
+ONLY=${3:-}
 mkdir -p "$BUILD"
 BUILD=$(cd "$BUILD" && pwd)
 cd "$ROOT"
@@ -43,17 +45,26 @@ broken() {
   status=1
 }
 
-echo "Building tb_crn_secded"
-if verilator "${FLAGS[@]}" --top-module tb_crn_secded -Mdir "$BUILD/secded" \
-  "${COMMON[@]}" dv/code/crn_secded_tb_width.sv dv/code/tb_crn_secded.sv \
-  >"$BUILD/secded_build.log" 2>&1; then
-  echo "Running tb_crn_secded"
-  timeout 600 "$BUILD/secded/Vtb_crn_secded" +verilator+rand+reset+2 +verilator+seed+"$SEED" \
-    2>&1 | tee "$BUILD/secded_run.log"
-  judge tb_crn_secded "$BUILD/secded_run.log"
+if [ "$ONLY" = code ]; then
+  echo "Skipping tb_crn_secded"
 else
-  tail -30 "$BUILD/secded_build.log"
-  broken tb_crn_secded "build, see $BUILD/secded_build.log"
+  echo "Building tb_crn_secded"
+  if verilator "${FLAGS[@]}" --top-module tb_crn_secded -Mdir "$BUILD/secded" \
+    "${COMMON[@]}" dv/code/crn_secded_tb_width.sv dv/code/tb_crn_secded.sv \
+    >"$BUILD/secded_build.log" 2>&1; then
+    echo "Running tb_crn_secded"
+    timeout 600 "$BUILD/secded/Vtb_crn_secded" +verilator+rand+reset+2 +verilator+seed+"$SEED" \
+      2>&1 | tee "$BUILD/secded_run.log"
+    judge tb_crn_secded "$BUILD/secded_run.log"
+  else
+    tail -30 "$BUILD/secded_build.log"
+    broken tb_crn_secded "build, see $BUILD/secded_build.log"
+  fi
+fi
+
+if [ "$ONLY" = secded ]; then
+  echo "$total_passed passed, $total_failed failed"
+  exit $status
 fi
 
 echo "Generating validation cases"
