@@ -454,7 +454,7 @@ WO (reads return 0).
      - LOG_STATUS
      - RO
      - 0
-     - [4:0] records held, [8] overflow
+     - [4:0] records held, [8] overflow, [31:16] events lost, saturating
    * - 0x0044
      - LOG_DATA0
      - RO
@@ -480,7 +480,7 @@ WO (reads return 0).
      - LOG_POP
      - WO
      -
-     - [0] remove the oldest record, [1] clear overflow
+     - [0] remove the oldest record, [1] clear overflow and events lost
    * - 0x0060
      - STATS_SNAP
      - WO
@@ -922,17 +922,29 @@ Receive jobs
 
 A line frame starts with its first beat. It is accepted when its ring (from
 ``rx_tdest``) is RX_LINE and RUNNING, has a posted descriptor and a free
-reorder entry, and at least one core is in service. A descriptor counts as
-posted once PRODUCER covers it and the block has fetched it. The fetch
-starts within a few cycles of the PRODUCER write and takes one memory read,
-so software posts descriptors ahead of the frames they are for. Otherwise every beat up to
-TLAST is taken with ``rx_tready`` high and dropped, the ring's DROPS counter
-increments, and IRQ_STATUS[17] is set. An accepted frame can wait with
+reorder entry, and at least one core is in service. The ring has a posted
+descriptor when PRODUCER differs from CONSUMER at the first beat, whether or
+not the block has read that descriptor from memory yet. Otherwise every beat
+up to TLAST is taken with ``rx_tready`` high and dropped, the ring's DROPS
+counter increments, and IRQ_STATUS[17] is set. An accepted frame can wait with
 ``rx_tready`` low until a core buffer is free. TLAST must arrive on beat
 ceil(E/64), and the bits past E in the last beat are ignored. A frame whose
 TLAST comes early, or that has no TLAST on that beat, completes with
 LENGTH_ERROR and is not decoded. Its remaining beats up to TLAST are taken and
 dropped.
+
+A frame whose descriptor is posted but still being read waits with
+``rx_tready`` low. The conditions above are checked again when the descriptor
+arrives, and the frame is then accepted or dropped. It takes the descriptor no
+later than 2L + 80 cycles after its first beat is presented, where L is the
+longest time in cycles from the address handshake of a read burst to its last
+data beat. The bound assumes that ``axi_arready`` is high whenever
+``axi_arvalid`` is, and grows by the cycles in which an address waits for it.
+Each ring reads up to two descriptors ahead of its frames, so when software
+posts descriptors ahead of the line, frames of at least L + 40 beats never
+wait. If the ring leaves RUNNING while the frame waits, the frame is dropped as
+above. This happens when the descriptor read ends with SLVERR or DECERR (the
+ring goes to ERROR) and when the ring is aborted or disabled.
 
 The line bits fill transmitted positions in order. Shortened positions are
 filled with hard bit 0, not erased, and punctured positions are erased. With
@@ -1039,6 +1051,22 @@ continues. A single error in a code entry or a shared RAM word is corrected,
 written back and logged. A double error in a code entry completes the job with
 CODE_ECC_ERROR, and in a shared RAM with ECC_ERROR.
 
+Every fault event goes to the fault log, which holds 16 records and takes one
+event per cycle. Events waiting in the same cycle are taken in this source
+order: the dispatcher, cores 0 to 3, the code store, the DMA read engine, the
+DMA write engine and the reorder buffer. A record is stamped with the cycle it
+enters the log, so stamps never decrease, and a record can be stamped later
+than the fault it reports. Each core has its own queue of four events in front
+of the log, so a core can report an event every cycle while other sources are
+logged. An event is lost only when the log is full, when a
+core's queue is full, or when a DMA engine finds a second buffer error
+before its first is logged. Each lost event increments LOG_STATUS[31:16] and
+sets LOG_STATUS[8], both of which LOG_POP[1] clears. IRQ_STATUS[16] is set for
+lost events as well. The code store counts one lost event for each pool word
+it cannot queue, although such a word can report up to eight entries. Events
+that the reorder buffer drops while one of its events is pending are not
+counted.
+
 A core runs a re-decode before the other frame already loaded in its buffers.
 One spare channel buffer, used only by re-decode and move copies, guarantees
 that a faulted job always has a place to go when every core buffer holds a
@@ -1102,7 +1130,78 @@ event, also when the log is full and the record is dropped.
 Statistics
 ----------
 
-Counters are 48 bits and wrap. STATS_SNAP copies all of them at once. Ring
-counters: 0 frames completed, 1 good frames, 2 decode failures, 3 CRC errors,
-4 dropped frames, 5 iterations, 6 corrected bits, 7 received erasures. Core
-counters: 0 frames decoded, 1 faults.
+The block keeps 48-bit event counters for every ring and every core. They
+count from reset and wrap to 0 past 2^48 - 1, and software never clears them.
+You read them through a snapshot. A write of 1 to STATS_SNAP[0] copies every
+counter into the snapshot in the same cycle. Then you select one counter in
+STATS_SEL and read its snapshot from STATS_LO and STATS_HI. The snapshot
+holds until the next STATS_SNAP write, so the counters of one snapshot are
+consistent with each other.
+
+A ring counter counts a completion entry when the completion queue accepts it
+for writing to memory. This covers every completion entry of the ring, RX and
+TX, whatever its status. A record that is discarded because its ring is in
+ERROR has no entry and is not counted. The sums (counters 5 to 7) add the
+entry's own fields, which are 0 for a job that was not decoded.
+
+.. list-table:: Ring counters, STATS_SEL[7:4] = ring
+   :header-rows: 1
+
+   * - STATS_SEL[3:0]
+     - counter
+     - counts
+   * - 0
+     - frames completed
+     - every completion entry
+   * - 1
+     - good frames
+     - entries with status OK (decoded good, or TX frame sent)
+   * - 2
+     - decode failures
+     - entries with status DECODE_FAIL
+   * - 3
+     - CRC errors
+     - entries with status CRC_ERROR
+   * - 4
+     - dropped frames
+     - line frames dropped on the ring, the same events as DROPS
+   * - 5
+     - iterations
+     - sum of the entries' iteration counts
+   * - 6
+     - corrected bits
+     - sum of the entries' corrected-bit counts
+   * - 7
+     - received erasures
+     - sum of the entries' erasure counts
+
+.. list-table:: Core counters, STATS_SEL[7:4] = 8 + core
+   :header-rows: 1
+
+   * - STATS_SEL[3:0]
+     - counter
+     - counts
+   * - 0
+     - frames decoded
+     - decodes that the core finished without a fault, also when the job
+       later completes with another status (for example DMA_WRITE_ERROR)
+   * - 1
+     - faults
+     - the core's faults, the same events as CORE_FAULTS but without
+       saturation
+
+Other STATS_SEL values, counters of cores that the build does not have, and
+every counter of a build with ``ENABLE_STATS`` = 0 read 0.
+
+A snapshot contains every event up to and including the cycle in which the
+STATS_SNAP write completes (``PREADY`` high), and no later event. Every event
+is counted, also when several counters of one unit, or counters of several
+units, count in the same cycle. A completion entry is accepted before its
+memory write, so a snapshot taken after CQ_TAIL covers an entry counts that
+entry. STATS_LO and STATS_HI show a new snapshot or a new STATS_SEL value from
+the next APB access on.
+
+With ``ENABLE_STATS`` = 0 the counters are left out, CAPABILITY[18] reads 0,
+STATS_SEL, STATS_LO and STATS_HI read 0, writes to STATS_SNAP and STATS_SEL
+are ignored without error, and the corrected-bit count of every completion
+entry is 0.

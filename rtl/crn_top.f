@@ -21,8 +21,11 @@ rtl/ctrl/crn_cq.sv
 rtl/ctrl/crn_ctrl.sv
 rtl/ctrl/crn_fault_log.sv
 rtl/ctrl/crn_irq.sv
+rtl/ctrl/crn_log_hold.sv
 rtl/ctrl/crn_regs.sv
 rtl/ctrl/crn_ring_mgr.sv
+rtl/ctrl/crn_stats.sv
+rtl/ctrl/crn_stats_counter.sv
 rtl/dma/crn_dma_rd.sv
 rtl/dma/crn_dma_wr.sv
 rtl/rx/crn_crc32.sv
@@ -32,6 +35,7 @@ rtl/rx/crn_ingress.sv
 rtl/rx/crn_mem_src.sv
 rtl/rx/crn_rob.sv
 rtl/rx/crn_unload.sv
+rtl/rx/crn_unload_pack.sv
 rtl/rx/crn_watchdog.sv
 rtl/tx/crn_enc_pkg.sv
 rtl/tx/crn_enc_core.sv

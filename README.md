@@ -55,17 +55,15 @@ interfaces are in `doc/microarchitecture.rst`, and the C register header is
 
 ## Status
 
-This release decodes line and memory frames on the decoder cores with the
-receive path, DMA, control and code memory around them. These parts of the
+This release decodes line and memory frames on the decoder cores and encodes
+TX jobs, with the receive path, DMA, control and code memory around them. These parts of the
 specification are not built yet, and their jobs complete as the
 specification says for a build without them:
 
 - the ARQ combiner (jobs with combine set complete UNSUPPORTED,
   CAPABILITY[17] reads 0);
 - fault recovery: a core fault completes its job with CORE_FAULT instead of a
-  re-decode on another core, and the spare channel buffer does not exist;
-- the statistics counters (STATS registers read 0). The per-frame
-  corrected-bit count in the completion entry is built.
+  re-decode on another core, and the spare channel buffer does not exist.
 
 ## Running
 
@@ -76,9 +74,11 @@ bash .ci/run
 ```
 
 It installs the Python packages of `dv/model/requirements.txt`, checks that
-Verilator, slang, Yosys and Python are present, and runs `make ci`, which runs
-`make lint`, `make test` and `make elab` and ends with one line
-`N passed, M failed`. Other targets:
+Verilator, slang, Yosys and Python are present, and runs `make ci`. That runs
+`make lint`, `make test`, `make elab` and the mutants' targeted tests side by
+side, prints one result line per step, and ends with one line
+`N passed, M failed`. The test suites also run side by side, and the
+top-level tests run one per core on a testbench built once. Other targets:
 
 | target | what it runs |
 |---|---|
@@ -87,9 +87,10 @@ Verilator, slang, Yosys and Python are present, and runs `make ci`, which runs
 | `make elab` | Yosys elaboration of each build with checks for latches, loops and driver faults |
 | `make formal` | SymbiYosys proofs under `dv/formal` |
 | `make model` | the Murphi models of `doc/protocol_models.rst` (needs the Debian package rumur) |
-| `make mutants` | the mutant table of `doc/mutants.rst` |
+| `make mutants` | the mutant table of `doc/mutants.rst`, each row against its unit's whole suite |
+| `make mutants-ci` | the rows with a targeted command, as `make ci` runs them |
 | `make montecarlo` | BSC Monte Carlo of the use case 1 code |
-| `make synth`, `make pnr` | the OpenROAD flow of `doc/implementation.rst` |
+| `make synth`, `make pnr` | the OpenROAD flow of `doc/implementation.rst`; `make synth` also counts the cells of each build |
 
 ## Measured results
 
@@ -106,6 +107,7 @@ has completed layout yet.
 | DMA bursts in flight | 32 reads, 16 writes | 32 reads, 16 writes | `make test`, DMA suite |
 | unload of 128 columns at Z = 256 | about 135 cycles | 136 cycles | `make test`, unload suite |
 | decoder core at 256 lanes, slow corner, ideal clock | no negative slack | 358,910 cells; worst slack -476.1 ps as synthesized, +104.3 ps after `repair_design` | `DESIGN=crn_dec_core LANES=256 make synth` |
+| statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 31,938 cells, worst slack +292.8 ps as synthesized | `DESIGN=crn_stats make synth` |
 | protocol models | no error, counterexamples where expected | 7 of 7 configurations as expected | `make model` |
 | proofs | pass | 5 of 5 pass (the dispatch proof is bounded at depth 16) | `make formal` |
 
@@ -128,32 +130,24 @@ CI; the failing top-level tests are listed with their reasons in
 `dv/top/known_failures.txt`, run with a shorter cycle watchdog, and reported
 as KNOWN by `make test`.
 
-- Not built: the ARQ combiner, the statistics counters,
-  and fault recovery (re-decode on another core, moves off a core that left
+- Not built: the ARQ combiner and fault recovery (re-decode on another core,
+  moves off a core that left
   service, the spare channel buffer, NO_CORE for a job loaded on a removed
   core). A core fault completes its job with CORE_FAULT.
-- Top-level tests `small_codes`, `length_errors` and `all_erasure` fail: a
-  line frame that arrives before its posted descriptor has been fetched is
-  dropped, because the ring manager holds two descriptors per ring and
-  fetches the next one only after one is taken. The intended fix is for the
-  ingress to wait with `rx_tready` low while its ring has a posted descriptor
-  not yet fetched.
-- Top-level test `paused_line` fails: memory frames of another ring load and
-  complete while a line frame is paused mid-frame, so the load bus does not
-  block them, but the paused line frame never completes after it resumes.
-- Top-level tests `reset_traffic` and `random_traffic` fail with the same
-  pattern (LENGTH_ERROR completions, then the cycle watchdog). The cause is
-  not proved.
+- Top-level test `random_traffic` fails on two of its cover checks (read data
+  and B responses out of order across IDs). Every job completes and matches
+  the model, but the test makes line jobs only, so its reads use one ID.
+- The bound on a line frame's wait for its descriptor (2L + 80 cycles) is
+  derived from the fetch path and is not measured by a test.
 - The top-level testbench stops at its cycle watchdog without reading DROPS,
   so a drop shows only through the jobs that follow it.
-- Mutants: M17 (DMA write engine marks a staging ECC error on the wrong
-  client) survives, because no test injects a staging error during a write.
-  M26 to M30 (dispatcher lines) survive or time out against the receive-path
-  unit tests, which do not reach those branches, and M29 ends on the
-  wall-clock limit because the receive-path abort test has no cycle watchdog.
-  These need new tests. Mutant runs are outside CI in this release, because
-  the decoder-core share alone takes about 30 minutes; the last results are
-  in `dv/mutants/results.tsv` and `doc/mutants.rst`.
+- Mutants: M26 to M30 (dispatcher lines) survive or time out against the
+  receive-path unit tests, which do not reach those branches, and M29 ends on
+  the wall-clock limit because the receive-path abort test has no cycle
+  watchdog. These need new tests. M26 to M30 have no targeted command and stay
+  out of the CI mutant run, because the receive-path suite (`dv/rx/run.sh`)
+  fails its `rx_path` and `rx_abort` tests on this release ("missing
+  completions").
 - Coverage (`make coverage`) is not set up, so the 90% line and branch target
   is not measured.
 - The dispatch progress proof is bounded at depth 16. The unbounded proof did
@@ -162,15 +156,19 @@ as KNOWN by `make test`.
   through the first-phase hazard checks to the channel RAM enables, has 19 to
   20 logic levels and -476 ps slack as synthesized (+104 ps after
   `repair_design`, before any wire delay). `make synth` of the full
-  `crn_top` (about 1.5 million cells) has not been run, `make pnr` of the
+  `crn_top` (about 1.5 million cells) did not finish on the shared 24 GB
+  machine (ended by the out-of-memory killer in Yosys, then starved of CPU),
+  so the full design and the per-build cell counts are not measured, `make pnr` of the
   32-lane core stopped in detailed routing at its time limit, no shared unit
   has been laid out, and the gate-level test of a synthesized netlist has not
   been run. One 256-lane core synthesizes to 358,910 cells, well above the
   architecture's estimate of 110,000 to 150,000.
-- A core's fault log output has no ready, so the top holds one event per
-  core, and a second event that arrives while one is held is lost.
-- The unload unit waits for the core's unload-done pulse and does not handle
-  a kill in the middle of an unload.
+- The reorder buffer drops a fault event that meets a pending one and has no
+  loss output, so LOG_STATUS[31:16] does not count it. The code store counts
+  one loss per pool word it cannot queue, not per entry.
+- The dispatcher does not drive the unload unit's kill yet (`disp_unld_kill`
+  is tied low), so an abort or watchdog expiry during an unload waits for the
+  unload to end.
 - Each DMA read client has a 64-beat return buffer, so a long memory latency
   limits a frame read to 64 beats per round trip.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
