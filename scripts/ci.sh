@@ -7,12 +7,12 @@ mkdir -p "$build/results"
 rm -f "$build"/results/*.txt
 start=$SECONDS
 
-# Start the single-threaded checks at a lower priority, so that the top-level
-# testbench build and its tests keep the cores they wait on
+# Start lint and the mutants at a lower priority, so that the top-level
+# testbench build, its tests and the elaboration keep the cores they wait on
 echo "ci: lint, elab and mutants in the background"
 nice -n 5 scripts/lint.sh "$build" >"$build/results/lint.log" 2>&1 &
 lint_pid=$!
-nice -n 5 scripts/elab.sh "$build" >"$build/results/elab.log" 2>&1 &
+scripts/elab.sh "$build" >"$build/results/elab.log" 2>&1 &
 elab_pid=$!
 nice -n 10 scripts/mutants.sh --ci "$build/mutants" >"$build/results/mutants.log" 2>&1 &
 mutants_pid=$!

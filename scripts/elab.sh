@@ -38,8 +38,12 @@ opt_clean
 select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
 check -assert
 YS
-  if timeout 900 yosys -q -l "$out/elab_$name.log" -s "$script" >/dev/null 2>&1; then
+  timeout 1800 yosys -q -l "$out/elab_$name.log" -s "$script" >/dev/null 2>&1
+  local rc=$?
+  if [ $rc -eq 0 ]; then
     echo "PASS elab $name" >"$out/elab_$name.txt"
+  elif [ $rc -eq 124 ]; then
+    echo "FAIL elab $name (time-out after 1800 s, see $out/elab_$name.log)" >"$out/elab_$name.txt"
   else
     {
       echo "FAIL elab $name (see $out/elab_$name.log)"
