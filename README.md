@@ -129,29 +129,20 @@ as KNOWN by `make test`.
   (TX jobs complete UNSUPPORTED), the ARQ combiner, and fault recovery (re-decode on another core, moves off a core that left
   service, the spare channel buffer, NO_CORE for a job loaded on a removed
   core). A core fault completes its job with CORE_FAULT.
-- Top-level tests `small_codes`, `length_errors` and `all_erasure` fail: a
-  line frame that arrives before its posted descriptor has been fetched is
-  dropped, because the ring manager holds two descriptors per ring and
-  fetches the next one only after one is taken. The intended fix is for the
-  ingress to wait with `rx_tready` low while its ring has a posted descriptor
-  not yet fetched.
-- Top-level test `paused_line` fails: memory frames of another ring load and
-  complete while a line frame is paused mid-frame, so the load bus does not
-  block them, but the paused line frame never completes after it resumes.
-- Top-level tests `reset_traffic` and `random_traffic` fail with the same
-  pattern (LENGTH_ERROR completions, then the cycle watchdog). The cause is
-  not proved.
+- Top-level test `random_traffic` fails on two of its cover checks (read data
+  and B responses out of order across IDs). Every job completes and matches
+  the model, but the test makes line jobs only, so its reads use one ID.
+- The bound on a line frame's wait for its descriptor (2L + 80 cycles) is
+  derived from the fetch path and is not measured by a test.
 - The top-level testbench stops at its cycle watchdog without reading DROPS,
   so a drop shows only through the jobs that follow it.
-- Mutants: M17 (DMA write engine marks a staging ECC error on the wrong
-  client) survives against the DMA suite of this release, which injects no
-  staging error during a write. M26 to M30 (dispatcher lines) survive or time
-  out against the receive-path unit tests, which do not reach those branches,
-  and M29 ends on the wall-clock limit because the receive-path abort test has
-  no cycle watchdog. These need new tests. M26 to M30 have no targeted
-  command and stay out of the CI mutant run, because the receive-path suite
-  (`dv/rx/run.sh`) fails its `rx_path` and `rx_abort` tests on this release
-  ("missing completions").
+- Mutants: M26 to M30 (dispatcher lines) survive or time out against the
+  receive-path unit tests, which do not reach those branches, and M29 ends on
+  the wall-clock limit because the receive-path abort test has no cycle
+  watchdog. These need new tests. M26 to M30 have no targeted command and stay
+  out of the CI mutant run, because the receive-path suite (`dv/rx/run.sh`)
+  fails its `rx_path` and `rx_abort` tests on this release ("missing
+  completions").
 - Coverage (`make coverage`) is not set up, so the 90% line and branch target
   is not measured.
 - The dispatch progress proof is bounded at depth 16. The unbounded proof did
@@ -167,10 +158,12 @@ as KNOWN by `make test`.
   has been laid out, and the gate-level test of a synthesized netlist has not
   been run. One 256-lane core synthesizes to 358,910 cells, well above the
   architecture's estimate of 110,000 to 150,000.
-- A core's fault log output has no ready, so the top holds one event per
-  core, and a second event that arrives while one is held is lost.
-- The unload unit waits for the core's unload-done pulse and does not handle
-  a kill in the middle of an unload.
+- The reorder buffer drops a fault event that meets a pending one and has no
+  loss output, so LOG_STATUS[31:16] does not count it. The code store counts
+  one loss per pool word it cannot queue, not per entry.
+- The dispatcher does not drive the unload unit's kill yet (`disp_unld_kill`
+  is tied low), so an abort or watchdog expiry during an unload waits for the
+  unload to end.
 - Each DMA read client has a 64-beat return buffer, so a long memory latency
   limits a frame read to 64 beats per round trip.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
