@@ -85,7 +85,7 @@ Mutants in CI
 ``make ci`` runs ``scripts/mutants.sh --ci`` (also ``make mutants-ci``) beside
 the tests, and its result is one line of the closing summary. It runs only the
 rows that have a targeted command, each against that command instead of the
-whole suite, with a wall-clock limit of 600 seconds, and it leaves the
+whole suite, with a wall-clock limit of 1500 seconds, and it leaves the
 committed record alone. A row gets a command once its unit's tests pass, so a
 row without one has its unit's suite failing or no short test yet.
 
@@ -95,7 +95,9 @@ own build folder), ``SEED`` and ``VECTORS`` (decoder-core vectors written once
 by the reference model), for example ``dv/ctrl/run.sh $BUILD $SEED``. Each
 distinct command also runs once on an unmutated copy, and a kill only counts
 when that baseline passes. With ``--ci``, ``MUTANT_JOBS`` defaults to the
-number of cores and ``MUTANT_TIMEOUT`` to 600.
+number of cores and ``MUTANT_TIMEOUT`` to 1500. The limit only catches a hang,
+because a targeted test ends by its own verdict or cycle watchdog in seconds,
+but the build of every row and baseline shares the machine with the tests.
 
 Every row ends in one of the results below. The runner prints one ``PASS`` or
 ``FAIL`` line per row and closes with ``N passed, M failed``.

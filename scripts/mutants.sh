@@ -5,7 +5,7 @@ set -u
 # With --ci, only rows with a targeted command run, each against that command,
 # and the committed record is left alone.
 # Environment: MUTANT_JOBS (default 4, with --ci the number of cores),
-# MUTANT_TIMEOUT in seconds (default 2400, with --ci 600),
+# MUTANT_TIMEOUT in seconds (default 2400, with --ci 1500),
 # MUTANT_IDS (space-separated row ids, default every row), SEED (default 1)
 root=$(cd "$(dirname "$0")/.." && pwd)
 ci=0
@@ -18,7 +18,7 @@ shift || true
 units=("$@")
 if [ $ci -eq 1 ]; then
   jobs=${MUTANT_JOBS:-$(nproc 2>/dev/null || echo 2)}
-  limit=${MUTANT_TIMEOUT:-600}
+  limit=${MUTANT_TIMEOUT:-1500}
 else
   jobs=${MUTANT_JOBS:-4}
   limit=${MUTANT_TIMEOUT:-2400}
