@@ -103,6 +103,8 @@ has completed layout yet.
 | unload of 128 columns at Z = 256 | about 135 cycles | 136 cycles | `make test`, unload suite |
 | decoder core at 256 lanes, slow corner, ideal clock | no negative slack | 358,910 cells; worst slack -476.1 ps as synthesized, +104.3 ps after `repair_design` | `DESIGN=crn_dec_core LANES=256 make synth` |
 | statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 31,938 cells, worst slack +292.8 ps as synthesized | `DESIGN=crn_stats make synth` |
+| top-level testbench build, CPU time | shorter than before | 4 min 0 s of CPU (9 min 57 s before the test program was compiled at `-O0`); that one file takes 42 s at `-O0` against 529 s at `-O1` | `dv/top/run.sh build` |
+| `make ci` wall time on 8 cores | about 10 minutes | not measured on an idle machine; see Known issues | `bash .ci/run` |
 | protocol models | no error, counterexamples where expected | 7 of 7 configurations as expected | `make model` |
 | proofs | pass | 5 of 5 pass (the dispatch proof is bounded at depth 16) | `make formal` |
 
@@ -143,6 +145,14 @@ as KNOWN by `make test`.
   out of the CI mutant run, because the receive-path suite (`dv/rx/run.sh`)
   fails its `rx_path` and `rx_abort` tests on this release ("missing
   completions").
+- The ten-minute aim of `make ci` is not shown. The one run of `bash .ci/run`
+  (clean clone, empty HOME) shared the 8-core machine with other builds at a
+  load average of 53 to 67. Its test step took 1,609 s: the top-level
+  testbench build took 1,152 s (the Verilator front end 579 s of wall time for
+  40 s of CPU), then 13 tests passed and 6 failed as known. Lint passed 8 of 8.
+  Every elaboration hit its 900 s limit and every mutant baseline its 600 s
+  limit, and the run was stopped after 29 minutes. The limits are now 1,800 s
+  and 1,500 s.
 - Coverage (`make coverage`) is not set up, so the 90% line and branch target
   is not measured.
 - The dispatch progress proof is bounded at depth 16. The unbounded proof did
