@@ -29,21 +29,43 @@ module crn_stats_counter_chk #(
 
   // Every event adds its addend exactly once, modulo 2^48
   settled_adds_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) |-> settled == $past(settled) + ($past(event_valid) ? COUNT_W'($past(event_addend)) : '0));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> settled == $past(
+      settled
+  ) + ($past(
+      event_valid
+  ) ? COUNT_W'($past(
+      event_addend
+  )) : '0));
 
   // The low half moves only on an event
   low_moves_on_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) && !$stable(low_q) |-> $past(event_valid));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !$stable(
+      low_q
+  ) |-> $past(
+      event_valid
+  ));
 
   // The snapshot halves move only on their own pulses
   snap_low_on_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) && !$stable(snap_low_q) |-> $past(snap_low));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !$stable(
+      snap_low_q
+  ) |-> $past(
+      snap_low
+  ));
 
   snap_high_on_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) && !$stable(snap_high_q) |-> $past(snap_high));
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && !$stable(
+      snap_high_q
+  ) |-> $past(
+      snap_high
+  ));
 
 endmodule

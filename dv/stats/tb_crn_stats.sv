@@ -14,26 +14,26 @@ module tb_crn_stats;
   localparam int UNITS = NUM_RINGS + NUM_CORES_MAX;
   localparam longint MAX_CYCLES = 400000;
 
-  logic                 clk = 1'b0;
-  logic                 rst_n = 1'b0;
-  logic                 rob_stats_valid = 1'b0;
-  logic [   RING_W-1:0] rob_stats_ring = '0;
-  cpl_rec_t             rob_stats_rec = '0;
-  logic [NUM_RINGS-1:0] ingr_stats_drop = '0;
-  logic [NUM_CORES-1:0] core_stats_done = '0;
-  logic [NUM_CORES-1:0] disp_stats_fault = '0;
-  logic                 regs_stats_snap = 1'b0;
-  logic [          7:0] regs_stats_sel = '0;
-  logic [  COUNT_W-1:0] stats_regs_value;
+  logic                     clk = 1'b0;
+  logic                     rst_n = 1'b0;
+  logic                     rob_stats_valid = 1'b0;
+  logic     [   RING_W-1:0] rob_stats_ring = '0;
+  cpl_rec_t                 rob_stats_rec = '0;
+  logic     [NUM_RINGS-1:0] ingr_stats_drop = '0;
+  logic     [NUM_CORES-1:0] core_stats_done = '0;
+  logic     [NUM_CORES-1:0] disp_stats_fault = '0;
+  logic                     regs_stats_snap = 1'b0;
+  logic     [          7:0] regs_stats_sel = '0;
+  logic     [  COUNT_W-1:0] stats_regs_value;
 
   // Reference counts, live and as of the last snapshot
-  logic [COUNT_W-1:0] live[UNITS][16];
-  logic [COUNT_W-1:0] snapshot[UNITS][16];
-  longint cycle = 0;
-  int errors = 0;
-  int passed = 0;
-  int failed = 0;
-  int seed = 1;
+  logic     [  COUNT_W-1:0] live                   [UNITS][16];
+  logic     [  COUNT_W-1:0] snapshot               [UNITS][16];
+  longint                   cycle = 0;
+  int                       errors = 0;
+  int                       passed = 0;
+  int                       failed = 0;
+  int                       seed = 1;
 
   always #1 clk = ~clk;
 
@@ -107,9 +107,9 @@ module tb_crn_stats;
   endtask
 
   task automatic drive_idle();
-    rob_stats_valid = 1'b0;
-    ingr_stats_drop = '0;
-    core_stats_done = '0;
+    rob_stats_valid  = 1'b0;
+    ingr_stats_drop  = '0;
+    core_stats_done  = '0;
     disp_stats_fault = '0;
   endtask
 

@@ -112,9 +112,9 @@ module crn_regs
     output logic [           23:0] regs_disp_watchdog,
 
     // Statistics
-    output logic                   regs_stats_snap,
-    output logic [            7:0] regs_stats_sel,
-    input  logic [   STAT_W-1:0]   stats_regs_value
+    output logic              regs_stats_snap,
+    output logic [       7:0] regs_stats_sel,
+    input  logic [STAT_W-1:0] stats_regs_value
 );
 
   typedef enum logic [1:0] {

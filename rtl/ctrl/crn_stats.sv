@@ -16,11 +16,11 @@ module crn_stats
     input logic rst_n,
 
     // Completion records accepted by the completion queue
-    input logic                 rob_stats_valid,
-    input logic    [RING_W-1:0] rob_stats_ring,
+    input logic                  rob_stats_valid,
+    input logic     [RING_W-1:0] rob_stats_ring,
     // Only the status and the summed fields are counted
     /* verilator lint_off UNUSEDSIGNAL */
-    input cpl_rec_t             rob_stats_rec,
+    input cpl_rec_t              rob_stats_rec,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Dropped line frames
@@ -48,12 +48,12 @@ module crn_stats
   localparam int CC_DECODED = 0;
   localparam int CC_FAULT = 1;
 
-  logic                             snap_high_q;
-  logic [COUNTERS-1:0][COUNT_W-1:0] snap_values;
-  logic [   NUM_RINGS-1:0]          retire;
-  logic [   INDEX_W-1:0]            sel_index;
-  logic                             sel_valid;
-  logic [   COUNT_W-1:0]            value_q;
+  logic                              snap_high_q;
+  logic [ COUNTERS-1:0][COUNT_W-1:0] snap_values;
+  logic [NUM_RINGS-1:0]              retire;
+  logic [  INDEX_W-1:0]              sel_index;
+  logic                              sel_valid;
+  logic [  COUNT_W-1:0]              value_q;
 
   // Take the high halves one cycle after the low halves
   always_ff @(posedge clk or negedge rst_n) begin
