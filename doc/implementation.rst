@@ -232,9 +232,8 @@ that is shared with the other builds and simulations of the project. The
 first run was ended by the kernel's out-of-memory killer after 38 minutes in
 the Yosys step (``1_2_yosys``, in the memory mapping passes), with a peak of
 2.4 GB for Yosys itself while the machine as a whole had run out of memory.
-A second run at the lowest scheduling priority received 12 seconds of CPU
-time in its first 28 minutes and had not left the elaboration passes when
-the figures in this section were taken. So there are no cell, area or timing
+A second run at the lowest scheduling priority received 76 seconds of CPU
+time in 56 minutes, had not left the elaboration passes, and was stopped. So there are no cell, area or timing
 figures for ``crn_top`` yet, and the per-build cell counts of ``make synth``
 have not been measured. You need a machine with the memory to itself for this
 run.

@@ -191,4 +191,4 @@ as KNOWN by `make test`.
 | `doc/` | specification, microarchitecture, verification plan, design review, protocol models, implementation, mutants |
 | `syn/` | flow configuration, constraints and scripts |
 | `sw/` | C register header |
-| `scripts/` | lint, elaboration, test, mutant and header scripts |
+| `scripts/` | CI, lint, elaboration, test, mutant and header scripts |
