@@ -52,6 +52,7 @@ module tb_crn_rx;
   job_t       [NUM_RINGS-1:0]                 ring_desc_job;
   logic       [NUM_RINGS-1:0]                 ingr_ring_pop;
   logic       [NUM_RINGS-1:0]                 disp_ring_pop;
+  logic       [NUM_RINGS-1:0]                 tx_ring_pop;
   ring_type_e [NUM_RINGS-1:0]                 ring_type;
   logic       [NUM_RINGS-1:0]                 ring_accepting;
   logic       [NUM_RINGS-1:0]                 ring_aborting;
@@ -98,19 +99,22 @@ module tb_crn_rx;
       consumer_q <= '0;
     end else begin
       for (int r = 0; r < NUM_RINGS; r++) begin
-        if (ingr_ring_pop[r] || disp_ring_pop[r]) consumer_q[r] <= consumer_q[r] + 1'b1;
+        if (ingr_ring_pop[r] || disp_ring_pop[r] || tx_ring_pop[r]) begin
+          consumer_q[r] <= consumer_q[r] + 1'b1;
+        end
       end
     end
   end
 
-  // Reorder buffer, fillers 0 unload, 1 dispatcher, 2 ingress
-  localparam int FILLERS = 3;
+  // Reorder buffer, fillers 0 unload, 1 dispatcher, 2 ingress, 3 TX rejection
+  localparam int CREATORS = 3;
+  localparam int FILLERS = 4;
 
   logic         [ NUM_RINGS-1:0]                 rob_free;
   logic         [ NUM_RINGS-1:0]                 rob_ring_empty;
   logic         [ NUM_RINGS-1:0][ROB_SLOT_W-1:0] rob_tail_slot;
   logic         [ NUM_RINGS-1:0][           5:0] rob_ring_count;
-  logic         [           1:0][ NUM_RINGS-1:0] creator_rob_alloc;
+  logic         [  CREATORS-1:0][ NUM_RINGS-1:0] creator_rob_alloc;
   logic         [   FILLERS-1:0]                 filler_rob_valid;
   logic         [   FILLERS-1:0]                 rob_filler_ready;
   logic         [   FILLERS-1:0][ROB_ADDR_W-1:0] filler_rob_index;
@@ -128,7 +132,10 @@ module tb_crn_rx;
   logic                                          rob_log_valid;
   fault_event_t                                  rob_log_event;
 
-  crn_rob u_rob (
+  crn_rob #(
+      .CREATORS(CREATORS),
+      .FILLERS (FILLERS)
+  ) u_rob (
       .clk              (clk),
       .rst_n            (rst_n),
       .creator_rob_alloc(creator_rob_alloc),
@@ -464,6 +471,24 @@ module tb_crn_rx;
   int        unld_wait_q;
 
   assign unld_disp_ready = !unld_busy_q;
+  // TX descriptors complete UNSUPPORTED, as in a build without the encoder
+  crn_tx_reject u_tx_reject (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ring_desc_valid(ring_desc_valid),
+      .ring_desc_job  (ring_desc_job),
+      .tx_ring_pop    (tx_ring_pop),
+      .ring_type      (ring_type),
+      .ring_accepting (ring_accepting),
+      .rob_free       (rob_free),
+      .rob_tail_slot  (rob_tail_slot),
+      .tx_rob_alloc   (creator_rob_alloc[2]),
+      .tx_rob_valid   (filler_rob_valid[3]),
+      .rob_tx_ready   (rob_filler_ready[3]),
+      .tx_rob_index   (filler_rob_index[3]),
+      .tx_rob_rec     (filler_rob_rec[3])
+  );
+
   assign filler_rob_valid[0] = unld_busy_q && unld_wait_q == 0;
   assign filler_rob_index[0] = unld_job_q.rob_index;
 
@@ -556,7 +581,7 @@ module tb_crn_rx;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int r = USED_RINGS; r < NUM_RINGS; r++) begin
-        if (creator_rob_alloc[0][r] || creator_rob_alloc[1][r]) begin
+        if (creator_rob_alloc[0][r] || creator_rob_alloc[1][r] || creator_rob_alloc[2][r]) begin
           ring_errors++;
           $display("%t reorder entry taken on empty ring %0d", $time, r);
         end
