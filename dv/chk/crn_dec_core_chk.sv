@@ -33,12 +33,16 @@ module crn_dec_core_chk
 );
 
   localparam logic [2:0] STATE_IDLE = 3'd0;
+  localparam logic [2:0] STATE_DECODE = 3'd1;
   localparam logic [2:0] STATE_HOLD = 3'd2;
+  localparam logic [2:0] STATE_UNLOAD = 3'd3;
 
   logic busy;
+  logic reading;
   logic [MB_W-1:0] layers_seen_q[2];
 
   assign busy = state_q != STATE_IDLE;
+  assign reading = state_q == STATE_DECODE || state_q == STATE_UNLOAD;
 
   // A load or copy never touches the buffer in use
   core_load_other_buffer :
@@ -47,7 +51,17 @@ module crn_dec_core_chk
 
   core_copy_other_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      copy_core_rd_valid && busy |-> copy_core_rd_buffer != job_q.buffer);
+      copy_core_rd_valid && reading |-> copy_core_rd_buffer != job_q.buffer);
+
+  core_copy_not_loading :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_core_rd_valid && load_core_valid |-> copy_core_rd_buffer != load_core_beat.buffer);
+
+  // Buffers 0 and 1 and the spare only
+  core_buffer_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (load_core_valid |-> load_core_beat.buffer <= CHAN_SPARE) and
+      (copy_core_rd_valid |-> copy_core_rd_buffer <= CHAN_SPARE));
 
   // Start only while idle, done is a pulse
   core_start_ready_idle :

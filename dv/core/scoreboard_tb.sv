@@ -7,7 +7,8 @@ module scoreboard_tb
   logic               clk;
   logic               rst_n;
   logic               sb_flush;
-  logic [  COL_W-1:0] pipe_sb_check_col;
+  logic [  COL_W-1:0] pipe_sb_hold_col;
+  logic [  COL_W-1:0] pipe_sb_take_col;
   logic               pipe_sb_set_valid;
   logic [  COL_W-1:0] pipe_sb_set_col;
   logic [LAYER_W-1:0] pipe_sb_set_layer;
@@ -39,7 +40,8 @@ module scoreboard_tb
   initial begin
     rst_n = 0;
     sb_flush = 0;
-    pipe_sb_check_col = '0;
+    pipe_sb_hold_col = '0;
+    pipe_sb_take_col = '0;
     pipe_sb_set_valid = 0;
     pipe_sb_set_col = '0;
     pipe_sb_set_layer = '0;
@@ -53,8 +55,9 @@ module scoreboard_tb
       set_column   = ($urandom_range(0, 1) == 0) ? pick(0) : -1;
       clear_column = ($urandom_range(0, 1) == 0) ? pick(1) : -1;
       if (set_column == clear_column) set_column = -1;
-      pipe_sb_check_col = COL_W
+      pipe_sb_hold_col = COL_W
           '(($urandom_range(0, 1) == 0) ? $urandom_range(0, 11) : $urandom_range(0, COL_MAX - 1));
+      pipe_sb_take_col = COL_W'(($urandom_range(0, 1) == 0) ? set_column : $urandom_range(0, 11));
       pipe_sb_set_valid = (set_column >= 0);
       pipe_sb_set_col = COL_W'((set_column >= 0) ? set_column : 0);
       pipe_sb_set_layer = LAYER_W'($urandom);
@@ -62,7 +65,7 @@ module scoreboard_tb
       pipe_sb_clear_col = COL_W'((clear_column >= 0) ? clear_column : 0);
       sb_flush = ($urandom_range(0, 999) == 0);
       @(posedge clk);
-      if (u_harness.sb_pipe_pending) stalls++;
+      if (u_harness.sb_pipe_hold_next) stalls++;
       if (sb_flush) begin
         foreach (pending[i]) pending[i] = 0;
       end else begin

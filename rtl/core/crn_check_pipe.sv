@@ -33,6 +33,7 @@ module crn_check_pipe
     input  logic                          seq_pipe_valid,
     input  code_entry_t                   seq_pipe_entry,
     input  logic        [ENTRY_CNT_W-1:0] seq_pipe_index,
+    input  logic                          seq_pipe_first,
     input  logic                          seq_pipe_uncorrectable,
     output logic                          pipe_seq_ready,
 
@@ -135,8 +136,6 @@ module crn_check_pipe
     logic [ITER_W-1:0]     iter;
   } entry_ctl_t;
 
-
-
   logic clear;
   logic fault_seen_q;
   logic [LANES-1:0] lane_valid;
@@ -148,6 +147,52 @@ module crn_check_pipe
   end
 
   // ---------------------------------------------------------------------------
+  // First phase: issue register
+
+  // The entry waits here for its hazards to clear. Its column hazard is looked
+  // up a cycle ahead, with that cycle's scoreboard set and clear forwarded, so
+  // the issue decision starts from flops and the RAM reads leave from flops
+  // one cycle later.
+  logic take_p0;
+  logic issue_p0;
+  logic valid_p0;
+  code_entry_t entry_p0;
+  logic [ENTRY_CNT_W-1:0] index_p0;
+  logic first_p0;
+  logic iter_last_p0;
+  logic uncorrectable_p0;
+  logic pending_p0;
+  logic sb_take_pending;
+  logic sb_hold_pending;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_p0 <= 1'b0;
+      pending_p0 <= 1'b0;
+    end else if (clear) begin
+      valid_p0 <= 1'b0;
+      pending_p0 <= 1'b0;
+    end else begin
+      if (take_p0) valid_p0 <= 1'b1;
+      else if (issue_p0) valid_p0 <= 1'b0;
+      pending_p0 <= take_p0 ? sb_take_pending : sb_hold_pending;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_p0) begin
+      entry_p0 <= seq_pipe_entry;
+      index_p0 <= seq_pipe_index;
+      first_p0 <= seq_pipe_first;
+      iter_last_p0 <= seq_pipe_index == core_pipe_count - ENTRY_CNT_W'(1);
+      uncorrectable_p0 <= seq_pipe_uncorrectable;
+    end
+  end
+
+  assign take_p0 = seq_pipe_valid && core_pipe_run && (!valid_p0 || issue_p0);
+  assign pipe_seq_ready = take_p0;
+
+  // ---------------------------------------------------------------------------
   // First phase: issue
 
   logic [PLACE_W-1:0] place_p0;
@@ -155,19 +200,16 @@ module crn_check_pipe
   logic [ITER_W-1:0] iter_p0;
   logic [MSG_ADDR_W-1:0] word_p0;
   logic [1:0] slot_p0;
-  logic iter_last_p0;
   logic word_start_p0;
   logic msg_read_p0;
   logic [3:0] weight_index_p0;
   logic [WEIGHT_W-1:0] weight_p0;
   logic [SHIFT_W-1:0] inv_shift_p0;
   logic active_p0;
-  logic issue_p0;
   logic hazard_column_p0;
   logic hazard_message_p0;
   logic hazard_buffer_p0;
   logic hazard_iteration_p0;
-  logic sb_pending;
   logic [LAYER_W-1:0] sb_layer;
   logic [COL_MAX-1:0] fresh_q;
   logic [COL_MAX-1:0] chan_logged_q;
@@ -179,44 +221,43 @@ module crn_check_pipe
   logic [MSG_CNT_W-1:0] msg_words_q;
   logic [1:0] wrq_count;
   logic msg_wr_grant;
+  logic msg_rd_p1;
   logic p2_advance;
 
   assign slot_p0 = place_p0[1:0];
-  assign iter_last_p0 = seq_pipe_index == core_pipe_count - ENTRY_CNT_W'(1);
   assign word_start_p0 = slot_p0 == 2'd0;
   assign msg_read_p0 = word_start_p0 && iter_p0 != '0;
   assign weight_index_p0 = (iter_p0 > ITER_W'(WEIGHTS - 1)) ? 4'(WEIGHTS - 1) : iter_p0[3:0];
   assign weight_p0 = core_pipe_weights[weight_index_p0*WEIGHT_W+:WEIGHT_W];
-  assign inv_shift_p0 = (seq_pipe_entry.shift == '0) ? '0 :
-      SHIFT_W'(core_pipe_z - Z_W'(seq_pipe_entry.shift));
+  assign inv_shift_p0 = (entry_p0.shift == '0) ? '0 :
+      SHIFT_W'(core_pipe_z - Z_W'(entry_p0.shift));
 
   // Stall conditions
   assign active_p0 = core_pipe_run && !iter_pipe_stop && !fault_seen_q && (iter_p0 < core_pipe_max_iter);
-  assign hazard_column_p0 = sb_pending;
+  assign hazard_column_p0 = pending_p0;
   assign hazard_message_p0 = msg_read_p0 &&
       (wrq_count == 2'(WRQ_DEPTH) || msg_outstanding_q >= msg_words_q);
   assign hazard_buffer_p0 = (lbuf_credit_q == CREDIT_W'(LAYER_BUF_DEPTH)) ||
       (place_p0 == '0 && layers_in_flight_q == RS_CNT_W'(RS_SLOTS));
-  assign hazard_iteration_p0 = seq_pipe_index == '0 && iter_p0 >= ITER_W'(2) &&
+  assign hazard_iteration_p0 = first_p0 && iter_p0 >= ITER_W'(2) &&
       iter_pipe_commit < iter_p0 - ITER_W'(1);
 
-  assign issue_p0 = seq_pipe_valid && active_p0 && !seq_pipe_uncorrectable && !hazard_column_p0 &&
+  assign issue_p0 = valid_p0 && active_p0 && !uncorrectable_p0 && !hazard_column_p0 &&
       !hazard_message_p0 && !hazard_buffer_p0 && !hazard_iteration_p0;
-  assign pipe_seq_ready = issue_p0;
 
   always_comb begin
-    ctl_p0.col = seq_pipe_entry.col;
-    ctl_p0.shift = seq_pipe_entry.shift;
+    ctl_p0.col = entry_p0.col;
+    ctl_p0.shift = entry_p0.shift;
     ctl_p0.inv_shift = inv_shift_p0;
     ctl_p0.msg_word = word_p0;
     ctl_p0.slot = slot_p0;
     ctl_p0.place = place_p0;
-    ctl_p0.eol = seq_pipe_entry.eol;
+    ctl_p0.eol = entry_p0.eol;
     ctl_p0.iter_last = iter_last_p0;
     ctl_p0.layer_first = layer_p0 == '0;
     ctl_p0.msg_read = msg_read_p0;
     ctl_p0.msg_zero = iter_p0 == '0;
-    ctl_p0.fresh = fresh_q[seq_pipe_entry.col];
+    ctl_p0.fresh = fresh_q[entry_p0.col];
     ctl_p0.weight = weight_p0;
     ctl_p0.iter = iter_p0;
   end
@@ -239,7 +280,7 @@ module crn_check_pipe
         layer_p0 <= '0;
         iter_p0  <= iter_p0 + ITER_W'(1);
         word_p0  <= '0;
-      end else if (seq_pipe_entry.eol) begin
+      end else if (entry_p0.eol) begin
         place_p0 <= '0;
         layer_p0 <= layer_p0 + LAYER_W'(1);
         word_p0  <= word_p0 + MSG_ADDR_W'(1);
@@ -255,21 +296,17 @@ module crn_check_pipe
       .clk                (clk),
       .rst_n              (rst_n),
       .sb_flush           (clear),
-      .pipe_sb_check_col  (seq_pipe_entry.col),
-      .sb_pipe_pending    (sb_pending),
-      .sb_pipe_layer      (sb_layer),
+      .pipe_sb_hold_col   (entry_p0.col),
+      .sb_pipe_hold_next  (sb_hold_pending),
+      .sb_pipe_hold_layer (sb_layer),
+      .pipe_sb_take_col   (seq_pipe_entry.col),
+      .sb_pipe_take_next  (sb_take_pending),
       .pipe_sb_set_valid  (issue_p0),
-      .pipe_sb_set_col    (seq_pipe_entry.col),
+      .pipe_sb_set_col    (entry_p0.col),
       .pipe_sb_set_layer  (layer_p0),
       .pipe_sb_clear_valid(pipe_acc_wr_en),
       .pipe_sb_clear_col  (pipe_acc_wr_col)
   );
-
-  // Memory reads
-  assign pipe_acc_rd_en   = issue_p0;
-  assign pipe_acc_rd_col  = seq_pipe_entry.col;
-  assign pipe_chan_rd_en  = issue_p0;
-  assign pipe_chan_rd_col = seq_pipe_entry.col;
 
   // Stall report
   logic stall_p0;
@@ -277,7 +314,7 @@ module crn_check_pipe
   logic [LAYER_W:0] distance_raw_p0;
   logic [LAYER_W-1:0] distance_p0;
 
-  assign stall_p0 = seq_pipe_valid && active_p0 && !seq_pipe_uncorrectable && !issue_p0;
+  assign stall_p0 = valid_p0 && active_p0 && !uncorrectable_p0 && !issue_p0;
   assign distance_raw_p0 = {1'b0, layer_p0} - {1'b0, sb_layer};
   assign distance_p0 = LAYER_W'(distance_raw_p0[LAYER_W] ?
       distance_raw_p0 + (LAYER_W + 1)'(core_pipe_mb) : distance_raw_p0);
@@ -309,31 +346,39 @@ module crn_check_pipe
   logic valid_p3;
   logic valid_p4;
   logic valid_p5;
+  logic valid_p6;
   entry_ctl_t ctl_p1;
   entry_ctl_t ctl_p2;
   entry_ctl_t ctl_p3;
   entry_ctl_t ctl_p4;
   entry_ctl_t ctl_p5;
+  entry_ctl_t ctl_p6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_p1 <= 1'b0;
+      msg_rd_p1 <= 1'b0;
       valid_p2 <= 1'b0;
       valid_p3 <= 1'b0;
       valid_p4 <= 1'b0;
       valid_p5 <= 1'b0;
+      valid_p6 <= 1'b0;
     end else if (clear) begin
       valid_p1 <= 1'b0;
+      msg_rd_p1 <= 1'b0;
       valid_p2 <= 1'b0;
       valid_p3 <= 1'b0;
       valid_p4 <= 1'b0;
       valid_p5 <= 1'b0;
+      valid_p6 <= 1'b0;
     end else begin
       valid_p1 <= issue_p0;
+      msg_rd_p1 <= issue_p0 && msg_read_p0;
       valid_p2 <= valid_p1;
       valid_p3 <= valid_p2;
       valid_p4 <= valid_p3;
       valid_p5 <= valid_p4;
+      valid_p6 <= valid_p5;
     end
   end
 
@@ -343,67 +388,74 @@ module crn_check_pipe
     if (valid_p2) ctl_p3 <= ctl_p2;
     if (valid_p3) ctl_p4 <= ctl_p3;
     if (valid_p4) ctl_p5 <= ctl_p4;
+    if (valid_p5) ctl_p6 <= ctl_p5;
   end
 
+  // RAM reads leave from the stage registers
+  assign pipe_acc_rd_en   = valid_p1;
+  assign pipe_acc_rd_col  = ctl_p1.col;
+  assign pipe_chan_rd_en  = valid_p1;
+  assign pipe_chan_rd_col = ctl_p1.col;
+
   // Register the RAM outputs
-  logic [ ACC_W-1:0] acc_word_p2;
-  logic [ ACC_P-1:0] acc_parity_p2;
-  logic [CHAN_W-1:0] chan_word_p2;
-  logic [CHAN_P-1:0] chan_parity_p2;
-  logic [ MSG_W-1:0] msg_word_p2;
-  logic [ MSG_P-1:0] msg_parity_p2;
+  logic [ ACC_W-1:0] acc_word_p3;
+  logic [ ACC_P-1:0] acc_parity_p3;
+  logic [CHAN_W-1:0] chan_word_p3;
+  logic [CHAN_P-1:0] chan_parity_p3;
+  logic [ MSG_W-1:0] msg_word_p3;
+  logic [ MSG_P-1:0] msg_parity_p3;
 
   always_ff @(posedge clk) begin
-    if (valid_p1) begin
-      acc_word_p2 <= acc_pipe_rd_word;
-      acc_parity_p2 <= acc_pipe_rd_parity;
-      chan_word_p2 <= chan_pipe_rd_word;
-      chan_parity_p2 <= chan_pipe_rd_parity;
+    if (valid_p2) begin
+      acc_word_p3 <= acc_pipe_rd_word;
+      acc_parity_p3 <= acc_pipe_rd_parity;
+      chan_word_p3 <= chan_pipe_rd_word;
+      chan_parity_p3 <= chan_pipe_rd_parity;
     end
-    if (valid_p1 && ctl_p1.msg_read) begin
-      msg_word_p2   <= msg_pipe_rd_word;
-      msg_parity_p2 <= msg_pipe_rd_parity;
+    if (valid_p2 && ctl_p2.msg_read) begin
+      msg_word_p3   <= msg_pipe_rd_word;
+      msg_parity_p3 <= msg_pipe_rd_parity;
     end
   end
 
   // Check parity
-  logic [ACC_P-1:0] acc_parity_calc_p2;
-  logic [CHAN_P-1:0] chan_parity_calc_p2;
-  logic [MSG_P-1:0] msg_parity_calc_p2;
-  logic [CHAN_P-1:0] chan_slice_error_p2;
-  logic acc_error_p2;
-  logic msg_error_p2;
-  logic chan_error_p2;
+  logic [ACC_P-1:0] acc_parity_calc_p3;
+  logic [CHAN_P-1:0] chan_parity_calc_p3;
+  logic [MSG_P-1:0] msg_parity_calc_p3;
+  logic [CHAN_P-1:0] chan_slice_error_p3;
+  logic acc_error_p3;
+  logic msg_error_p3;
+  logic chan_error_p3;
 
   crn_parity_gen #(
       .DATA_W(ACC_W)
   ) u_acc_check (
-      .parity_data(acc_word_p2),
-      .parity_bits(acc_parity_calc_p2)
+      .parity_data(acc_word_p3),
+      .parity_bits(acc_parity_calc_p3)
   );
 
   crn_parity_gen #(
       .DATA_W(CHAN_W)
   ) u_chan_check (
-      .parity_data(chan_word_p2),
-      .parity_bits(chan_parity_calc_p2)
+      .parity_data(chan_word_p3),
+      .parity_bits(chan_parity_calc_p3)
   );
 
   crn_parity_gen #(
       .DATA_W(MSG_W)
   ) u_msg_check (
-      .parity_data(msg_word_p2),
-      .parity_bits(msg_parity_calc_p2)
+      .parity_data(msg_word_p3),
+      .parity_bits(msg_parity_calc_p3)
   );
 
-  assign chan_slice_error_p2 = chan_parity_calc_p2 ^ chan_parity_p2;
-  assign acc_error_p2 = valid_p2 && !ctl_p2.fresh && (acc_parity_calc_p2 != acc_parity_p2);
-  assign msg_error_p2 = valid_p2 && ctl_p2.msg_read && (msg_parity_calc_p2 != msg_parity_p2);
-  assign chan_error_p2 = valid_p2 && (chan_slice_error_p2 != '0);
+  assign chan_slice_error_p3 = chan_parity_calc_p3 ^ chan_parity_p3;
+  assign acc_error_p3 = valid_p3 && !ctl_p3.fresh && (acc_parity_calc_p3 != acc_parity_p3);
+  assign msg_error_p3 = valid_p3 && ctl_p3.msg_read && (msg_parity_calc_p3 != msg_parity_p3);
+  assign chan_error_p3 = valid_p3 && (chan_slice_error_p3 != '0);
 
   // Substitute fresh columns and erase lanes of a bad channel slice
-  logic [LANES*8-1:0] fwd_in_p2;
-  logic [ EDGE_W-1:0] c2v_p2;
+  logic [LANES*8-1:0] fwd_in_p3;
+  logic [ EDGE_W-1:0] c2v_p3;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -411,20 +463,20 @@ module crn_check_pipe
       logic erase;
       logic decision;
       logic [4:0] sum;
-      hard = chan_word_p2[(lane/LANE_GROUP)*2*LANE_GROUP+(lane%LANE_GROUP)];
-      erase = chan_word_p2[(lane/LANE_GROUP)*2*LANE_GROUP+LANE_GROUP+(lane%LANE_GROUP)] ||
-          chan_slice_error_p2[lane/LANE_GROUP];
-      decision = ctl_p2.fresh ? hard : acc_word_p2[lane*6+5];
-      sum = ctl_p2.fresh ? 5'd0 : acc_word_p2[lane*6+:5];
-      fwd_in_p2[lane*8+:8] = {erase, hard, decision, sum};
+      hard = chan_word_p3[(lane/LANE_GROUP)*2*LANE_GROUP+(lane%LANE_GROUP)];
+      erase = chan_word_p3[(lane/LANE_GROUP)*2*LANE_GROUP+LANE_GROUP+(lane%LANE_GROUP)] ||
+          chan_slice_error_p3[lane/LANE_GROUP];
+      decision = ctl_p3.fresh ? hard : acc_word_p3[lane*6+5];
+      sum = ctl_p3.fresh ? 5'd0 : acc_word_p3[lane*6+:5];
+      fwd_in_p3[lane*8+:8] = {erase, hard, decision, sum};
     end
-    c2v_p2 = ctl_p2.msg_zero ? '0 : msg_word_p2[ctl_p2.slot*EDGE_W+:EDGE_W];
+    c2v_p3 = ctl_p3.msg_zero ? '0 : msg_word_p3[ctl_p3.slot*EDGE_W+:EDGE_W];
   end
 
   // Forward rotation
-  logic [LANES*8-1:0] fwd_out_p4;
-  logic [ EDGE_W-1:0] c2v_p3;
+  logic [LANES*8-1:0] fwd_out_p5;
   logic [ EDGE_W-1:0] c2v_p4;
+  logic [ EDGE_W-1:0] c2v_p5;
 
   crn_shift #(
       .LANES(LANES),
@@ -434,32 +486,32 @@ module crn_check_pipe
       .rst_n       (rst_n),
       .shift_en    (1'b1),
       .shift_z     (core_pipe_z),
-      .shift_amount(ctl_p2.shift),
-      .shift_in    (fwd_in_p2),
-      .shift_out   (fwd_out_p4)
+      .shift_amount(ctl_p3.shift),
+      .shift_in    (fwd_in_p3),
+      .shift_out   (fwd_out_p5)
   );
 
   always_ff @(posedge clk) begin
-    if (valid_p2) c2v_p3 <= c2v_p2;
     if (valid_p3) c2v_p4 <= c2v_p3;
+    if (valid_p4) c2v_p5 <= c2v_p4;
   end
 
   // ---------------------------------------------------------------------------
   // First phase: lane arithmetic
 
+  logic [3:0] extrinsic_p6[LANES];
+  logic [LANES-1:0] hard_p6;
+  logic [LANES-1:0] erase_p6;
+  logic [1:0] old_decision_p6[LANES];
+  logic [LANES-1:0] v2c_zero_p6;
+  logic [LANES-1:0] v2c_negative_p6;
+  logic [LANES-1:0] decision_bit_p6;
+  logic [LANES-1:0] undecided_p6;
+
   logic [3:0] extrinsic_p5[LANES];
-  logic [LANES-1:0] hard_p5;
-  logic [LANES-1:0] erase_p5;
   logic [1:0] old_decision_p5[LANES];
   logic [LANES-1:0] v2c_zero_p5;
   logic [LANES-1:0] v2c_negative_p5;
-  logic [LANES-1:0] decision_bit_p5;
-  logic [LANES-1:0] undecided_p5;
-
-  logic [3:0] extrinsic_p4[LANES];
-  logic [1:0] old_decision_p4[LANES];
-  logic [LANES-1:0] v2c_zero_p4;
-  logic [LANES-1:0] v2c_negative_p4;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -469,31 +521,31 @@ module crn_check_pipe
       logic hard;
       logic erase;
       logic decision;
-      sum = 6'(signed'(fwd_out_p4[lane*8+:5]));
-      decision = fwd_out_p4[lane*8+5];
-      hard = fwd_out_p4[lane*8+6];
-      erase = fwd_out_p4[lane*8+7];
-      extrinsic = sum - value_of(c2v_p4[lane*2+:2]);
-      v2c = ternary_of(channel_term(ctl_p4.weight, hard, erase) + extrinsic);
-      extrinsic_p4[lane] = extrinsic[3:0];
-      v2c_zero_p4[lane] = v2c == TERN_ZERO;
-      v2c_negative_p4[lane] = v2c == TERN_MINUS;
-      if (erase && sum == 6'sd0) old_decision_p4[lane] = TERN_ZERO;
-      else old_decision_p4[lane] = decision ? TERN_MINUS : TERN_PLUS;
+      sum = 6'(signed'(fwd_out_p5[lane*8+:5]));
+      decision = fwd_out_p5[lane*8+5];
+      hard = fwd_out_p5[lane*8+6];
+      erase = fwd_out_p5[lane*8+7];
+      extrinsic = sum - value_of(c2v_p5[lane*2+:2]);
+      v2c = ternary_of(channel_term(ctl_p5.weight, hard, erase) + extrinsic);
+      extrinsic_p5[lane] = extrinsic[3:0];
+      v2c_zero_p5[lane] = v2c == TERN_ZERO;
+      v2c_negative_p5[lane] = v2c == TERN_MINUS;
+      if (erase && sum == 6'sd0) old_decision_p5[lane] = TERN_ZERO;
+      else old_decision_p5[lane] = decision ? TERN_MINUS : TERN_PLUS;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_p4) begin
+    if (valid_p5) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        extrinsic_p5[lane] <= extrinsic_p4[lane];
-        hard_p5[lane] <= fwd_out_p4[lane*8+6];
-        erase_p5[lane] <= fwd_out_p4[lane*8+7];
-        old_decision_p5[lane] <= old_decision_p4[lane];
-        v2c_zero_p5[lane] <= v2c_zero_p4[lane];
-        v2c_negative_p5[lane] <= v2c_negative_p4[lane];
-        decision_bit_p5[lane] <= fwd_out_p4[lane*8+5];
-        undecided_p5[lane] <= old_decision_p4[lane] == TERN_ZERO;
+        extrinsic_p6[lane] <= extrinsic_p5[lane];
+        hard_p6[lane] <= fwd_out_p5[lane*8+6];
+        erase_p6[lane] <= fwd_out_p5[lane*8+7];
+        old_decision_p6[lane] <= old_decision_p5[lane];
+        v2c_zero_p6[lane] <= v2c_zero_p5[lane];
+        v2c_negative_p6[lane] <= v2c_negative_p5[lane];
+        decision_bit_p6[lane] <= fwd_out_p5[lane*8+5];
+        undecided_p6[lane] <= old_decision_p5[lane] == TERN_ZERO;
       end
     end
   end
@@ -513,18 +565,18 @@ module crn_check_pipe
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       logic [1:0] zero_base;
-      zero_base = ctl_p5.place == '0 ? ZC_NONE : zero_count_q[lane];
-      if (!v2c_zero_p5[lane]) zero_count_next[lane] = zero_base;
+      zero_base = ctl_p6.place == '0 ? ZC_NONE : zero_count_q[lane];
+      if (!v2c_zero_p6[lane]) zero_count_next[lane] = zero_base;
       else if (zero_base == ZC_NONE) zero_count_next[lane] = ZC_ONE;
       else zero_count_next[lane] = ZC_MANY;
-      sign_next[lane] = (ctl_p5.place != '0 && sign_q[lane]) ^ v2c_negative_p5[lane];
-      syndrome_next[lane] = (ctl_p5.place != '0 && syndrome_q[lane]) ^ decision_bit_p5[lane];
-      undecided_next[lane] = (ctl_p5.place != '0 && undecided_q[lane]) || undecided_p5[lane];
+      sign_next[lane] = (ctl_p6.place != '0 && sign_q[lane]) ^ v2c_negative_p6[lane];
+      syndrome_next[lane] = (ctl_p6.place != '0 && syndrome_q[lane]) ^ decision_bit_p6[lane];
+      undecided_next[lane] = (ctl_p6.place != '0 && undecided_q[lane]) || undecided_p6[lane];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_p5) begin
+    if (valid_p6) begin
       zero_count_q <= zero_count_next;
       sign_q <= sign_next;
       syndrome_q <= syndrome_next;
@@ -535,7 +587,7 @@ module crn_check_pipe
   // Finished layer
   logic rs_push;
 
-  assign rs_push = valid_p5 && ctl_p5.eol;
+  assign rs_push = valid_p6 && ctl_p6.eol;
 
   // Unsatisfied checks of the finished layer
   always_ff @(posedge clk or negedge rst_n) begin
@@ -549,43 +601,43 @@ module crn_check_pipe
   always_ff @(posedge clk) begin
     if (rs_push) begin
       pipe_iter_unsat_lanes <= (syndrome_next | undecided_next) & lane_valid;
-      pipe_iter_unsat_iter  <= ctl_p5.iter;
-      pipe_iter_unsat_first <= ctl_p5.layer_first;
+      pipe_iter_unsat_iter  <= ctl_p6.iter;
+      pipe_iter_unsat_first <= ctl_p6.layer_first;
     end
   end
 
   // Reserved entry bits and the shift are not needed past the rotation
   logic unused_entry_bits;
 
-  assign unused_entry_bits = ^{seq_pipe_entry.reserved, ctl_p5.shift, ctl_p5.msg_read,
-                               ctl_p5.msg_zero, ctl_p5.fresh};
+  assign unused_entry_bits = ^{entry_p0.reserved, ctl_p6.shift, ctl_p6.msg_read,
+                               ctl_p6.msg_zero, ctl_p6.fresh};
 
   // Layer buffer write
   logic [LBUF_A_W-1:0] lbuf_wr_ptr_q;
-  lbuf_side_t side_p5;
+  lbuf_side_t side_p6;
 
   always_comb begin
-    side_p5.col = ctl_p5.col;
-    side_p5.inv_shift = ctl_p5.inv_shift;
-    side_p5.msg_word = ctl_p5.msg_word;
-    side_p5.slot = ctl_p5.slot;
-    side_p5.eol = ctl_p5.eol;
-    side_p5.iter_last = ctl_p5.iter_last;
+    side_p6.col = ctl_p6.col;
+    side_p6.inv_shift = ctl_p6.inv_shift;
+    side_p6.msg_word = ctl_p6.msg_word;
+    side_p6.slot = ctl_p6.slot;
+    side_p6.eol = ctl_p6.eol;
+    side_p6.iter_last = ctl_p6.iter_last;
     for (int lane = 0; lane < LANES; lane++) begin
       pipe_lbuf_wr_word[lane*8+:8] = {
-        old_decision_p5[lane], erase_p5[lane], hard_p5[lane], extrinsic_p5[lane]
+        old_decision_p6[lane], erase_p6[lane], hard_p6[lane], extrinsic_p6[lane]
       };
     end
-    pipe_lbuf_wr_word[LANES*8+:SIDE_W] = side_p5;
+    pipe_lbuf_wr_word[LANES*8+:SIDE_W] = side_p6;
   end
 
-  assign pipe_lbuf_wr_en   = valid_p5;
+  assign pipe_lbuf_wr_en   = valid_p6;
   assign pipe_lbuf_wr_addr = lbuf_wr_ptr_q;
 
   // ---------------------------------------------------------------------------
   // Second phase
 
-  logic [READY_W-1:0] ready_add_p4;
+  logic [READY_W-1:0] ready_add_p5;
   logic [LBUF_A_W-1:0] lbuf_fault_addr;
   logic lbuf_error;
   logic entry_taken;
@@ -594,7 +646,7 @@ module crn_check_pipe
   logic [MSG_ADDR_W-1:0] update_msg_addr;
   logic [MSG_W-1:0] update_msg_word;
 
-  assign ready_add_p4 = (valid_p4 && ctl_p4.eol) ? READY_W'(ctl_p4.place) + READY_W'(1) : '0;
+  assign ready_add_p5 = (valid_p5 && ctl_p5.eol) ? READY_W'(ctl_p5.place) + READY_W'(1) : '0;
 
   crn_check_update #(
       .LANES   (LANES),
@@ -606,12 +658,12 @@ module crn_check_pipe
       .pipe_upd_run          (core_pipe_run),
       .pipe_upd_z            (core_pipe_z),
       .pipe_upd_lane_valid   (lane_valid),
-      .pipe_upd_ready_add    (ready_add_p4),
+      .pipe_upd_ready_add    (ready_add_p5),
       .pipe_upd_rs_push      (rs_push),
       .pipe_upd_rs_zero_count(zero_count_next),
       .pipe_upd_rs_sign      (sign_next),
-      .pipe_upd_rs_weight    (ctl_p5.weight),
-      .pipe_upd_rs_iter      (ctl_p5.iter),
+      .pipe_upd_rs_weight    (ctl_p6.weight),
+      .pipe_upd_rs_iter      (ctl_p6.iter),
       .upd_lbuf_rd_en        (pipe_lbuf_rd_en),
       .upd_lbuf_rd_addr      (pipe_lbuf_rd_addr),
       .lbuf_upd_rd_word      (lbuf_pipe_rd_word),
@@ -651,7 +703,7 @@ module crn_check_pipe
     end else begin
       layers_in_flight_q <= layers_in_flight_q + RS_CNT_W'(issue_p0 && place_p0 == '0) -
           RS_CNT_W'(layer_done);
-      if (valid_p5) lbuf_wr_ptr_q <= lbuf_wr_ptr_q + LBUF_A_W'(1);
+      if (valid_p6) lbuf_wr_ptr_q <= lbuf_wr_ptr_q + LBUF_A_W'(1);
       lbuf_credit_q <= lbuf_credit_q + CREDIT_W'(issue_p0) - CREDIT_W'(entry_taken);
     end
   end
@@ -668,12 +720,14 @@ module crn_check_pipe
   end
 
   // ---------------------------------------------------------------------------
-  // Message port: the first-phase read goes first unless the write queue is full
+  // Message port: the first-phase read goes first. A read issued while the
+  // write queue is full is held off by the message hazard, and the second
+  // phase waits in the rare cycle where a full queue meets a read in flight.
 
-  assign msg_wr_grant = wrq_count != '0 && !(issue_p0 && msg_read_p0);
-  assign pipe_msg_en = (issue_p0 && msg_read_p0) || msg_wr_grant;
+  assign msg_wr_grant = wrq_count != '0 && !msg_rd_p1;
+  assign pipe_msg_en = msg_rd_p1 || msg_wr_grant;
   assign pipe_msg_we = msg_wr_grant;
-  assign pipe_msg_addr = msg_wr_grant ? update_msg_addr : word_p0;
+  assign pipe_msg_addr = msg_wr_grant ? update_msg_addr : ctl_p1.msg_word;
   assign pipe_msg_wr_word = update_msg_word;
 
   // A word is read again only after its previous write, one code length of
@@ -708,15 +762,15 @@ module crn_check_pipe
     if (lbuf_error) begin
       fault_mem_now  = MEM_LAYER;
       fault_addr_now = 16'(lbuf_fault_addr);
-    end else if (acc_error_p2) begin
+    end else if (acc_error_p3) begin
       fault_mem_now  = MEM_ACC;
-      fault_addr_now = 16'(ctl_p2.col);
-    end else if (msg_error_p2) begin
+      fault_addr_now = 16'(ctl_p3.col);
+    end else if (msg_error_p3) begin
       fault_mem_now  = MEM_MSG;
-      fault_addr_now = 16'(ctl_p2.msg_word);
-    end else if (seq_pipe_valid && active_p0 && seq_pipe_uncorrectable) begin
+      fault_addr_now = 16'(ctl_p3.msg_word);
+    end else if (valid_p0 && active_p0 && uncorrectable_p0) begin
       fault_mem_now  = MEM_CODE;
-      fault_addr_now = 16'(seq_pipe_index);
+      fault_addr_now = 16'(index_p0);
     end else begin
       fault_now = 1'b0;
     end
@@ -753,10 +807,10 @@ module crn_check_pipe
       chan_logged_q <= '0;
       pipe_core_log_valid <= 1'b0;
     end else begin
-      pipe_core_log_valid <= chan_error_p2 && !chan_logged_q[ctl_p2.col];
-      if (chan_error_p2) begin
-        chan_logged_q[ctl_p2.col] <= 1'b1;
-        pipe_core_log_col <= ctl_p2.col;
+      pipe_core_log_valid <= chan_error_p3 && !chan_logged_q[ctl_p3.col];
+      if (chan_error_p3) begin
+        chan_logged_q[ctl_p3.col] <= 1'b1;
+        pipe_core_log_col <= ctl_p3.col;
       end
     end
   end

@@ -125,6 +125,8 @@ module crn_check_update
   logic commit_q5;
   logic wait_q3;
   logic wait_q5;
+  logic msg_due_q3;
+  logic wrq_full_q3;
 
   assign entries_ready_avail = entries_ready_q + pipe_upd_ready_add;
   assign issue_q0 = pipe_upd_run && p2_advance && entries_ready_avail != '0;
@@ -137,7 +139,7 @@ module crn_check_update
   assign commit_q5 = ctl_q5.iter <= iter_upd_commit;
   assign wait_q3 = valid_q3 && !commit_q3 && !iter_upd_stop;
   assign wait_q5 = valid_q5 && !commit_q5 && !iter_upd_stop;
-  assign p2_advance = !wait_q3 && !wait_q5;
+  assign p2_advance = !wait_q3 && !wait_q5 && !wrq_full_q3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -308,8 +310,10 @@ module crn_check_update
   logic wrq_tail_q;
   logic [1:0] wrq_count_q;
 
-  assign msg_enqueue = p2_advance && valid_q3 && commit_q3 &&
-      (ctl_q3.side.slot == 2'd3 || ctl_q3.side.eol);
+  // A word that finds the queue full and the port taken by a read waits a cycle
+  assign msg_due_q3 = valid_q3 && commit_q3 && (ctl_q3.side.slot == 2'd3 || ctl_q3.side.eol);
+  assign wrq_full_q3 = msg_due_q3 && wrq_count_q == 2'(WRQ_DEPTH) && !pipe_upd_msg_wr_grant;
+  assign msg_enqueue = p2_advance && msg_due_q3;
 
   // Unused slots of a layer's last word are written as zero
   always_comb begin

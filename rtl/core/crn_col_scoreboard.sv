@@ -6,9 +6,11 @@ module crn_col_scoreboard
     input  logic               clk,
     input  logic               rst_n,
     input  logic               sb_flush,
-    input  logic [  COL_W-1:0] pipe_sb_check_col,
-    output logic               sb_pipe_pending,
-    output logic [LAYER_W-1:0] sb_pipe_layer,
+    input  logic [  COL_W-1:0] pipe_sb_hold_col,
+    output logic               sb_pipe_hold_next,
+    output logic [LAYER_W-1:0] sb_pipe_hold_layer,
+    input  logic [  COL_W-1:0] pipe_sb_take_col,
+    output logic               sb_pipe_take_next,
     input  logic               pipe_sb_set_valid,
     input  logic [  COL_W-1:0] pipe_sb_set_col,
     input  logic [LAYER_W-1:0] pipe_sb_set_layer,
@@ -41,7 +43,18 @@ module crn_col_scoreboard
     if (pipe_sb_set_valid) layer_q[pipe_sb_set_col] <= pipe_sb_set_layer;
   end
 
-  assign sb_pipe_pending = pending_q[pipe_sb_check_col];
-  assign sb_pipe_layer   = layer_q[pipe_sb_check_col];
+  // Look up two columns as they will be next cycle. The set and clear of this
+  // cycle are applied after the array read, so the lookup stays a plain mux
+  // from flops.
+  function automatic logic pending_next(input logic [COL_W-1:0] col);
+    if (sb_flush) return 1'b0;
+    if (pipe_sb_set_valid && pipe_sb_set_col == col) return 1'b1;
+    if (pipe_sb_clear_valid && pipe_sb_clear_col == col) return 1'b0;
+    return pending_q[col];
+  endfunction
+
+  assign sb_pipe_hold_next  = pending_next(pipe_sb_hold_col);
+  assign sb_pipe_take_next  = pending_next(pipe_sb_take_col);
+  assign sb_pipe_hold_layer = layer_q[pipe_sb_hold_col];
 
 endmodule

@@ -4,6 +4,7 @@ module crn_core_mem
   import crn_pkg::*;
 #(
     parameter  int LANES    = 256,
+    parameter  int BUFFERS  = 3,
     parameter  int SIDE_W   = 27,
     localparam int ACC_W    = LANES * 6,
     localparam int ACC_P    = (ACC_W + PARITY_SLICE - 1) / PARITY_SLICE,
@@ -35,12 +36,12 @@ module crn_core_mem
     output logic [     MSG_P-1:0] msg_core_rd_parity,
 
     // Channel buffers
-    input  logic [CHAN_BUFS-1:0]             core_chan_en,
-    input  logic [CHAN_BUFS-1:0]             core_chan_we,
-    input  logic [CHAN_BUFS-1:0][ COL_W-1:0] core_chan_addr,
-    input  logic [CHAN_BUFS-1:0][CHAN_W-1:0] core_chan_wr_word,
-    output logic [CHAN_BUFS-1:0][CHAN_W-1:0] chan_core_rd_word,
-    output logic [CHAN_BUFS-1:0][CHAN_P-1:0] chan_core_rd_parity,
+    input  logic [BUFFERS-1:0]             core_chan_en,
+    input  logic [BUFFERS-1:0]             core_chan_we,
+    input  logic [BUFFERS-1:0][ COL_W-1:0] core_chan_addr,
+    input  logic [BUFFERS-1:0][CHAN_W-1:0] core_chan_wr_word,
+    output logic [BUFFERS-1:0][CHAN_W-1:0] chan_core_rd_word,
+    output logic [BUFFERS-1:0][CHAN_P-1:0] chan_core_rd_parity,
 
     // Layer buffer
     input  logic                core_lbuf_rd_en,
@@ -54,7 +55,7 @@ module crn_core_mem
 
   logic [ACC_P-1:0] acc_wr_parity;
   logic [MSG_P-1:0] msg_wr_parity;
-  logic [CHAN_BUFS-1:0][CHAN_P-1:0] chan_wr_parity;
+  logic [BUFFERS-1:0][CHAN_P-1:0] chan_wr_parity;
   logic [LBUF_P-1:0] lbuf_wr_parity;
 
   // Accumulators and decisions
@@ -99,7 +100,7 @@ module crn_core_mem
   );
 
   // Channel buffers
-  for (genvar buffer = 0; buffer < CHAN_BUFS; buffer++) begin : g_chan
+  for (genvar buffer = 0; buffer < BUFFERS; buffer++) begin : g_chan
     crn_parity_gen #(
         .DATA_W(CHAN_W)
     ) u_chan_parity (

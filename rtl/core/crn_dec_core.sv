@@ -67,9 +67,15 @@ module crn_dec_core
   localparam int LBUF_A_W = $clog2(LAYER_BUF_DEPTH);
   localparam int LANE_GROUP = 32;
   localparam int GROUPS = LANES / LANE_GROUP;
+  // Buffers 0 and 1 and the spare
+  localparam int BUFFERS = CHAN_BUFS + 1;
 
   if (LANES % LANE_GROUP != 0 || LANES > LANES_MAX || LANES < LANE_GROUP) begin : g_lanes_check
     $error("LANES must be a multiple of 32 from 32 to 256");
+  end
+
+  if (int'(CHAN_SPARE) != BUFFERS - 1) begin : g_spare_check
+    $error("the spare must be the last channel buffer");
   end
 
   typedef enum logic [2:0] {
@@ -172,22 +178,24 @@ module crn_dec_core
   logic [MSG_ADDR_W-1:0] core_msg_addr;
   logic [MSG_W-1:0] msg_core_rd_word;
   logic [MSG_P-1:0] msg_core_rd_parity;
-  logic [CHAN_BUFS-1:0] core_chan_en;
-  logic [CHAN_BUFS-1:0] core_chan_we;
-  logic [CHAN_BUFS-1:0][COL_W-1:0] core_chan_addr;
-  logic [CHAN_BUFS-1:0][CHAN_W-1:0] core_chan_wr_word;
-  logic [CHAN_BUFS-1:0][CHAN_W-1:0] chan_core_rd_word;
-  logic [CHAN_BUFS-1:0][CHAN_P-1:0] chan_core_rd_parity;
+  logic [BUFFERS-1:0] core_chan_en;
+  logic [BUFFERS-1:0] core_chan_we;
+  logic [BUFFERS-1:0][COL_W-1:0] core_chan_addr;
+  logic [BUFFERS-1:0][CHAN_W-1:0] core_chan_wr_word;
+  logic [BUFFERS-1:0][CHAN_W-1:0] chan_core_rd_word;
+  logic [BUFFERS-1:0][CHAN_P-1:0] chan_core_rd_parity;
   logic [LBUF_W-1:0] lbuf_core_rd_word;
   logic [LBUF_P-1:0] lbuf_core_rd_parity;
 
   // Unload
-  logic unload_rd_issue;
+  logic unload_rd_p1;
+  logic [COL_W-1:0] unload_rd_col_p1;
+  logic [NB_W-1:0] unload_next_q;
+  logic unload_lost;
   logic unload_move;
   logic unload_out_free;
   logic unload_hold_q;
   logic [COL_W-1:0] unload_hold_col_q;
-  logic [NB_W-1:0] unload_issued_q;
   logic [NB_W-1:0] unload_taken_q;
   logic unload_cols_done;
   logic sweep_active_q;
@@ -207,8 +215,7 @@ module crn_dec_core
   // Fields routed or used by other units
   logic unused_fields;
 
-  assign unused_fields = ^{load_core_beat.core, load_core_beat.last, job_q.rob_index,
-                           seq_pipe_first};
+  assign unused_fields = ^{load_core_beat.core, load_core_beat.last, job_q.rob_index};
 
   // ---------------------------------------------------------------------------
   // Job control
@@ -329,6 +336,7 @@ module crn_dec_core
       .seq_pipe_valid          (seq_pipe_valid),
       .seq_pipe_entry          (seq_pipe_entry),
       .seq_pipe_index          (seq_pipe_index),
+      .seq_pipe_first          (seq_pipe_first),
       .seq_pipe_uncorrectable  (seq_pipe_uncorrectable),
       .pipe_seq_ready          (pipe_seq_ready),
       .pipe_acc_rd_en          (pipe_acc_rd_en),
@@ -407,35 +415,37 @@ module crn_dec_core
   // ---------------------------------------------------------------------------
   // Memories and port sharing
 
-  assign core_acc_rd_en = pipe_acc_rd_en || unload_rd_issue;
-  assign core_acc_rd_col = unload_rd_issue ? COL_W'(unload_issued_q) : pipe_acc_rd_col;
+  assign core_acc_rd_en = pipe_acc_rd_en || unload_rd_p1;
+  assign core_acc_rd_col = unload_rd_p1 ? unload_rd_col_p1 : pipe_acc_rd_col;
 
   assign core_msg_en = pipe_msg_en || sweep_rd_issue;
   assign core_msg_we = pipe_msg_we && !sweep_rd_issue;
   assign core_msg_addr = sweep_rd_issue ? sweep_addr_q[MSG_ADDR_W-1:0] : pipe_msg_addr;
 
-  // Channel ports: load writes, then copy reads, then decode and unload reads
+  // Channel ports: load writes, then copy reads, then decode and unload
+  // reads, which never meet a load or copy on the same buffer
   always_comb begin
-    for (int buffer = 0; buffer < CHAN_BUFS; buffer++) begin
+    for (int buffer = 0; buffer < BUFFERS; buffer++) begin
       logic load_write;
       logic copy_read;
       logic core_read;
       load_write = load_core_valid && load_core_beat.buffer == CHAN_SEL_W'(buffer);
       copy_read = copy_core_rd_valid && copy_core_rd_buffer == CHAN_SEL_W'(buffer);
-      core_read = job_q.buffer == CHAN_SEL_W'(buffer) && (pipe_chan_rd_en || unload_rd_issue);
+      core_read = job_q.buffer == CHAN_SEL_W'(buffer) && (pipe_chan_rd_en || unload_rd_p1);
       core_chan_en[buffer] = load_write || copy_read || core_read;
       core_chan_we[buffer] = load_write;
       if (load_write) core_chan_addr[buffer] = load_core_beat.col;
       else if (copy_read) core_chan_addr[buffer] = copy_core_rd_col;
-      else if (unload_rd_issue) core_chan_addr[buffer] = COL_W'(unload_issued_q);
+      else if (unload_rd_p1) core_chan_addr[buffer] = unload_rd_col_p1;
       else core_chan_addr[buffer] = pipe_chan_rd_col;
       core_chan_wr_word[buffer] = chan_pack(load_core_beat.word);
     end
   end
 
   crn_core_mem #(
-      .LANES (LANES),
-      .SIDE_W(SIDE_W)
+      .LANES  (LANES),
+      .BUFFERS(BUFFERS),
+      .SIDE_W (SIDE_W)
   ) u_core_mem (
       .clk                (clk),
       .core_acc_rd_en     (core_acc_rd_en),
@@ -471,7 +481,12 @@ module crn_dec_core
 
   logic copy_valid_s1;
   logic [CHAN_SEL_W-1:0] copy_buffer_s1;
+  logic [COL_W-1:0] copy_col_s1;
   logic [CHAN_P-1:0] copy_parity_calc_s1;
+  logic [CHAN_P-1:0] copy_slice_error_s1;
+  logic copy_log_valid_q;
+  logic [CHAN_SEL_W-1:0] copy_log_buffer_q;
+  logic [COL_W-1:0] copy_log_col_q;
 
   crn_parity_gen #(
       .DATA_W(CHAN_W)
@@ -480,30 +495,52 @@ module crn_dec_core
       .parity_bits(copy_parity_calc_s1)
   );
 
+  assign copy_slice_error_s1 = copy_parity_calc_s1 ^ chan_core_rd_parity[copy_buffer_s1];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       copy_valid_s1 <= 1'b0;
       copy_buffer_s1 <= '0;
+      copy_col_s1 <= '0;
       core_copy_rd_valid <= 1'b0;
     end else begin
       copy_valid_s1 <= copy_core_rd_valid;
-      if (copy_core_rd_valid) copy_buffer_s1 <= copy_core_rd_buffer;
+      if (copy_core_rd_valid) begin
+        copy_buffer_s1 <= copy_core_rd_buffer;
+        copy_col_s1 <= copy_core_rd_col;
+      end
       core_copy_rd_valid <= copy_valid_s1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (copy_valid_s1) begin
-      core_copy_rd_word <= chan_unpack(
-          chan_core_rd_word[copy_buffer_s1],
-          copy_parity_calc_s1 ^ chan_core_rd_parity[copy_buffer_s1]
-      );
+      core_copy_rd_word <= chan_unpack(chan_core_rd_word[copy_buffer_s1], copy_slice_error_s1);
+    end
+  end
+
+  // Keep a copy read's channel parity event until the log port is free. A
+  // second event while one waits is dropped, because copies and decodes
+  // rarely find bad words in the same few cycles.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_log_valid_q  <= 1'b0;
+      copy_log_buffer_q <= '0;
+      copy_log_col_q    <= '0;
+    end else if (copy_valid_s1 && copy_slice_error_s1 != '0 && !copy_log_valid_q) begin
+      copy_log_valid_q  <= 1'b1;
+      copy_log_buffer_q <= copy_buffer_s1;
+      copy_log_col_q    <= copy_col_s1;
+    end else if (!pipe_core_log_valid && !unload_log_valid_q) begin
+      copy_log_valid_q <= 1'b0;
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Unload: one column per transfer, the RAM outputs hold a word while the
-  // output register is full
+  // Unload: one column per transfer. Reads leave from registers one cycle
+  // after they are chosen, and the RAM output holds the word until it moves
+  // to the output register. A read that lands while the held word is still
+  // waiting replaces it, so that column is read again.
 
   logic [ACC_P-1:0] unload_acc_parity_calc;
   logic [CHAN_P-1:0] unload_chan_parity_calc;
@@ -529,24 +566,44 @@ module crn_dec_core
 
   assign unload_out_free = !core_unld_valid || unld_core_ready;
   assign unload_move = unload_hold_q && unload_out_free;
-  assign unload_rd_issue = state_q == CORE_UNLOAD && unload_issued_q < job_q.code.n_b &&
-      (!unload_hold_q || unload_out_free);
+  assign unload_lost = unload_rd_p1 && unload_hold_q && !unload_out_free;
   assign unload_cols_done = unload_taken_q == job_q.code.n_b;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      unload_hold_q   <= 1'b0;
-      unload_issued_q <= '0;
-      unload_taken_q  <= '0;
-      core_unld_valid <= 1'b0;
+      unload_rd_p1      <= 1'b0;
+      unload_rd_col_p1  <= '0;
+      unload_next_q     <= '0;
+      unload_hold_q     <= 1'b0;
+      unload_hold_col_q <= '0;
+      unload_taken_q    <= '0;
+      core_unld_valid   <= 1'b0;
     end else if (state_q != CORE_UNLOAD || disp_core_kill) begin
+      unload_rd_p1    <= 1'b0;
+      unload_next_q   <= '0;
       unload_hold_q   <= 1'b0;
-      unload_issued_q <= '0;
       unload_taken_q  <= '0;
       core_unld_valid <= 1'b0;
     end else begin
-      if (unload_rd_issue) unload_issued_q <= unload_issued_q + NB_W'(1);
-      unload_hold_q <= unload_rd_issue || (unload_hold_q && !unload_out_free);
+      // Choose the next read, going back to a replaced column
+      if (unload_lost) begin
+        unload_rd_p1 <= 1'b1;
+        unload_rd_col_p1 <= unload_hold_col_q;
+        unload_next_q <= NB_W'(unload_hold_col_q) + NB_W'(1);
+      end else begin
+        unload_rd_p1 <= unload_next_q < job_q.code.n_b;
+        unload_rd_col_p1 <= COL_W'(unload_next_q);
+        if (unload_next_q < job_q.code.n_b) unload_next_q <= unload_next_q + NB_W'(1);
+      end
+
+      // Word held at the RAM output
+      if (unload_rd_p1) begin
+        unload_hold_q <= !unload_lost;
+        unload_hold_col_q <= unload_rd_col_p1;
+      end else if (unload_move) begin
+        unload_hold_q <= 1'b0;
+      end
+
       if (unload_move) core_unld_valid <= 1'b1;
       else if (unld_core_ready) core_unld_valid <= 1'b0;
       if (core_unld_valid && unld_core_ready) unload_taken_q <= unload_taken_q + NB_W'(1);
@@ -554,7 +611,6 @@ module crn_dec_core
   end
 
   always_ff @(posedge clk) begin
-    if (unload_rd_issue) unload_hold_col_q <= COL_W'(unload_issued_q);
     if (unload_move) begin
       core_unld_col   <= unload_hold_col_q;
       core_unld_hard  <= unload_chan_word.hard;
@@ -653,6 +709,10 @@ module crn_dec_core
     core_log_event.addr = {
       7'h00, job_q.buffer, unload_log_valid_q ? unload_log_col_q : pipe_core_log_col
     };
+    if (!core_log_valid && copy_log_valid_q) begin
+      core_log_valid = 1'b1;
+      core_log_event.addr = {7'h00, copy_log_buffer_q, copy_log_col_q};
+    end
   end
 
 endmodule

@@ -6,7 +6,8 @@ module crn_col_scoreboard_formal
     input logic               clk,
     input logic               rst_n,
     input logic               sb_flush,
-    input logic [  COL_W-1:0] pipe_sb_check_col,
+    input logic [  COL_W-1:0] pipe_sb_hold_col,
+    input logic [  COL_W-1:0] pipe_sb_take_col,
     input logic               pipe_sb_set_valid,
     input logic [  COL_W-1:0] pipe_sb_set_col,
     input logic [LAYER_W-1:0] pipe_sb_set_layer,
@@ -14,9 +15,11 @@ module crn_col_scoreboard_formal
     input logic [  COL_W-1:0] pipe_sb_clear_col
 );
 
-  logic                            sb_pipe_pending;
-  logic [LAYER_W-1:0]              sb_pipe_layer;
+  logic                            sb_pipe_hold_next;
+  logic [LAYER_W-1:0]              sb_pipe_hold_layer;
+  logic                            sb_pipe_take_next;
   logic [COL_MAX-1:0]              ref_pending_q;
+  logic [COL_MAX-1:0]              ref_pending_next;
   logic [COL_MAX-1:0][LAYER_W-1:0] ref_layer_q;
   logic                            started = 1'b0;
 
@@ -24,9 +27,11 @@ module crn_col_scoreboard_formal
       .clk                (clk),
       .rst_n              (rst_n),
       .sb_flush           (sb_flush),
-      .pipe_sb_check_col  (pipe_sb_check_col),
-      .sb_pipe_pending    (sb_pipe_pending),
-      .sb_pipe_layer      (sb_pipe_layer),
+      .pipe_sb_hold_col   (pipe_sb_hold_col),
+      .sb_pipe_hold_next  (sb_pipe_hold_next),
+      .sb_pipe_hold_layer (sb_pipe_hold_layer),
+      .pipe_sb_take_col   (pipe_sb_take_col),
+      .sb_pipe_take_next  (sb_pipe_take_next),
       .pipe_sb_set_valid  (pipe_sb_set_valid),
       .pipe_sb_set_col    (pipe_sb_set_col),
       .pipe_sb_set_layer  (pipe_sb_set_layer),
@@ -53,34 +58,35 @@ module crn_col_scoreboard_formal
   assume property (@(posedge clk)
       !(pipe_sb_set_valid && pipe_sb_clear_valid && pipe_sb_set_col == pipe_sb_clear_col));
 
-  // Reference pending set
+  // Reference pending set and its next state
+  always_comb begin
+    ref_pending_next = ref_pending_q;
+    if (pipe_sb_set_valid) ref_pending_next[pipe_sb_set_col] = 1'b1;
+    if (pipe_sb_clear_valid) ref_pending_next[pipe_sb_clear_col] = 1'b0;
+    if (sb_flush) ref_pending_next = '0;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ref_pending_q <= '0;
-    end else if (sb_flush) begin
-      ref_pending_q <= '0;
-    end else begin
-      if (pipe_sb_set_valid) ref_pending_q[pipe_sb_set_col] <= 1'b1;
-      if (pipe_sb_clear_valid) ref_pending_q[pipe_sb_clear_col] <= 1'b0;
-    end
+    if (!rst_n) ref_pending_q <= '0;
+    else ref_pending_q <= ref_pending_next;
   end
 
   always_ff @(posedge clk) begin
     if (pipe_sb_set_valid) ref_layer_q[pipe_sb_set_col] <= pipe_sb_set_layer;
   end
 
-  // No column is reported free while its write is pending
-  a_no_read_pending :
-  assert property (@(posedge clk) !rst_n || sb_pipe_pending || !ref_pending_q[pipe_sb_check_col]);
+  // Both lookups give the column's pending bit of the next cycle, so no column
+  // is reported free while its write is pending and no stall is made up
+  a_hold_next :
+  assert property (@(posedge clk) !rst_n || sb_pipe_hold_next == ref_pending_next[pipe_sb_hold_col]);
 
-  // No stall without a pending write
-  a_no_false_stall :
-  assert property (@(posedge clk) !rst_n || !sb_pipe_pending || ref_pending_q[pipe_sb_check_col]);
+  a_take_next :
+  assert property (@(posedge clk) !rst_n || sb_pipe_take_next == ref_pending_next[pipe_sb_take_col]);
 
   // The pending write's layer is reported
   a_layer :
   assert property (@(posedge clk)
-      !rst_n || !ref_pending_q[pipe_sb_check_col] ||
-      sb_pipe_layer == ref_layer_q[pipe_sb_check_col]);
+      !rst_n || !ref_pending_q[pipe_sb_hold_col] ||
+      sb_pipe_hold_layer == ref_layer_q[pipe_sb_hold_col]);
 
 endmodule
