@@ -137,6 +137,7 @@ module crn_core_tb
   fault_event_t log_last;
   int unld_fault_count;
   mem_id_e unld_fault_mem;
+  logic [15:0] unld_fault_addr;
   int done_count;
   core_result_t done_result;
   int unld_done_count;
@@ -154,6 +155,7 @@ module crn_core_tb
     if (rst_n && core_disp_unld_done && core_disp_unld_fault) begin
       unld_fault_count++;
       unld_fault_mem = core_disp_unld_mem;
+      unld_fault_addr = core_disp_unld_addr;
     end
     if (rst_n && core_disp_unld_done) unld_done_count++;
     if (rst_n && core_disp_done_valid) begin
@@ -381,13 +383,29 @@ module crn_core_tb
   logic [COL_W-1:0] copy_pipe_col[2];
   int copy_errors = 0;
   int copy_words = 0;
+  // Column and 32-lane slice that a copy must return erased, -1 for none
+  int copy_bad_col = -1;
+  int copy_bad_slice = -1;
+
+  function automatic col_word_t copy_expected(input int column, input col_word_t seen);
+    col_word_t word;
+    word = col_word_t'(frame_words[column]);
+    if (column == copy_bad_col) begin
+      for (int lane = copy_bad_slice * 32; lane < copy_bad_slice * 32 + 32; lane++) begin
+        word.erase[lane] = 1'b1;
+        word.hard[lane]  = seen.hard[lane];
+      end
+    end
+    return word;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n) begin
       if (core_copy_rd_valid != copy_pipe_valid[1]) copy_errors++;
       else if (copy_pipe_valid[1]) begin
         copy_words++;
-        if (core_copy_rd_word != col_word_t'(frame_words[copy_pipe_col[1]])) copy_errors++;
+        if (core_copy_rd_word != copy_expected(int'(copy_pipe_col[1]), core_copy_rd_word))
+          copy_errors++;
       end
     end
     copy_pipe_valid[1] = copy_pipe_valid[0];
@@ -415,7 +433,7 @@ module crn_core_tb
   // and a full run also reads the buffer back through the copy port and takes
   // the columns a second time.
   int next_buffer = 0;
-  bit preloaded[2] = '{0, 0};
+  bit preloaded[3] = '{0, 0, 0};
   longint last_frame_cycles;
 
   task automatic decode_run(input int max_iter, input bit early_term, input int last_iter,
@@ -644,7 +662,7 @@ module crn_core_tb
       return;
     end
     limit = 4000 + longint'(case_max_iter) * longint'(code_count) * 6;
-    preloaded = '{0, 0};
+    preloaded = '{0, 0, 0};
     load_frame(next_buffer, 0);
     first_done = done_count;
     first_unld = unld_fault_count;
@@ -663,13 +681,15 @@ module crn_core_tb
     if (!during_decode) flip_random(pool, address_limit, id, address);
     state_at_done = crn_macro_pkg::watch_state;
     if (state_at_done == 2 && mem != MEM_CHAN) begin
-      check(done_result.fault && done_result.fault_mem == mem, $sformatf(
-            "%s: corrupted word %0d of macro %0d was read, fault %0d in memory %0d",
+      check(done_result.fault && done_result.fault_mem == mem &&
+                int'(done_result.fault_addr) == address, $sformatf(
+            "%s: corrupted word %0d of macro %0d was read, fault %0d in memory %0d at %0d",
             name,
             address,
             id,
             done_result.fault,
-            done_result.fault_mem
+            done_result.fault_mem,
+            done_result.fault_addr
             ));
       outcome = 2;
       if (done_result.fault) begin
@@ -696,8 +716,12 @@ module crn_core_tb
         outcome = 2;
       end
     end else if (state_at_done == 1 && crn_macro_pkg::watch_state == 2) begin
-      check(unld_fault_count > first_unld && unld_fault_mem == mem, $sformatf(
-            "%s: corrupted word %0d read in the unload, no fault in memory %0d", name, address, mem
+      check(unld_fault_count > first_unld && unld_fault_mem == mem &&
+                int'(unld_fault_addr) == address, $sformatf(
+            "%s: corrupted word %0d read in the unload, no fault in memory %0d at that address",
+            name,
+            address,
+            mem
             ));
       outcome = 3;
     end else begin
@@ -732,6 +756,142 @@ module crn_core_tb
     report(name, errors_before);
   endtask
 
+  // Kill in a chosen state, check that the core is idle in the next cycle,
+  // then decode the case again
+  task automatic kill_state_test(input string which);
+    int errors_before;
+    int first_done;
+    bit timed_out;
+    int mismatches;
+    int taken;
+    longint limit;
+    errors_before = errors;
+    limit = 4000 + longint'(case_max_iter) * longint'(code_count) * 6;
+    preloaded = '{0, 0, 0};
+    load_frame(next_buffer, 0);
+    first_done = done_count;
+    start_decode(next_buffer, case_max_iter, case_et[0]);
+    if (which == "kill_start") begin
+      check(u_core.state_q == 3'd1, "core not decoding at the kill");
+    end else begin
+      wait_done(first_done, limit, timed_out);
+      check(!timed_out && !done_result.fault, "decode before the kill did not finish cleanly");
+      if (which != "kill_done") begin
+        unld_core_start = 1'b1;
+        @(negedge clk);
+        unld_core_start = 1'b0;
+        unld_core_ready = 1'b1;
+        taken = 0;
+        while (taken < ((which == "kill_unload") ? code_nb / 2 : 4)) begin
+          @(posedge clk);
+          if (core_unld_valid) taken++;
+          @(negedge clk);
+        end
+        unld_core_ready = 1'b0;
+        if (which == "kill_unload") check(u_core.state_q == 3'd3, "core not unloading at the kill");
+        else check(u_core.sweep_active_q, "message parity sweep not running at the kill");
+      end else begin
+        repeat (5) @(negedge clk);
+        check(u_core.state_q == 3'd2, "core not waiting for the unload at the kill");
+      end
+    end
+    disp_core_kill = 1'b1;
+    @(negedge clk);
+    disp_core_kill = 1'b0;
+    check(core_disp_start_ready, {which, ": core not idle in the cycle after the kill"});
+    next_buffer = (next_buffer + 1) % 2;
+    decode_run(case_max_iter, case_et[0], case_iterations - 1, case_iterations, case_converged,
+               case_unsat, 1);
+    report({case_name, "_", which}, errors_before);
+  endtask
+
+  // Load, copy and decode the spare buffer, with copies of buffer 0 read
+  // while the spare is decoded and unloaded
+  task automatic spare_test();
+    int errors_before;
+    int first_done;
+    bit timed_out;
+    int mismatches;
+    longint limit;
+    errors_before = errors;
+    limit = 4000 + longint'(case_max_iter) * longint'(code_count) * 6;
+    load_frame(int'(CHAN_SPARE), 1);
+    copy_check(int'(CHAN_SPARE));
+    load_frame(0, 0);
+    first_done = done_count;
+    start_decode(int'(CHAN_SPARE), case_max_iter, case_et[0]);
+    fork
+      wait_done(first_done, limit, timed_out);
+      begin
+        repeat (20) @(negedge clk);
+        copy_check(0);
+      end
+    join
+    check(!timed_out, "no end of decode from the spare");
+    check(!done_result.fault && int'(done_result.iterations) == case_iterations &&
+              int'(done_result.converged) == case_converged &&
+              int'(done_result.unsat) == case_unsat,
+          "spare decode result differs from the model");
+    unload_compare((case_iterations - 1) * code_nb, 1, 1, 4000, timed_out, mismatches);
+    check(!timed_out && mismatches == 0, "spare decode output differs from the model");
+    fork
+      copy_check(0);
+      begin
+        unload_compare((case_iterations - 1) * code_nb, 1, 0, 4000, timed_out, mismatches);
+        check(!timed_out && mismatches == 0, "second unload beside a copy differs");
+      end
+    join
+    release_core();
+    preloaded = '{0, 0, 0};
+    report({case_name, "_spare"}, errors_before);
+  endtask
+
+  // A copy read of a word with a parity error returns its slice erased and
+  // logs the event
+  task automatic copy_parity_test();
+    int errors_before;
+    int ids[$];
+    int id;
+    int tile;
+    int bit_index;
+    int column;
+    int first_log;
+    string path;
+    errors_before = errors;
+    load_frame(int'(CHAN_SPARE), 0);
+    crn_macro_pkg::find_macros("g_chan[2]", ids);
+    ids = ids.find(x) with (!last_tile(crn_macro_pkg::macros[x].path));
+    if (ids.size() == 0) begin
+      check(0, "no spare channel macro found");
+    end else begin
+      id = ids[$urandom_range(0, ids.size() - 1)];
+      path = crn_macro_pkg::macros[id].path;
+      tile = 0;
+      for (int i = 0; i + 6 <= path.len(); i++) begin
+        if (path.substr(i, i + 5) == "g_col[") begin
+          tile = 0;
+          for (int k = i + 6; k < path.len() && path[k] != "]"; k++)
+          tile = tile * 10 + int'(path[k]) - int'("0");
+        end
+      end
+      column = int'($urandom_range(0, code_nb - 1));
+      bit_index = int'($urandom_range(0, crn_macro_pkg::macros[id].width - 1));
+      flip(id, column, bit_index);
+      crn_macro_pkg::watch_state = 0;
+      copy_bad_col = column;
+      copy_bad_slice = (tile * crn_macro_pkg::macros[id].width + bit_index) / PARITY_SLICE;
+      first_log = log_count;
+      copy_check(int'(CHAN_SPARE));
+      check(log_count == first_log + 1 && log_last.kind == FK_CHAN_PARITY &&
+                log_last.source == MEM_CHAN &&
+                log_last.addr == {7'h00, CHAN_SPARE, COL_W'(column)},
+            $sformatf("copy parity event not logged for column %0d", column));
+      copy_bad_col = -1;
+      copy_bad_slice = -1;
+    end
+    report({case_name, "_copy_parity"}, errors_before);
+  endtask
+
   // The whole fault set, or one test of it by name
   function automatic bit selected(input string set, input string test);
     return set == "faults" || set == test;
@@ -756,6 +916,12 @@ module crn_core_tb
       fault_test({case_name, "_fault_acc_sweep"}, acc_macros, code_nb, MEM_ACC, 0, 2);
     if (selected(set, "code_ecc")) code_ecc_test();
     if (selected(set, "kill")) kill_test();
+    if (selected(set, "kill_start")) kill_state_test("kill_start");
+    if (selected(set, "kill_done")) kill_state_test("kill_done");
+    if (selected(set, "kill_unload")) kill_state_test("kill_unload");
+    if (selected(set, "kill_sweep")) kill_state_test("kill_sweep");
+    if (selected(set, "spare")) spare_test();
+    if (selected(set, "copy_parity")) copy_parity_test();
     if (selected(set, "after_faults")) begin
       errors_before = errors;
       decode_run(case_max_iter, case_et[0], case_iterations - 1, case_iterations, case_converged,
@@ -774,14 +940,16 @@ module crn_core_tb
     bit timed_out;
     int first_done;
     errors_before = errors;
-    preloaded = '{0, 0};
+    preloaded = '{0, 0, 0};
     u_store.bad_entry = int'($urandom_range(0, code_count - 1));
     load_frame(next_buffer, 0);
     first_done = done_count;
     start_decode(next_buffer, case_max_iter, case_et[0]);
     wait_done(first_done, 4000 + longint'(case_max_iter) * longint'(code_count) * 6, timed_out);
     check(!timed_out, "no end of decode after an uncorrectable entry");
-    check(done_result.fault && done_result.code_ecc, "uncorrectable entry not reported");
+    check(done_result.fault && done_result.code_ecc && done_result.fault_mem == MEM_CODE &&
+              int'(done_result.fault_addr) == u_store.bad_entry,
+          "uncorrectable entry not reported with its index");
     u_store.bad_entry = -1;
     next_buffer = 1 - next_buffer;
     repeat (4) @(negedge clk);
@@ -792,7 +960,7 @@ module crn_core_tb
   task automatic kill_test();
     int errors_before;
     errors_before = errors;
-    preloaded = '{0, 0};
+    preloaded = '{0, 0, 0};
     load_frame(next_buffer, 0);
     start_decode(next_buffer, case_max_iter, case_et[0]);
     repeat ($urandom_range(10, 2 * code_count)) @(negedge clk);
