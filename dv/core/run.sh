@@ -148,8 +148,10 @@ if [ ${#runs[@]} -gt 0 ] && build_tb crn_core_tb "${core_files[@]}"; then
     for run in "${runs[@]}"; do
       tally "$build/cases/${run% *}_${run#* }.log"
     done
-    grep -hE '^  (full run|stalls|column stalls)' "$build"/cases/uc1_*_normal.log 2>/dev/null |
-      sort | uniq -c | sed 's/^/core perf: /'
+    for run in "${runs[@]}"; do
+      [[ $run == uc1_*" normal" ]] && grep -hE '^  (full run|stalls|column stalls)' \
+        "$build/cases/${run% *}_normal.log"
+    done | sort | uniq -c | sed 's/^/core perf: /'
   fi
 fi
 
