@@ -133,7 +133,9 @@ list in the README repeats them.
        move copies, and a core runs a re-decode before its other loaded
        frame.
      - Murphi job model: ``jobs_without_spare`` finds the deadlock,
-       ``jobs_no_abort_no_remove`` shows the fix. RTL not yet built.
+       ``jobs_no_abort_no_remove`` shows the fix. Decoder-core run
+       ``spare`` covers the core's third buffer. Its use by the dispatcher is
+       not yet built.
    * - LR-2
      - A flip in the reorder buffer turns a DECODE_FAIL record into OK, or a
        flip in write staging reaches memory after the CRC check, so wrong

@@ -67,7 +67,10 @@ Decoder core
 ------------
 
 ``crn_dec_core #(LANES, CORE_ID)`` decodes one frame at a time from one of its
-two channel buffers.
+three channel buffers. Buffers 0 and 1 take new frames, and buffer 2
+(``CHAN_SPARE``) is the spare that only re-decode and move copies fill. The
+core loads, decodes and serves copy reads from any of the three in the same
+way.
 
 .. list-table:: Decoder core ports
    :header-rows: 1
@@ -90,12 +93,13 @@ two channel buffers.
      - read one column word of a channel buffer for a re-decode copy
    * - ``copy_core_rd_buffer``, ``copy_core_rd_col``
      - in
-     - logic, ``[COL_W-1:0]``
-     - buffer and column to read
+     - ``[CHAN_SEL_W-1:0]``, ``[COL_W-1:0]``
+     - buffer (0, 1 or 2) and column to read
    * - ``core_copy_rd_valid``, ``core_copy_rd_word``
      - out
      - logic, ``col_word_t``
-     - the word, exactly two cycles after the request
+     - the word, two cycles after the request, lanes of a slice with a
+       parity error erased
    * - ``disp_core_start_valid``, ``core_disp_start_ready``
      - in, out
      - logic
@@ -160,7 +164,8 @@ two channel buffers.
    * - ``core_log_valid``, ``core_log_event``
      - out
      - logic, ``fault_event_t``
-     - channel parity events for the fault log
+     - channel parity events of decode, unload and copy reads for the fault
+       log
    * - ``core_perf_stall``
      - out
      - logic
@@ -182,8 +187,41 @@ columns and sweeps every message word of the code for parity, then pulses
 ``core_disp_unld_done``. A further ``unld_core_start`` before
 ``unld_core_release`` streams the columns again without a sweep (the unload
 unit uses it to write a saved copy). The core becomes idle on
-``unld_core_release``. A load into the buffer being decoded
-is a dispatcher error and is asserted against.
+``unld_core_release``.
+
+Copy reads can go to any buffer while the core decodes or unloads another
+one, and they never wait. A load into the buffer being decoded, a copy read
+of the buffer that the core is decoding or unloading, and a load and a copy
+read of the same buffer in one cycle are dispatcher errors and are asserted
+against. A copy read of a word with a channel parity error returns the lanes
+of each bad 64-bit slice (32 lanes) as erased and logs a channel parity event
+with the buffer and column in its address. The log takes decode and unload
+events first. A copy event waits in a one-deep register, and a second copy
+event that arrives while one waits is dropped.
+
+``disp_core_kill`` ends whatever the core is doing: a decode, the wait for the
+unload, the column stream and the message parity sweep. No done, unload-done
+or fault pulse follows the kill, and ``core_disp_start_ready`` is high in the
+cycle after the kill pulse, so a new job can start at once. Stale code store
+responses of the killed decode are dropped by the layer sequencer.
+
+Check pipeline timing
+---------------------
+
+The layer sequencer hands each entry to an issue register in
+``crn_check_pipe``. While the entry waits there, its column hazard is looked
+up in the column scoreboard a cycle ahead, with the scoreboard set and clear
+of that cycle applied, and kept in a flop. The issue decision therefore starts
+from flops, and the accumulator, channel and message reads of an issued entry
+leave from the next stage's registers, one cycle after the issue. The unload
+reads and the message parity sweep drive the same ports from registers too.
+
+Without other stalls, a column at place a of one layer and place b of the
+next costs no stall when b >= a + 10. This is the architecture's
+column-order rule with T = 10, so a code ordered by the reference model's
+column-order tool runs without column stalls. A message write that
+finds the two-word write queue full while the port is busy with a first-phase
+read holds the second phase for one cycle.
 
 Code store request port
 -----------------------

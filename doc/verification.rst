@@ -262,3 +262,61 @@ watchdog and reports them as KNOWN instead of failing the run. Among them are
 ``small_codes`` and ``random_traffic``, so the syndrome check of frames marked
 good runs in no passing test of this release, and the CRC check runs only in
 the passing tests that use a code with CRC.
+
+Decoder core testbench
+----------------------
+
+The core has its own testbench, ``dv/core/crn_core_tb.sv``, which drives one
+256-lane ``crn_dec_core`` with a code store model and compares every decode
+with the reference model's vectors (``dv/model/gen_core_vectors.py``). A
+Python decoder written apart from the model (``dv/core/tiny_ref.py``) checks
+the vectors first. ``dv/core/run.sh`` also runs the shifter, layer sequencer
+and column scoreboard benches, and the bound checkers of every core unit are
+compiled in.
+
+Each vector case runs once per chosen iteration limit, so the decisions after
+every iteration are compared, and once in full with a copy of the channel
+buffer read back and the columns taken twice. The fault set runs on the use
+case 1 code.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - what it checks
+   * - ``CASE`` or ``CASE:normal``
+     - decisions, iterations, converged flag and unsatisfied count per
+       iteration, copy port words, stall counts, the use case 1 cycle budget
+   * - ``CASE:quick``
+     - the same with one iteration limit and the full run
+   * - ``fault_acc``, ``fault_msg``, ``fault_layer``
+     - a flipped word read by the decode ends it with a fault naming the
+       memory and the word address
+   * - ``fault_chan``
+     - a flipped channel word erases its slice, is logged, and the decode goes
+       on
+   * - ``fault_msg_sweep``, ``fault_acc_sweep``
+     - a flip after the decode is found by the unload or the message parity
+       sweep with its memory and address
+   * - ``code_ecc``
+     - an uncorrectable code entry ends the decode with ``code_ecc`` and the
+       entry index
+   * - ``kill``, ``kill_start``, ``kill_done``, ``kill_unload``,
+       ``kill_sweep``
+     - a kill in mid-decode, right after the start, while waiting for the
+       unload, in the column stream and during the sweep leaves the core
+       ready in the next cycle, and the next decode matches the model
+   * - ``spare``
+     - a frame loaded into the spare buffer is copied and decoded, with copy
+       reads of buffer 0 during the decode and the unload
+   * - ``copy_parity``
+     - a copy read of a spare-buffer word with a flipped bit returns the slice
+       erased and logs the buffer and column
+   * - ``after_faults``
+     - a clean decode after the fault set
+
+``CORE_CASES`` (or the fourth argument of ``run.sh``) selects runs, written as
+``CASE`` or ``CASE:RUN``, and the unit benches by name. For example, one
+short case runs in about a second once the testbench is built::
+
+   CORE_CASES="z16_mb3_et0:quick" dv/core/run.sh build/core build/vectors
