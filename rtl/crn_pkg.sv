@@ -21,6 +21,7 @@ package crn_pkg;
   localparam int SHIFT_W = 8;
   localparam int ROW_DEG_MIN = 7;
   localparam int ROW_DEG_MAX = 20;
+  localparam int PLACE_W = 5;
   localparam int COL_DEG_MAX = 8;
   localparam int CODE_ENTRIES_MAX = 640;
   localparam int ENTRY_CNT_W = 10;
@@ -260,6 +261,24 @@ package crn_pkg;
     logic                  eol;
     logic                  iter_last;
   } lbuf_side_t;
+
+  // First-phase entry fields carried with an issued entry
+  typedef struct packed {
+    logic [COL_W-1:0]      col;
+    logic [SHIFT_W-1:0]    shift;
+    logic [SHIFT_W-1:0]    inv_shift;
+    logic [MSG_ADDR_W-1:0] msg_word;
+    logic [1:0]            slot;
+    logic [PLACE_W-1:0]    place;
+    logic                  eol;
+    logic                  iter_last;
+    logic                  layer_first;
+    logic                  msg_read;
+    logic                  msg_zero;
+    logic                  fresh;
+    logic [WEIGHT_W-1:0]   weight;
+    logic [ITER_W-1:0]     iter;
+  } issue_ctl_t;
 
   function automatic logic [1:0] ternary_of(input logic signed [5:0] value);
     if (value == 6'sd0) return TERN_ZERO;

@@ -7,6 +7,7 @@ rtl/common/crn_ram_1r1w.sv
 rtl/common/crn_rst_sync.sv
 rtl/common/crn_secded_dec.sv
 rtl/common/crn_secded_enc.sv
+rtl/core/crn_check_issue.sv
 rtl/core/crn_check_pipe.sv
 rtl/core/crn_check_update.sv
 rtl/core/crn_col_scoreboard.sv

@@ -6,6 +6,7 @@ rtl/core/crn_layer_seq.sv
 rtl/core/crn_parity_gen.sv
 rtl/core/crn_popcount.sv
 rtl/core/crn_col_scoreboard.sv
+rtl/core/crn_check_issue.sv
 rtl/core/crn_iter_ctrl.sv
 rtl/core/crn_core_mem.sv
 rtl/core/crn_check_update.sv

@@ -96,45 +96,14 @@ module crn_check_pipe
     output logic    [   LAYER_W-1:0] pipe_core_stall_distance
 );
 
-  localparam int PLACE_W = 5;
   localparam int LANE_GROUP = 32;
   localparam int EDGE_W = LANES * 2;
-  localparam int RS_CNT_W = $clog2(RS_SLOTS + 1);
-  localparam int CREDIT_W = $clog2(LAYER_BUF_DEPTH + 1);
-  localparam int READY_W = CREDIT_W + 1;
-  localparam int WRQ_DEPTH = 2;
-  localparam int MSG_CNT_W = MSG_ADDR_W + 1;
-
-  // Ternary codes {sign, magnitude}
-
-  // Stall causes
-  localparam logic [1:0] CAUSE_COLUMN = 2'd0;
-  localparam logic [1:0] CAUSE_MESSAGE = 2'd1;
-  localparam logic [1:0] CAUSE_BUFFER = 2'd2;
-  localparam logic [1:0] CAUSE_DECISION = 2'd3;
+  localparam int READY_W = $clog2(LAYER_BUF_DEPTH + 1) + 1;
 
   // Zero counts
   localparam logic [1:0] ZC_NONE = 2'd0;
   localparam logic [1:0] ZC_ONE = 2'd1;
   localparam logic [1:0] ZC_MANY = 2'd2;
-
-  // First-phase entry control
-  typedef struct packed {
-    logic [COL_W-1:0]      col;
-    logic [SHIFT_W-1:0]    shift;
-    logic [SHIFT_W-1:0]    inv_shift;
-    logic [MSG_ADDR_W-1:0] msg_word;
-    logic [1:0]            slot;
-    logic [PLACE_W-1:0]    place;
-    logic                  eol;
-    logic                  iter_last;
-    logic                  layer_first;
-    logic                  msg_read;
-    logic                  msg_zero;
-    logic                  fresh;
-    logic [WEIGHT_W-1:0]   weight;
-    logic [ITER_W-1:0]     iter;
-  } entry_ctl_t;
 
   logic clear;
   logic fault_seen_q;
@@ -147,233 +116,89 @@ module crn_check_pipe
   end
 
   // ---------------------------------------------------------------------------
-  // First phase: issue register
-
-  // The entry waits here for its hazards to clear. Its column hazard is looked
-  // up a cycle ahead, with that cycle's scoreboard set and clear forwarded, so
-  // the issue decision starts from flops and the RAM reads leave from flops
-  // one cycle later.
-  logic take_p0;
-  logic issue_p0;
-  logic valid_p0;
-  code_entry_t entry_p0;
-  logic [ENTRY_CNT_W-1:0] index_p0;
-  logic first_p0;
-  logic iter_last_p0;
-  logic uncorrectable_p0;
-  logic pending_p0;
-  logic sb_take_pending;
-  logic sb_hold_pending;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      valid_p0 <= 1'b0;
-      pending_p0 <= 1'b0;
-    end else if (clear) begin
-      valid_p0 <= 1'b0;
-      pending_p0 <= 1'b0;
-    end else begin
-      if (take_p0) valid_p0 <= 1'b1;
-      else if (issue_p0) valid_p0 <= 1'b0;
-      pending_p0 <= take_p0 ? sb_take_pending : sb_hold_pending;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (take_p0) begin
-      entry_p0 <= seq_pipe_entry;
-      index_p0 <= seq_pipe_index;
-      first_p0 <= seq_pipe_first;
-      iter_last_p0 <= seq_pipe_index == core_pipe_count - ENTRY_CNT_W'(1);
-      uncorrectable_p0 <= seq_pipe_uncorrectable;
-    end
-  end
-
-  assign take_p0 = seq_pipe_valid && core_pipe_run && (!valid_p0 || issue_p0);
-  assign pipe_seq_ready = take_p0;
-
-  // ---------------------------------------------------------------------------
   // First phase: issue
 
-  logic [PLACE_W-1:0] place_p0;
-  logic [LAYER_W-1:0] layer_p0;
-  logic [ITER_W-1:0] iter_p0;
-  logic [MSG_ADDR_W-1:0] word_p0;
-  logic [1:0] slot_p0;
-  logic word_start_p0;
-  logic msg_read_p0;
-  logic [3:0] weight_index_p0;
-  logic [WEIGHT_W-1:0] weight_p0;
-  logic [SHIFT_W-1:0] inv_shift_p0;
-  logic active_p0;
-  logic hazard_column_p0;
-  logic hazard_message_p0;
-  logic hazard_buffer_p0;
-  logic hazard_iteration_p0;
-  logic [LAYER_W-1:0] sb_layer;
-  logic [COL_MAX-1:0] fresh_q;
-  logic [COL_MAX-1:0] chan_logged_q;
-  entry_ctl_t ctl_p0;
-
-  logic [CREDIT_W-1:0] lbuf_credit_q;
-  logic [RS_CNT_W-1:0] layers_in_flight_q;
-  logic [MSG_CNT_W-1:0] msg_outstanding_q;
-  logic [MSG_CNT_W-1:0] msg_words_q;
+  logic valid_p1;
+  logic msg_rd_p1;
+  issue_ctl_t ctl_p1;
   logic [1:0] wrq_count;
   logic msg_wr_grant;
-  logic msg_rd_p1;
   logic p2_advance;
+  logic layer_done;
+  logic entry_taken;
+  logic code_fault;
+  logic [ENTRY_CNT_W-1:0] code_index;
+  logic [COL_MAX-1:0] chan_logged_q;
 
-  assign slot_p0 = place_p0[1:0];
-  assign word_start_p0 = slot_p0 == 2'd0;
-  assign msg_read_p0 = word_start_p0 && iter_p0 != '0;
-  assign weight_index_p0 = (iter_p0 > ITER_W'(WEIGHTS - 1)) ? 4'(WEIGHTS - 1) : iter_p0[3:0];
-  assign weight_p0 = core_pipe_weights[weight_index_p0*WEIGHT_W+:WEIGHT_W];
-  assign inv_shift_p0 = (entry_p0.shift == '0) ? '0 :
-      SHIFT_W'(core_pipe_z - Z_W'(entry_p0.shift));
-
-  // Stall conditions
-  assign active_p0 = core_pipe_run && !iter_pipe_stop && !fault_seen_q && (iter_p0 < core_pipe_max_iter);
-  assign hazard_column_p0 = pending_p0;
-  assign hazard_message_p0 = msg_read_p0 &&
-      (wrq_count == 2'(WRQ_DEPTH) || msg_outstanding_q >= msg_words_q);
-  assign hazard_buffer_p0 = (lbuf_credit_q == CREDIT_W'(LAYER_BUF_DEPTH)) ||
-      (place_p0 == '0 && layers_in_flight_q == RS_CNT_W'(RS_SLOTS));
-  assign hazard_iteration_p0 = first_p0 && iter_p0 >= ITER_W'(2) &&
-      iter_pipe_commit < iter_p0 - ITER_W'(1);
-
-  assign issue_p0 = valid_p0 && active_p0 && !uncorrectable_p0 && !hazard_column_p0 &&
-      !hazard_message_p0 && !hazard_buffer_p0 && !hazard_iteration_p0;
-
-  always_comb begin
-    ctl_p0.col = entry_p0.col;
-    ctl_p0.shift = entry_p0.shift;
-    ctl_p0.inv_shift = inv_shift_p0;
-    ctl_p0.msg_word = word_p0;
-    ctl_p0.slot = slot_p0;
-    ctl_p0.place = place_p0;
-    ctl_p0.eol = entry_p0.eol;
-    ctl_p0.iter_last = iter_last_p0;
-    ctl_p0.layer_first = layer_p0 == '0;
-    ctl_p0.msg_read = msg_read_p0;
-    ctl_p0.msg_zero = iter_p0 == '0;
-    ctl_p0.fresh = fresh_q[entry_p0.col];
-    ctl_p0.weight = weight_p0;
-    ctl_p0.iter = iter_p0;
-  end
-
-  // Position in the code
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      place_p0 <= '0;
-      layer_p0 <= '0;
-      iter_p0  <= '0;
-      word_p0  <= '0;
-    end else if (clear) begin
-      place_p0 <= '0;
-      layer_p0 <= '0;
-      iter_p0  <= '0;
-      word_p0  <= '0;
-    end else if (issue_p0) begin
-      if (iter_last_p0) begin
-        place_p0 <= '0;
-        layer_p0 <= '0;
-        iter_p0  <= iter_p0 + ITER_W'(1);
-        word_p0  <= '0;
-      end else if (entry_p0.eol) begin
-        place_p0 <= '0;
-        layer_p0 <= layer_p0 + LAYER_W'(1);
-        word_p0  <= word_p0 + MSG_ADDR_W'(1);
-      end else begin
-        place_p0 <= place_p0 + PLACE_W'(1);
-        word_p0  <= word_p0 + MSG_ADDR_W'(slot_p0 == 2'd3);
-      end
-    end
-  end
-
-  // Column scoreboard
-  crn_col_scoreboard u_scoreboard (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .sb_flush           (clear),
-      .pipe_sb_hold_col   (entry_p0.col),
-      .sb_pipe_hold_next  (sb_hold_pending),
-      .sb_pipe_hold_layer (sb_layer),
-      .pipe_sb_take_col   (seq_pipe_entry.col),
-      .sb_pipe_take_next  (sb_take_pending),
-      .pipe_sb_set_valid  (issue_p0),
-      .pipe_sb_set_col    (entry_p0.col),
-      .pipe_sb_set_layer  (layer_p0),
-      .pipe_sb_clear_valid(pipe_acc_wr_en),
-      .pipe_sb_clear_col  (pipe_acc_wr_col)
+  crn_check_issue #(
+      .RS_SLOTS(RS_SLOTS)
+  ) u_issue (
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .pipe_issue_clear        (clear),
+      .pipe_issue_start        (core_pipe_start),
+      .pipe_issue_run          (core_pipe_run),
+      .pipe_issue_z            (core_pipe_z),
+      .pipe_issue_mb           (core_pipe_mb),
+      .pipe_issue_count        (core_pipe_count),
+      .pipe_issue_max_iter     (core_pipe_max_iter),
+      .pipe_issue_weights      (core_pipe_weights),
+      .pipe_issue_fault_seen   (fault_seen_q),
+      .seq_pipe_valid          (seq_pipe_valid),
+      .seq_pipe_entry          (seq_pipe_entry),
+      .seq_pipe_index          (seq_pipe_index),
+      .seq_pipe_first          (seq_pipe_first),
+      .seq_pipe_uncorrectable  (seq_pipe_uncorrectable),
+      .pipe_seq_ready          (pipe_seq_ready),
+      .iter_pipe_commit        (iter_pipe_commit),
+      .iter_pipe_stop          (iter_pipe_stop),
+      .pipe_issue_acc_wr_en    (pipe_acc_wr_en),
+      .pipe_issue_acc_wr_col   (pipe_acc_wr_col),
+      .pipe_issue_entry_taken  (entry_taken),
+      .pipe_issue_layer_done   (layer_done),
+      .pipe_issue_advance      (p2_advance),
+      .pipe_issue_wrq_count    (wrq_count),
+      .pipe_issue_msg_wr_grant (msg_wr_grant),
+      .issue_pipe_valid_p1     (valid_p1),
+      .issue_pipe_ctl_p1       (ctl_p1),
+      .issue_pipe_msg_rd_p1    (msg_rd_p1),
+      .issue_pipe_code_fault   (code_fault),
+      .issue_pipe_code_index   (code_index),
+      .issue_pipe_msg_words    (pipe_core_msg_words),
+      .pipe_core_stall         (pipe_core_stall),
+      .pipe_core_stall_cause   (pipe_core_stall_cause),
+      .pipe_core_stall_distance(pipe_core_stall_distance)
   );
 
-  // Stall report
-  logic stall_p0;
-  logic [1:0] stall_cause_p0;
-  logic [LAYER_W:0] distance_raw_p0;
-  logic [LAYER_W-1:0] distance_p0;
-
-  assign stall_p0 = valid_p0 && active_p0 && !uncorrectable_p0 && !issue_p0;
-  assign distance_raw_p0 = {1'b0, layer_p0} - {1'b0, sb_layer};
-  assign distance_p0 = LAYER_W'(distance_raw_p0[LAYER_W] ?
-      distance_raw_p0 + (LAYER_W + 1)'(core_pipe_mb) : distance_raw_p0);
-
-  always_comb begin
-    if (hazard_column_p0) stall_cause_p0 = CAUSE_COLUMN;
-    else if (hazard_message_p0) stall_cause_p0 = CAUSE_MESSAGE;
-    else if (hazard_iteration_p0 || !p2_advance) stall_cause_p0 = CAUSE_DECISION;
-    else stall_cause_p0 = CAUSE_BUFFER;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pipe_core_stall <= 1'b0;
-      pipe_core_stall_cause <= '0;
-      pipe_core_stall_distance <= '0;
-    end else begin
-      pipe_core_stall <= stall_p0;
-      pipe_core_stall_cause <= stall_cause_p0;
-      pipe_core_stall_distance <= hazard_column_p0 ? distance_p0 : '0;
-    end
-  end
 
   // ---------------------------------------------------------------------------
   // First phase: read, check and rotate
 
-  logic valid_p1;
   logic valid_p2;
   logic valid_p3;
   logic valid_p4;
   logic valid_p5;
   logic valid_p6;
-  entry_ctl_t ctl_p1;
-  entry_ctl_t ctl_p2;
-  entry_ctl_t ctl_p3;
-  entry_ctl_t ctl_p4;
-  entry_ctl_t ctl_p5;
-  entry_ctl_t ctl_p6;
+  issue_ctl_t ctl_p2;
+  issue_ctl_t ctl_p3;
+  issue_ctl_t ctl_p4;
+  issue_ctl_t ctl_p5;
+  issue_ctl_t ctl_p6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_p1 <= 1'b0;
-      msg_rd_p1 <= 1'b0;
       valid_p2 <= 1'b0;
       valid_p3 <= 1'b0;
       valid_p4 <= 1'b0;
       valid_p5 <= 1'b0;
       valid_p6 <= 1'b0;
     end else if (clear) begin
-      valid_p1 <= 1'b0;
-      msg_rd_p1 <= 1'b0;
       valid_p2 <= 1'b0;
       valid_p3 <= 1'b0;
       valid_p4 <= 1'b0;
       valid_p5 <= 1'b0;
       valid_p6 <= 1'b0;
     end else begin
-      valid_p1 <= issue_p0;
-      msg_rd_p1 <= issue_p0 && msg_read_p0;
       valid_p2 <= valid_p1;
       valid_p3 <= valid_p2;
       valid_p4 <= valid_p3;
@@ -383,7 +208,6 @@ module crn_check_pipe
   end
 
   always_ff @(posedge clk) begin
-    if (issue_p0) ctl_p1 <= ctl_p0;
     if (valid_p1) ctl_p2 <= ctl_p1;
     if (valid_p2) ctl_p3 <= ctl_p2;
     if (valid_p3) ctl_p4 <= ctl_p3;
@@ -609,7 +433,7 @@ module crn_check_pipe
   // Reserved entry bits and the shift are not needed past the rotation
   logic unused_entry_bits;
 
-  assign unused_entry_bits = ^{entry_p0.reserved, ctl_p6.shift, ctl_p6.msg_read,
+  assign unused_entry_bits = ^{ctl_p6.shift, ctl_p6.msg_read,
                                ctl_p6.msg_zero, ctl_p6.fresh};
 
   // Layer buffer write
@@ -640,8 +464,6 @@ module crn_check_pipe
   logic [READY_W-1:0] ready_add_p5;
   logic [LBUF_A_W-1:0] lbuf_fault_addr;
   logic lbuf_error;
-  logic entry_taken;
-  logic layer_done;
   logic update_drained;
   logic [MSG_ADDR_W-1:0] update_msg_addr;
   logic [MSG_W-1:0] update_msg_word;
@@ -690,32 +512,14 @@ module crn_check_pipe
       .upd_pipe_drained      (update_drained)
   );
 
-  // Occupancy of the layer buffer and the row-state queue
+  // Layer buffer write pointer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      layers_in_flight_q <= '0;
       lbuf_wr_ptr_q <= '0;
-      lbuf_credit_q <= '0;
     end else if (clear) begin
-      layers_in_flight_q <= '0;
       lbuf_wr_ptr_q <= '0;
-      lbuf_credit_q <= '0;
-    end else begin
-      layers_in_flight_q <= layers_in_flight_q + RS_CNT_W'(issue_p0 && place_p0 == '0) -
-          RS_CNT_W'(layer_done);
-      if (valid_p6) lbuf_wr_ptr_q <= lbuf_wr_ptr_q + LBUF_A_W'(1);
-      lbuf_credit_q <= lbuf_credit_q + CREDIT_W'(issue_p0) - CREDIT_W'(entry_taken);
-    end
-  end
-
-  // Accumulator writes clear the fresh bits
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fresh_q <= '0;
-    end else if (core_pipe_start) begin
-      fresh_q <= '1;
-    end else if (pipe_acc_wr_en) begin
-      fresh_q[pipe_acc_wr_col] <= 1'b0;
+    end else if (valid_p6) begin
+      lbuf_wr_ptr_q <= lbuf_wr_ptr_q + LBUF_A_W'(1);
     end
   end
 
@@ -729,24 +533,6 @@ module crn_check_pipe
   assign pipe_msg_we = msg_wr_grant;
   assign pipe_msg_addr = msg_wr_grant ? update_msg_addr : ctl_p1.msg_word;
   assign pipe_msg_wr_word = update_msg_word;
-
-  // A word is read again only after its previous write, one code length of
-  // words earlier in the same cyclic order
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      msg_outstanding_q <= '0;
-      msg_words_q <= '0;
-    end else if (clear) begin
-      msg_outstanding_q <= '0;
-      msg_words_q <= core_pipe_start ? '0 : msg_words_q;
-    end else begin
-      msg_outstanding_q <= msg_outstanding_q + MSG_CNT_W'(issue_p0 && word_start_p0) -
-          MSG_CNT_W'(msg_wr_grant);
-      if (issue_p0 && word_start_p0 && iter_p0 == '0) msg_words_q <= msg_words_q + MSG_CNT_W'(1);
-    end
-  end
-
-  assign pipe_core_msg_words = msg_words_q[MSG_ADDR_W-1:0];
 
   // ---------------------------------------------------------------------------
   // Faults, log and drain
@@ -768,9 +554,9 @@ module crn_check_pipe
     end else if (msg_error_p3) begin
       fault_mem_now  = MEM_MSG;
       fault_addr_now = 16'(ctl_p3.msg_word);
-    end else if (valid_p0 && active_p0 && uncorrectable_p0) begin
+    end else if (code_fault) begin
       fault_mem_now  = MEM_CODE;
-      fault_addr_now = 16'(index_p0);
+      fault_addr_now = 16'(code_index);
     end else begin
       fault_now = 1'b0;
     end
