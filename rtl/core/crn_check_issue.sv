@@ -68,8 +68,8 @@ module crn_check_issue
   // ---------------------------------------------------------------------------
   // Issue register
 
-  // The entry waits here for its hazards to pipe_issue_clear. Its column hazard is looked
-  // up a cycle ahead, with that cycle's scoreboard set and pipe_issue_clear forwarded, so
+  // The entry waits here for its hazards to clear. Its column hazard is looked
+  // up a cycle ahead, with that cycle's scoreboard set and clear forwarded, so
   // the issue decision starts from flops and the RAM reads leave from flops
   // one cycle later.
   logic take_p0;
@@ -290,7 +290,7 @@ module crn_check_issue
     end
   end
 
-  // Accumulator writes pipe_issue_clear the fresh bits
+  // Accumulator writes clear the fresh bits
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fresh_q <= '0;
