@@ -168,6 +168,21 @@ module crn_core_tb
   int passed = 0;
   int failed = 0;
 
+  // Cycle watchdog over the whole run
+  longint max_cycles;
+
+  initial begin
+    if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 20_000_000;
+  end
+
+  always @(posedge clk) begin
+    if (cycle > max_cycles) begin
+      $display("FAIL %s: cycle watchdog at %0d cycles", case_name, cycle);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  end
+
   task automatic check(input bit condition, input string what);
     if (!condition) begin
       errors++;
