@@ -3,6 +3,7 @@
 set corner $::env(CRN_CORNER)
 set summary $::env(CRN_SUMMARY)
 set path_count $::env(CRN_PATH_COUNT)
+set unit_path_count 100000
 
 # Load the netlist without placement, so every wire is ideal
 source $::env(SCRIPTS_DIR)/load.tcl
@@ -40,9 +41,18 @@ proc group_name {pin} {
   return $name
 }
 
+# Name the unit of an endpoint by its leading chain of u_ instances
+proc unit_name {pin} {
+  set name [get_full_name $pin]
+  if {[regexp {^((u_[A-Za-z0-9_]+[.])+)} $name match chain]} {
+    return [string trimright $chain .]
+  }
+  return top
+}
+
 # Write slack, worst paths and failing register groups
 proc write_timing {stream title} {
-  global corner path_count
+  global corner path_count unit_path_count
   set worst [worst_slack -corner $corner -max]
   set total [total_negative_slack -corner $corner -max]
   puts $stream "$title"
@@ -81,6 +91,18 @@ proc write_timing {stream title} {
   }
   puts $stream ""
 
+  # Keep the worst path ending in each unit, named by its chain of u_ instances
+  set units [dict create]
+  foreach path_end [find_timing_paths -corner $corner -path_delay max \
+                        -group_path_count $unit_path_count -endpoint_path_count 1 -sort_by_slack] {
+    set unit [unit_name [get_property $path_end endpoint]]
+    if {![dict exists $units $unit]} {
+      dict set units $unit [list [get_property $path_end slack] [logic_levels $path_end] \
+                                [get_full_name [get_property $path_end startpoint]] \
+                                [get_full_name [get_property $path_end endpoint]]]
+    }
+  }
+
   puts $stream "Worst register groups among the 5000 worst endpoints"
   puts $stream [format "%-9s %-6s %-9s %-60s %s" slack levels endpoints startpoint endpoint]
   set rows [list]
@@ -90,6 +112,14 @@ proc write_timing {stream title} {
   foreach row [lrange [lsort -real -index 0 $rows] 0 [expr {$path_count - 1}]] {
     lassign $row slack levels count start end
     puts $stream [format "%-9.1f %-6d %-9d %-60s %s" $slack $levels $count $start $end]
+  }
+  puts $stream ""
+
+  puts $stream "Worst path ending in each unit among the $unit_path_count worst endpoints"
+  puts $stream [format "%-9s %-6s %-28s %-60s %s" slack levels unit startpoint endpoint]
+  dict for {unit value} $units {
+    lassign $value slack levels start end
+    puts $stream [format "%-9.1f %-6d %-28s %-60s %s" $slack $levels $unit $start $end]
   }
   puts $stream ""
   return $worst
