@@ -205,6 +205,33 @@ shared package, and its row follows it. Both baselines passed
      - killed
      - ``validate rule3_extra_end``
 
+When the channel buffer select widened to two bits for the spare buffer, the
+lines of M01 and M02 changed from ``1'(buffer)`` to ``CHAN_SEL_W'(buffer)``,
+and the unload read of M01 now comes from a register (``unload_rd_p1``). Both
+rows now name the current lines with the same fault, ``==`` turned into
+``!=``. The line of M10 moved with the first-phase issue stage from
+``crn_check_pipe.sv`` into ``crn_check_issue.sv``, and its row names the new
+file with the same text.
+
+Each core row also has a short run of the core suite that kills it in seconds
+once the testbench is built. ``CORE_CASES`` selects it, for example:
+
+.. code-block:: bash
+
+   MUTANT_IDS="M03" CORE_CASES="z16_mb3_et0:copy_parity" scripts/mutants.sh build/mutants
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows
+     - ``CORE_CASES``
+   * - M01, M02, M04, M05, M07, M08, M09, M10
+     - ``z16_mb3_et0:quick``
+   * - M03
+     - ``z16_mb3_et0:copy_parity``
+   * - M06
+     - ``z16_mb3_et0:fault_msg_sweep``
+
 Rows M16 to M31 were run with ``MUTANT_TIMEOUT=600`` against their unit
 tests (``dv/dma/run.sh``, ``dv/dma/run_unload.sh``, ``dv/ctrl/run.sh`` and
 ``dv/rx/run.sh``), whose baselines all passed.

@@ -3,7 +3,7 @@
 set corner $::env(CRN_CORNER)
 set summary $::env(CRN_SUMMARY)
 set path_count $::env(CRN_PATH_COUNT)
-set unit_path_count 100000
+set unit_path_count 20000
 
 # Load the netlist without placement, so every wire is ideal
 source $::env(SCRIPTS_DIR)/load.tcl
@@ -51,7 +51,7 @@ proc unit_name {pin} {
 }
 
 # Write slack, worst paths and failing register groups
-proc write_timing {stream title} {
+proc write_timing {stream title {by_unit 0}} {
   global corner path_count unit_path_count
   set worst [worst_slack -corner $corner -max]
   set total [total_negative_slack -corner $corner -max]
@@ -93,13 +93,16 @@ proc write_timing {stream title} {
 
   # Keep the worst path ending in each unit, named by its chain of u_ instances
   set units [dict create]
-  foreach path_end [find_timing_paths -corner $corner -path_delay max \
-                        -group_path_count $unit_path_count -endpoint_path_count 1 -sort_by_slack] {
-    set unit [unit_name [get_property $path_end endpoint]]
-    if {![dict exists $units $unit]} {
-      dict set units $unit [list [get_property $path_end slack] [logic_levels $path_end] \
-                                [get_full_name [get_property $path_end startpoint]] \
-                                [get_full_name [get_property $path_end endpoint]]]
+  if {$by_unit} {
+    foreach path_end [find_timing_paths -corner $corner -path_delay max \
+                          -group_path_count $unit_path_count -endpoint_path_count 1 \
+                          -sort_by_slack] {
+      set unit [unit_name [get_property $path_end endpoint]]
+      if {![dict exists $units $unit]} {
+        dict set units $unit [list [get_property $path_end slack] [logic_levels $path_end] \
+                                  [get_full_name [get_property $path_end startpoint]] \
+                                  [get_full_name [get_property $path_end endpoint]]]
+      }
     }
   }
 
@@ -115,13 +118,15 @@ proc write_timing {stream title} {
   }
   puts $stream ""
 
-  puts $stream "Worst path ending in each unit among the $unit_path_count worst endpoints"
-  puts $stream [format "%-9s %-6s %-28s %-60s %s" slack levels unit startpoint endpoint]
-  dict for {unit value} $units {
-    lassign $value slack levels start end
-    puts $stream [format "%-9.1f %-6d %-28s %-60s %s" $slack $levels $unit $start $end]
+  if {$by_unit} {
+    puts $stream "Worst path ending in each unit among the $unit_path_count worst endpoints"
+    puts $stream [format "%-9s %-6s %-28s %-60s %s" slack levels unit startpoint endpoint]
+    dict for {unit value} $units {
+      lassign $value slack levels start end
+      puts $stream [format "%-9.1f %-6d %-28s %-60s %s" $slack $levels $unit $start $end]
+    }
+    puts $stream ""
   }
-  puts $stream ""
   return $worst
 }
 
@@ -134,7 +139,7 @@ puts $stream [format "clock period  %.0f ps" [get_property [get_clocks clk] peri
 puts $stream ""
 
 # Time the netlist as synthesized
-write_timing $stream "As synthesized"
+write_timing $stream "As synthesized" 1
 report_checks -corner $corner -path_delay max -group_path_count $path_count \
   -endpoint_path_count 1 -fields {slew cap fanout} -digits 1
 

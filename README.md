@@ -28,7 +28,8 @@ register block. The RTL is SystemVerilog for one 600 MHz clock on ASAP7.
   erased positions.
 - Second phase of layer l overlapping the first phase of layer l+1, a column
   scoreboard that stalls on hazards, a two-stage cyclic shifter for any Z
-  that is a multiple of 4 from 16 to 256, and double-buffered channel stores.
+  that is a multiple of 4 from 16 to 256, and a channel store of two buffers
+  plus a spare for re-decode copies.
 - Codes loaded at run time: 16 resident codes in a 12,288-entry SECDED code
   pool, validation of every rule on commit, generations so that a code can be
   reloaded with frames of the old one in flight.
@@ -59,7 +60,8 @@ specification says for a build without them:
 - the ARQ combiner (jobs with combine set complete UNSUPPORTED,
   CAPABILITY[17] reads 0);
 - fault recovery: a core fault completes its job with CORE_FAULT instead of a
-  re-decode on another core, and the spare channel buffer does not exist;
+  re-decode on another core, and the dispatcher does not yet use the spare
+  channel buffer that each core has;
 - the statistics counters (STATS registers read 0). The per-frame
   corrected-bit count in the completion entry is built.
 
@@ -97,7 +99,7 @@ has completed layout yet.
 |---|---|---|---|
 | use case 1: information throughput, rate-13/16 code, N = 32,768, Z = 256, 480 circulants, ten iterations, back-to-back line frames, four cores | at least 10 Gb/s | 12.77 Gb/s (12 frames, 319,488 bits in 15,017 cycles) | `make test`, top-level test `uc1_throughput` |
 | use case 2: last input beat to last output beat, ten iterations, idle core | at most 7,500 cycles | 4,986 cycles | `make test`, top-level test `uc2_latency` |
-| one decode of the use case 1 code, ten iterations, start to unload done | at most 6,389 cycles | 5,015 cycles, no stall of any cause | `make test`, decoder-core suite |
+| one decode of the use case 1 code, ten iterations, start to unload done | at most 6,389 cycles | 5,025 cycles, no stall of any cause | `make test`, decoder-core suite (`uc1_fixed10_0`) |
 | DMA bursts in flight | 32 reads, 16 writes | 32 reads, 16 writes | `make test`, DMA suite |
 | unload of 128 columns at Z = 256 | about 135 cycles | 136 cycles | `make test`, unload suite |
 | decoder core at 256 lanes, slow corner, ideal clock | no negative slack | 358,910 cells; worst slack -476.1 ps as synthesized, +104.3 ps after `repair_design` | `DESIGN=crn_dec_core LANES=256 make synth` |
@@ -126,8 +128,8 @@ as KNOWN by `make test`.
 - Not built: the encoder, CRC insertion, rate matcher and transmit egress
   (TX jobs complete UNSUPPORTED), the ARQ combiner, the statistics counters,
   and fault recovery (re-decode on another core, moves off a core that left
-  service, the spare channel buffer, NO_CORE for a job loaded on a removed
-  core). A core fault completes its job with CORE_FAULT.
+  service, use of each core's spare channel buffer, NO_CORE for a job loaded
+  on a removed core). A core fault completes its job with CORE_FAULT.
 - Top-level tests `small_codes`, `length_errors` and `all_erasure` fail: a
   line frame that arrives before its posted descriptor has been fetched is
   dropped, because the ring manager holds two descriptors per ring and
@@ -174,8 +176,10 @@ as KNOWN by `make test`.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
   with the team's weight table and are reported DECODE_FAIL (`make
   montecarlo`).
-- `crn_dispatch.sv` (about 800 lines) and `crn_check_pipe.sv` (about 670
-  lines of logic) are past the 600-line split guide.
+- `crn_dispatch.sv` (about 800 lines) is past the 600-line split guide.
+- A core's copy reads log a channel parity event through a one-deep holding
+  register behind the decode and unload events, so a second copy event that
+  arrives while one waits is not logged. The copied slice is still erased.
 
 ## Repository
 
