@@ -218,7 +218,7 @@ once the testbench is built. ``CORE_CASES`` selects it, for example:
 
 .. code-block:: bash
 
-   MUTANT_IDS="M03" CORE_CASES="z16_mb3_et0:copy_parity" scripts/mutants.sh build/mutants
+   MUTANT_IDS="M03" CORE_CASES="z16_mb3_et0:fault_chan" scripts/mutants.sh build/mutants
 
 .. list-table::
    :header-rows: 1
@@ -228,7 +228,7 @@ once the testbench is built. ``CORE_CASES`` selects it, for example:
    * - M01, M02, M04, M05, M07, M08, M09, M10
      - ``z16_mb3_et0:quick``
    * - M03
-     - ``z16_mb3_et0:copy_parity``
+     - ``z16_mb3_et0:fault_chan``
    * - M06
      - ``z16_mb3_et0:fault_msg_sweep``
 
