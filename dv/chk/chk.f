@@ -1,3 +1,4 @@
+dv/chk/crn_check_issue_chk.sv
 dv/chk/crn_check_pipe_chk.sv
 dv/chk/crn_check_update_chk.sv
 dv/chk/crn_code_check_chk.sv

@@ -108,7 +108,7 @@ else
   core_files+=(rtl/crn_pkg.sv rtl/common/crn_ram_1p.sv rtl/common/crn_ram_1r1w.sv rtl/core/*.sv)
 fi
 # Bound checkers of every core unit, each file carries its own bind
-for unit in shift layer_seq col_scoreboard check_update check_pipe iter_ctrl core_mem dec_core; do
+for unit in shift layer_seq col_scoreboard check_issue check_update check_pipe iter_ctrl core_mem dec_core; do
   [ -f "dv/chk/crn_${unit}_chk.sv" ] && core_files+=("dv/chk/crn_${unit}_chk.sv")
 done
 core_files+=(dv/core/crn_core_binds.sv dv/core/core_code_store_model.sv dv/core/crn_core_tb.sv)
