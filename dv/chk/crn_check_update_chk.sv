@@ -12,7 +12,14 @@ module crn_check_update_chk
     input logic       rs_pop,
     input logic       pipe_upd_msg_wr_grant,
     input logic [1:0] wrq_count_q,
-    input logic       msg_enqueue
+    input logic       msg_enqueue,
+    input logic       valid_q3,
+    input logic       valid_q5,
+    input logic       commit_q3,
+    input logic       commit_q5,
+    input logic [ITER_W-1:0] iter_upd_commit,
+    input logic [ITER_W-1:0] ctl_q3_iter,
+    input logic [ITER_W-1:0] ctl_q5_iter
 );
 
   localparam int CNT_W = $clog2(RS_SLOTS + 1) + 1;
@@ -43,6 +50,21 @@ module crn_check_update_chk
   assert property (@(posedge clk) disable iff (!rst_n || pipe_upd_clear)
       msg_enqueue && wrq_count_q == 2'd2 |-> pipe_upd_msg_wr_grant);
 
+  // The two-bit commit test agrees with the full compare
+  upd_commit_q3 :
+  assert property (@(posedge clk) disable iff (!rst_n || pipe_upd_clear)
+      valid_q3 |-> commit_q3 == (ctl_q3_iter <= iter_upd_commit));
+
+  upd_commit_q5 :
+  assert property (@(posedge clk) disable iff (!rst_n || pipe_upd_clear)
+      valid_q5 |-> commit_q5 == (ctl_q5_iter <= iter_upd_commit));
+
 endmodule
 
-bind crn_check_update crn_check_update_chk #(.RS_SLOTS(RS_SLOTS)) u_check_update_chk (.*);
+bind crn_check_update crn_check_update_chk #(
+    .RS_SLOTS(RS_SLOTS)
+) u_check_update_chk (
+    .*,
+    .ctl_q3_iter(ctl_q3.iter),
+    .ctl_q5_iter(ctl_q5.iter)
+);

@@ -29,7 +29,11 @@ module crn_dec_core_chk
     input logic                         pipe_iter_change_valid,
     input logic         [   ITER_W-1:0] pipe_iter_change_iter,
     input logic                         pipe_iter_change_last,
-    input logic                         disp_core_kill
+    input logic                         disp_core_kill,
+    input logic                         pipe_chan_rd_en,
+    input logic         [    COL_W-1:0] pipe_chan_rd_col,
+    input logic                         unload_rd_p1,
+    input logic         [    COL_W-1:0] unload_rd_col_p1
 );
 
   localparam logic [2:0] STATE_IDLE = 3'd0;
@@ -62,6 +66,12 @@ module crn_dec_core_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (load_core_valid |-> load_core_beat.buffer <= CHAN_SPARE) and
       (copy_core_rd_valid |-> copy_core_rd_buffer <= CHAN_SPARE));
+
+  // Decode and unload reads never meet, and an idle read column is zero
+  core_reads_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(pipe_chan_rd_en && unload_rd_p1) && (pipe_chan_rd_en || pipe_chan_rd_col == '0) &&
+      (unload_rd_p1 || unload_rd_col_p1 == '0));
 
   // Start only while idle, done is a pulse
   core_start_ready_idle :

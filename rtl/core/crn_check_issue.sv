@@ -42,6 +42,7 @@ module crn_check_issue
 
     // Issued entry, one cycle after its issue
     output logic       issue_pipe_valid_p1,
+    output logic [COL_W-1:0] issue_pipe_rd_col_p1,
     output issue_ctl_t issue_pipe_ctl_p1,
     output logic       issue_pipe_msg_rd_p1,
 
@@ -255,15 +256,20 @@ module crn_check_issue
   // ---------------------------------------------------------------------------
   // Issued entry, whose RAM reads leave from these registers
 
+  // The read column is zero without a read, so the core can merge it with the
+  // unload column without a select
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_pipe_valid_p1 <= 1'b0;
+      issue_pipe_rd_col_p1 <= '0;
       issue_pipe_msg_rd_p1 <= 1'b0;
     end else if (pipe_issue_clear) begin
       issue_pipe_valid_p1 <= 1'b0;
+      issue_pipe_rd_col_p1 <= '0;
       issue_pipe_msg_rd_p1 <= 1'b0;
     end else begin
       issue_pipe_valid_p1 <= issue_p0;
+      issue_pipe_rd_col_p1 <= issue_p0 ? entry_p0.col : '0;
       issue_pipe_msg_rd_p1 <= issue_p0 && msg_read_p0;
     end
   end

@@ -119,6 +119,7 @@ module crn_check_pipe
   // First phase: issue
 
   logic valid_p1;
+  logic [COL_W-1:0] rd_col_p1;
   logic msg_rd_p1;
   issue_ctl_t ctl_p1;
   logic [1:0] wrq_count;
@@ -160,6 +161,7 @@ module crn_check_pipe
       .pipe_issue_wrq_count    (wrq_count),
       .pipe_issue_msg_wr_grant (msg_wr_grant),
       .issue_pipe_valid_p1     (valid_p1),
+      .issue_pipe_rd_col_p1    (rd_col_p1),
       .issue_pipe_ctl_p1       (ctl_p1),
       .issue_pipe_msg_rd_p1    (msg_rd_p1),
       .issue_pipe_code_fault   (code_fault),
@@ -217,9 +219,9 @@ module crn_check_pipe
 
   // RAM reads leave from the stage registers
   assign pipe_acc_rd_en   = valid_p1;
-  assign pipe_acc_rd_col  = ctl_p1.col;
+  assign pipe_acc_rd_col  = rd_col_p1;
   assign pipe_chan_rd_en  = valid_p1;
-  assign pipe_chan_rd_col = ctl_p1.col;
+  assign pipe_chan_rd_col = rd_col_p1;
 
   // Register the RAM outputs
   logic [ ACC_W-1:0] acc_word_p3;

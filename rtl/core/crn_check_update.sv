@@ -134,9 +134,12 @@ module crn_check_update
   assign upd_lbuf_rd_en = issue_q0;
   assign upd_lbuf_rd_addr = lbuf_rd_ptr_q;
 
-  // Hold while a speculative entry waits for the stop decision
-  assign commit_q3 = ctl_q3.iter <= iter_upd_commit;
-  assign commit_q5 = ctl_q5.iter <= iter_upd_commit;
+  // Hold while a speculative entry waits for the stop decision. Entries in
+  // flight are at most one iteration before or after the commit point, so the
+  // low two bits of the difference decide, which keeps a full compare out of
+  // the write enables.
+  assign commit_q3 = 2'(ctl_q3.iter - iter_upd_commit) != 2'd1;
+  assign commit_q5 = 2'(ctl_q5.iter - iter_upd_commit) != 2'd1;
   assign wait_q3 = valid_q3 && !commit_q3 && !iter_upd_stop;
   assign wait_q5 = valid_q5 && !commit_q5 && !iter_upd_stop;
   assign p2_advance = !wait_q3 && !wait_q5 && !wrq_full_q3;
@@ -293,8 +296,10 @@ module crn_check_update
       .shift_out   (update_q5)
   );
 
-  // Accumulator write, dropped for a discarded iteration
-  assign upd_acc_wr_en   = p2_advance && valid_q5 && commit_q5;
+  // Accumulator write, dropped for a discarded iteration. A committed entry at
+  // the last stage never waits itself, so the enable is built apart from the
+  // widely loaded advance.
+  assign upd_acc_wr_en   = valid_q5 && commit_q5 && !wait_q3 && !wrq_full_q3;
   assign upd_acc_wr_col  = ctl_q5.side.col;
   assign upd_acc_wr_word = update_q5;
 

@@ -416,14 +416,16 @@ module crn_dec_core
   // Memories and port sharing
 
   assign core_acc_rd_en = pipe_acc_rd_en || unload_rd_p1;
-  assign core_acc_rd_col = unload_rd_p1 ? unload_rd_col_p1 : pipe_acc_rd_col;
+  assign core_acc_rd_col = unload_rd_col_p1 | pipe_acc_rd_col;
 
   assign core_msg_en = pipe_msg_en || sweep_rd_issue;
   assign core_msg_we = pipe_msg_we && !sweep_rd_issue;
   assign core_msg_addr = sweep_rd_issue ? sweep_addr_q[MSG_ADDR_W-1:0] : pipe_msg_addr;
 
   // Channel ports: load writes, then copy reads, then decode and unload
-  // reads, which never meet a load or copy on the same buffer
+  // reads, which never meet a load or copy on the same buffer. Decode and
+  // unload read columns are zero while they do not read, so they are merged
+  // without a select.
   always_comb begin
     for (int buffer = 0; buffer < BUFFERS; buffer++) begin
       logic load_write;
@@ -436,8 +438,7 @@ module crn_dec_core
       core_chan_we[buffer] = load_write;
       if (load_write) core_chan_addr[buffer] = load_core_beat.col;
       else if (copy_read) core_chan_addr[buffer] = copy_core_rd_col;
-      else if (unload_rd_p1) core_chan_addr[buffer] = unload_rd_col_p1;
-      else core_chan_addr[buffer] = pipe_chan_rd_col;
+      else core_chan_addr[buffer] = unload_rd_col_p1 | pipe_chan_rd_col;
       core_chan_wr_word[buffer] = chan_pack(load_core_beat.word);
     end
   end
@@ -580,6 +581,7 @@ module crn_dec_core
       core_unld_valid   <= 1'b0;
     end else if (state_q != CORE_UNLOAD || disp_core_kill) begin
       unload_rd_p1    <= 1'b0;
+      unload_rd_col_p1 <= '0;
       unload_next_q   <= '0;
       unload_hold_q   <= 1'b0;
       unload_taken_q  <= '0;
@@ -592,7 +594,7 @@ module crn_dec_core
         unload_next_q <= NB_W'(unload_hold_col_q) + NB_W'(1);
       end else begin
         unload_rd_p1 <= unload_next_q < job_q.code.n_b;
-        unload_rd_col_p1 <= COL_W'(unload_next_q);
+        unload_rd_col_p1 <= (unload_next_q < job_q.code.n_b) ? COL_W'(unload_next_q) : '0;
         if (unload_next_q < job_q.code.n_b) unload_next_q <= unload_next_q + NB_W'(1);
       end
 
