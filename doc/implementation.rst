@@ -180,16 +180,16 @@ logic levels between the launching flop or port and the endpoint.
    * - ``crn_dec_core``, as synthesized
      - 256
      - ``make synth`` with ``DESIGN=crn_dec_core``
-     - 358,910
-     - -476.1
-     - -10,588.9
+     - 359,686
+     - -151.2
+     - -14,031.5
      - not timed
-     - 147 failing endpoints
+     - 129 failing endpoints
    * - ``crn_dec_core``, after ``repair_design``
      - 256
      - ``make synth`` with ``DESIGN=crn_dec_core``
-     - 358,910
-     - 0 (worst slack +104.3)
+     - 359,686
+     - 0 (worst slack +323.1)
      - 0
      - not timed
      - pass
@@ -209,48 +209,112 @@ logic levels between the launching flop or port and the endpoint.
      - not measured
      - not measured
 
-Known timing problems
----------------------
+Decoder core timing
+-------------------
 
-The 256-lane decoder core meets 600 MHz before placement only after its RAM
-enables are buffered, and its worst paths keep about 100 ps of margin for
-wires. The worst register groups are listed below.
+The figures above are from one run of
+``DESIGN=crn_dec_core LANES=256 make synth`` on the RTL of commit ``9813e01``.
+In that RTL the layer sequencer hands each entry to an issue register, the
+column hazard of the waiting entry is looked up a cycle ahead with that
+cycle's scoreboard set and clear forwarded, and every accumulator, channel and
+message read leaves from a register (see the microarchitecture guide, Check
+pipeline timing). The former worst path, from the sequencer's entry through
+the hazard checks to the channel RAM enables (-476.1 ps), is gone. Later
+commits moved the issue stage into ``crn_check_issue``, so its flops now sit
+under ``u_check_pipe.u_issue``.
+
+The table gives the worst path ending in each unit as synthesized, from the
+summary's per-unit list (the 20,000 worst endpoints).
 
 .. list-table::
    :header-rows: 1
 
-   * - start
+   * - unit
+     - start
      - end
-     - slack as synthesized (ps)
-     - slack after repair (ps)
+     - slack (ps)
      - levels
-   * - ``u_layer_seq.seq_pipe_entry``
-     - channel RAM read-fresh flags in ``u_core_mem.g_chan``
-     - -476.1
-     - 104.3
+   * - ``u_check_pipe.u_scoreboard``
+     - ``u_iter_ctrl.iter_pipe_commit``
+     - pending bits
+     - -151.2
      - 20
-   * - ``u_layer_seq.seq_pipe_entry``
-     - channel RAM chip enables in ``u_core_mem.g_chan``
-     - -430.8
-     - 138.0
+   * - ``u_check_pipe`` (issue stage)
+     - ``u_iter_ctrl.iter_pipe_commit``
+     - fresh bits
+     - -117.7
      - 19
-   * - ``u_layer_seq.seq_pipe_entry``
-     - accumulator RAM read-fresh flag in ``u_core_mem.u_acc_ram``
-     - -97.0
-     - 379.4
+   * - ``u_core_mem`` (channel RAMs)
+     - ``unload_rd_p1``
+     - channel RAM read-fresh flags
+     - -13.8
+     - 6
+   * - ``u_check_pipe.u_update``
+     - layer buffer read pointer
+     - layer buffer read pointer
+     - +55.1
+     - 6
+   * - ``u_core_mem.u_acc_ram``
+     - ``u_iter_ctrl.iter_pipe_commit``
+     - accumulator macro write enables
+     - +241.0
+     - 13
+   * - ``u_core_mem.u_lbuf_ram``
+     - ``u_iter_ctrl.iter_pipe_commit``
+     - layer buffer read-fresh flag
+     - +297.2
+     - 15
+   * - ``crn_dec_core`` own logic
+     - channel macro outputs
+     - copy parity event register
+     - +570.1
+     - 18
+   * - ``u_core_mem.u_msg_ram``
+     - ``u_check_pipe.msg_words_q``
+     - message macro addresses (sweep)
+     - +706.1
+     - 13
+   * - ``u_layer_seq``
+     - input ``disp_core_kill``
+     - prefetch buffer
+     - +714.8
+     - 10
+   * - ``u_check_pipe.u_update.u_inv_shift``
+     - ``job_q`` (Z)
+     - first shifter stage
+     - +742.5
+     - 18
+   * - ``u_iter_ctrl``
+     - ``u_iter_ctrl.iter_pipe_commit``
+     - converged flag
+     - +775.4
+     - 18
+   * - ``u_check_pipe.u_fwd_shift``
+     - ``job_q`` (Z)
+     - first shifter stage
+     - +784.7
      - 17
-   * - input ``unld_core_ready``
-     - channel RAM chip enables in ``u_core_mem.g_chan``
-     - -16.7
-     - 443.4
-     - 8
+   * - ``u_iter_ctrl.u_unsat_count``
+     - popcount group sums
+     - popcount total
+     - +809.2
+     - 17
 
-The first three share one cause. The issue decision of ``crn_check_pipe``
-(``issue_p0``) combines the column scoreboard lookup and the message, buffer
-and iteration hazard checks on the entry just read from the layer sequencer.
-In the same cycle it drives the read enables of the channel and accumulator
-RAMs through the port-sharing logic of ``crn_dec_core``, and each enable fans
-out to every macro of its array. Once placed, a 256-lane core spreads these
-macros over a large area, so the remaining margin is unlikely to cover the
-wires. Registering the RAM enables, or taking the hazard checks a stage
-earlier, removes the risk.
+The remaining negative paths share one cause. The accumulator write enable of
+the second phase (``upd_acc_wr_en``) was the stage advance of
+``crn_check_update`` ANDed with a full compare of the entry's iteration
+against the commit point, and it clears the scoreboard's pending bit and the
+fresh bit of the written column. The advance also enables every register of
+the inverse shifter, so the enable sat behind a net of several thousand loads.
+The channel RAM path is the unload read flag selecting the read column of
+all three buffers.
+
+Commit ``e29e8d7`` addresses both. The commit test uses two bits of the
+iteration difference, because entries in flight are at most one iteration
+from the commit point (an assertion of the second-phase checker compares it
+with the full test), the write enable is built apart from the advance, and
+the decode and unload read columns are zero while idle and merged by an OR
+instead of a select. These changes pass the decoder-core suite. Their
+256-lane synthesis was started but is not in this table because it had not
+finished at the time of writing, so the figure above remains the measured
+one and is listed in the README's known issues.

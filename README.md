@@ -102,7 +102,7 @@ has completed layout yet.
 | one decode of the use case 1 code, ten iterations, start to unload done | at most 6,389 cycles | 5,025 cycles, no stall of any cause | `make test`, decoder-core suite (`uc1_fixed10_0`) |
 | DMA bursts in flight | 32 reads, 16 writes | 32 reads, 16 writes | `make test`, DMA suite |
 | unload of 128 columns at Z = 256 | about 135 cycles | 136 cycles | `make test`, unload suite |
-| decoder core at 256 lanes, slow corner, ideal clock | no negative slack | 358,910 cells; worst slack -476.1 ps as synthesized, +104.3 ps after `repair_design` | `DESIGN=crn_dec_core LANES=256 make synth` |
+| decoder core at 256 lanes, slow corner, ideal clock | no negative slack | 359,686 cells; worst slack -151.2 ps as synthesized, +323.1 ps after `repair_design` (commit 9813e01) | `DESIGN=crn_dec_core LANES=256 make synth` |
 | protocol models | no error, counterexamples where expected | 7 of 7 configurations as expected | `make model` |
 | proofs | pass | 5 of 5 pass (the dispatch proof is bounded at depth 16) | `make formal` |
 
@@ -156,10 +156,12 @@ as KNOWN by `make test`.
   is not measured.
 - The dispatch progress proof is bounded at depth 16. The unbounded proof did
   not finish in 30 minutes.
-- Timing: the decoder core's worst path, from the layer sequencer's entry
-  through the first-phase hazard checks to the channel RAM enables, has 19 to
-  20 logic levels and -476 ps slack as synthesized (+104 ps after
-  `repair_design`, before any wire delay). `make synth` of the full
+- Timing: the decoder core at 256 lanes has -151 ps slack as synthesized
+  (+323 ps after `repair_design`, before any wire delay). The worst path runs
+  from the commit point of iteration control through the second phase's
+  accumulator write enable to the scoreboard's pending bits (20 logic levels).
+  A later commit shortens it, but its 256-lane synthesis has not finished, so
+  that fix is not measured. `make synth` of the full
   `crn_top` (about 1.5 million cells) has not been run, `make pnr` of the
   32-lane core stopped in detailed routing at its time limit, no shared unit
   has been laid out, and the gate-level test of a synthesized netlist has not
