@@ -13,7 +13,8 @@ The mutant table
 
 The mutants are listed in ``dv/mutants/mutants.tsv``, one row each with the
 unit, whether the line is control or data logic, the file and line, the old
-text, the new text and the test that must catch it. The rows are drawn by
+text, the new text, the unit test suite that must catch it, and a targeted
+command for CI (``-`` when the row has none yet). The rows are drawn by
 ``scripts/mutants.py``, which takes every candidate line of the unit's files,
 shuffles them once with ``shuf`` from a fixed seed, takes equal numbers of
 control and data lines, and applies the first operator from a fixed list that
@@ -22,7 +23,7 @@ unit's source files:
 
 .. code-block:: bash
 
-   python3 scripts/mutants.py --unit UNIT --test TEST --count N FILE...
+   python3 scripts/mutants.py --unit UNIT --test TEST --command COMMAND --count N FILE...
 
 The table is committed before any run. Later draws only add rows. A row leaves
 the table only if its mutant does not build or its line no longer exists, and
@@ -75,6 +76,24 @@ kill by that test counts as a failure.
    * - ``SEED``
      - 1
      - simulation seed passed to the tests
+
+Mutants in CI
+-------------
+
+``make ci`` runs ``scripts/mutants.sh --ci`` (also ``make mutants-ci``) beside
+the tests, and its result is one line of the closing summary. It runs only the
+rows that have a targeted command, each against that command instead of the
+whole suite, with a wall-clock limit of 600 seconds, and it leaves the
+committed record alone. A row gets a command once its unit's tests pass, so a
+row without one has its unit's suite failing or no short test yet.
+
+A command is a shell command that runs in the root of the mutated copy and
+ends with the usual ``N passed, M failed`` line. It sees ``BUILD`` (the row's
+own build folder), ``SEED`` and ``VECTORS`` (decoder-core vectors written once
+by the reference model), for example ``dv/ctrl/run.sh $BUILD $SEED``. Each
+distinct command also runs once on an unmutated copy, and a kill only counts
+when that baseline passes. With ``--ci``, ``MUTANT_JOBS`` defaults to the
+number of cores and ``MUTANT_TIMEOUT`` to 600.
 
 Every row ends in one of the results below. The runner prints one ``PASS`` or
 ``FAIL`` line per row and closes with ``N passed, M failed``.
@@ -213,18 +232,16 @@ rows now name the current lines with the same fault, ``==`` turned into
 ``crn_check_pipe.sv`` into ``crn_check_issue.sv``, and its row names the new
 file with the same text.
 
-Each core row also has a short run of the core suite that kills it in seconds
-once the testbench is built. ``CORE_CASES`` selects it, for example:
-
-.. code-block:: bash
-
-   MUTANT_IDS="M03" CORE_CASES="z16_mb3_et0:fault_chan" scripts/mutants.sh build/mutants
+The command of each core row runs one short case of the core suite (the
+fourth argument of ``dv/core/run.sh``, or ``CORE_CASES``), which kills the
+row's mutant in about a second once the testbench is built. Each was checked
+on a mutated copy, and each passes on the product.
 
 .. list-table::
    :header-rows: 1
 
    * - rows
-     - ``CORE_CASES``
+     - case
    * - M01, M02, M04, M05, M07, M08, M09, M10
      - ``z16_mb3_et0:quick``
    * - M03
@@ -246,8 +263,9 @@ tests (``dv/dma/run.sh``, ``dv/dma/run_unload.sh``, ``dv/ctrl/run.sh`` and
      - killed
      - assertion ``ar_page`` in the read engine checker
    * - M17
-     - survived
-     - see below
+     - killed
+     - DMA check ``stage_ecc`` sees no ECC flag on the request whose staged
+       beat had a double error (``MUTANT_IDS=M17 scripts/mutants.sh``)
    * - M18
      - killed
      - assertion ``data_stable`` in the read engine checker
@@ -276,12 +294,10 @@ tests (``dv/dma/run.sh``, ``dv/dma/run_unload.sh``, ``dv/ctrl/run.sh`` and
 Survivors
 ---------
 
-M17 survives. It marks an uncorrectable staging-buffer ECC error on the
-burst slots of every other client of the write engine instead of its own.
-It is not equivalent, because the error then reaches the wrong requester, but
-the DMA testbench never injects a staging-buffer ECC error during a write. A
-new test is needed that flips a staging bit under one client while another
-client writes and checks which response carries the error.
+M17 survived the first run because no test injected a staging-buffer error
+during a write. The DMA testbench now flips one bit and then two bits of a
+beat staged for client 1 while client 0 writes alongside (phase 5,
+``stage_ecc``), and the mutant is killed.
 
 M26 to M30 are dispatcher lines: two answers to the ingress, the watchdog
 fault event, the kill on abort or watchdog, and the fault-limit compare. The

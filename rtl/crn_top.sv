@@ -100,6 +100,8 @@ module crn_top
   localparam int LOG_DMA_WR = LOG_DMA_RD + 1;
   localparam int LOG_ROB = LOG_DMA_WR + 1;
   localparam int LOG_SOURCES = LOG_ROB + 1;
+  localparam int LOG_LOST_W = 3;
+  localparam int CORE_LOG_DEPTH = 4;
   localparam int ROB_COUNT_W = ROB_SLOT_W + 1;
   localparam int ROB_CREATE_INGR = 0;
   localparam int ROB_CREATE_DISP = 1;
@@ -130,6 +132,7 @@ module crn_top
   ring_type_e    [    NUM_RINGS-1:0]                   ring_type;
   logic          [    NUM_RINGS-1:0]                   ring_accepting;
   logic          [    NUM_RINGS-1:0]                   ring_aborting;
+  logic          [    NUM_RINGS-1:0]                   ring_desc_posted;
   ring_state_e   [    NUM_RINGS-1:0]                   ring_state;
   logic          [    NUM_RINGS-1:0]                   ring_error;
   logic          [    NUM_RINGS-1:0]                   ingr_regs_drop;
@@ -171,6 +174,7 @@ module crn_top
   logic          [   WR_CLIENTS-1:0][  AXI_DATA_W-1:0] cl_dma_wr_data;
   logic          [   WR_CLIENTS-1:0]                   dma_cl_wr_rsp_valid;
   logic          [   WR_CLIENTS-1:0]                   dma_cl_wr_rsp_error;
+  logic          [   WR_CLIENTS-1:0]                   dma_cl_wr_rsp_ecc;
   dma_req_t                                            ctrl_rd_req;
   dma_rd_data_t                                        ctrl_rd_data;
   dma_req_t                                            disp_rd_req;
@@ -178,6 +182,7 @@ module crn_top
   dma_req_t                                            ctrl_wr_req;
   dma_req_t                                            unld_wr_req;
   logic                                                unused_rd_clients;
+  logic                                                dma_wr_log_lost;
 
   // Code memory
   logic          [    CODE_ID_W-1:0]                   regs_code_sel;
@@ -218,6 +223,7 @@ module crn_top
   logic                                                code_enc_rsp_valid;
   code_rsp_t                                           code_enc_rsp;
   logic                                                unused_enc_port;
+  logic                                                code_log_lost;
 
   // Register side of the dispatcher
   logic          [NUM_CORES_MAX-1:0]                   regs_disp_core_return;
@@ -233,6 +239,7 @@ module crn_top
   logic          [  LOG_SOURCES-1:0]                   log_src_valid;
   fault_event_t  [  LOG_SOURCES-1:0]                   log_src_event;
   logic          [  LOG_SOURCES-1:0]                   log_src_ready;
+  logic          [  LOG_SOURCES-1:0][  LOG_LOST_W-1:0] log_src_lost;
 
   // Ingress and dispatcher
   logic                                                ingr_disp_req_valid;
@@ -282,8 +289,13 @@ module crn_top
   logic                                                unused_core_outputs;
   logic          [    NUM_CORES-1:0]                   core_log_valid;
   fault_event_t  [    NUM_CORES-1:0]                   core_log_event;
-  logic          [    NUM_CORES-1:0]                   core_log_held_q;
-  fault_event_t  [    NUM_CORES-1:0]                   core_log_event_q;
+  logic          [    NUM_CORES-1:0]                   core_log_lost;
+
+  // Statistics
+  logic                                                regs_stats_snap;
+  logic          [              7:0]                   regs_stats_sel;
+  logic          [             47:0]                   stats_regs_value;
+  logic          [    NUM_CORES-1:0]                   disp_stats_fault;
 
   // Unload
   logic                                                disp_unld_valid;
@@ -292,6 +304,7 @@ module crn_top
   logic                                                unld_disp_done;
   logic          [       CORE_W-1:0]                   unld_disp_core;
   logic                                                unused_unld_done;
+  logic                                                unld_disp_killed;
   mem_id_e                                             unld_core_mem               [ NUM_CORES];
 
   // Reset
@@ -308,7 +321,8 @@ module crn_top
       .ENABLE_ENCODER (BUILD_ENCODER),
       .ENABLE_ARQ     (BUILD_ARQ),
       .ENABLE_STATS   (ENABLE_STATS),
-      .NUM_LOG_SOURCES(LOG_SOURCES)
+      .NUM_LOG_SOURCES(LOG_SOURCES),
+      .LOG_LOST_W     (LOG_LOST_W)
   ) u_ctrl (
       .clk                        (clk),
       .rst_n                      (sync_rst_n),
@@ -329,6 +343,7 @@ module crn_top
       .ring_type                  (ring_type),
       .ring_accepting             (ring_accepting),
       .ring_aborting              (ring_aborting),
+      .ring_desc_posted           (ring_desc_posted),
       .ring_state                 (ring_state),
       .rob_ring_empty             (rob_ring_empty),
       .rob_ring_count             (rob_ring_count),
@@ -351,7 +366,7 @@ module crn_top
       .dma_cl_wr_ready            (dma_cl_wr_ready[WR_CPL]),
       .cl_dma_wr_data             (cl_dma_wr_data[WR_CPL]),
       .dma_cl_wr_rsp_valid        (dma_cl_wr_rsp_valid[WR_CPL]),
-      .dma_cl_wr_rsp_error        (dma_cl_wr_rsp_error[WR_CPL]),
+      .dma_cl_wr_rsp_error        (dma_cl_wr_rsp_error[WR_CPL] || dma_cl_wr_rsp_ecc[WR_CPL]),
       .regs_code_sel              (regs_code_sel),
       .regs_code_stage            (regs_code_stage),
       .regs_code_commit           (regs_code_commit),
@@ -383,7 +398,11 @@ module crn_top
       .ingr_regs_drop             (ingr_regs_drop),
       .log_src_valid              (log_src_valid),
       .log_src_event              (log_src_event),
-      .log_src_ready              (log_src_ready)
+      .log_src_lost               (log_src_lost),
+      .log_src_ready              (log_src_ready),
+      .regs_stats_snap            (regs_stats_snap),
+      .regs_stats_sel             (regs_stats_sel),
+      .stats_regs_value           (stats_regs_value)
   );
 
   assign desc_ring_pop = ingr_ring_pop | disp_ring_pop | tx_ring_pop;
@@ -432,7 +451,8 @@ module crn_top
       .axi_rready         (axi_rready),
       .dma_log_valid      (log_src_valid[LOG_DMA_RD]),
       .dma_log_event      (log_src_event[LOG_DMA_RD]),
-      .log_dma_ready      (log_src_ready[LOG_DMA_RD])
+      .log_dma_ready      (log_src_ready[LOG_DMA_RD]),
+      .dma_log_lost       (log_src_lost[LOG_DMA_RD])
   );
 
   // DMA write clients
@@ -450,6 +470,7 @@ module crn_top
       .cl_dma_wr_data     (cl_dma_wr_data),
       .dma_cl_wr_rsp_valid(dma_cl_wr_rsp_valid),
       .dma_cl_wr_rsp_error(dma_cl_wr_rsp_error),
+      .dma_cl_wr_rsp_ecc  (dma_cl_wr_rsp_ecc),
       .axi_awid           (axi_awid),
       .axi_awaddr         (axi_awaddr),
       .axi_awlen          (axi_awlen),
@@ -470,8 +491,11 @@ module crn_top
       .axi_bready         (axi_bready),
       .dma_log_valid      (log_src_valid[LOG_DMA_WR]),
       .dma_log_event      (log_src_event[LOG_DMA_WR]),
-      .log_dma_ready      (log_src_ready[LOG_DMA_WR])
+      .log_dma_ready      (log_src_ready[LOG_DMA_WR]),
+      .dma_log_lost       (dma_wr_log_lost)
   );
+
+  assign log_src_lost[LOG_DMA_WR] = LOG_LOST_W'(dma_wr_log_lost);
 
   // Code table and pool
   crn_code_table #(
@@ -543,7 +567,8 @@ module crn_top
       .table_store_live_end       (table_store_live_end),
       .code_log_valid             (log_src_valid[LOG_CODE]),
       .code_log_event             (log_src_event[LOG_CODE]),
-      .log_code_ready             (log_src_ready[LOG_CODE])
+      .log_code_ready             (log_src_ready[LOG_CODE]),
+      .code_log_lost              (code_log_lost)
   );
 
   assign unused_enc_port = ^{code_enc_req_ready, code_enc_rsp_valid, code_enc_rsp};
@@ -564,6 +589,7 @@ module crn_top
       .ring_type           (ring_type),
       .ring_accepting      (ring_accepting),
       .ring_aborting       (ring_aborting),
+      .ring_desc_posted    (ring_desc_posted),
       .ingr_regs_drop      (ingr_regs_drop),
       .rob_free            (rob_free),
       .rob_tail_slot       (rob_tail_slot),
@@ -654,6 +680,7 @@ module crn_top
       .disp_regs_core_left   (disp_regs_core_left),
       .regs_disp_fault_limit (regs_disp_fault_limit),
       .regs_disp_watchdog    (regs_disp_watchdog),
+      .disp_stats_fault      (disp_stats_fault),
       .disp_log_valid        (log_src_valid[LOG_DISP]),
       .disp_log_event        (log_src_event[LOG_DISP]),
       .log_disp_ready        (log_src_ready[LOG_DISP])
@@ -704,6 +731,8 @@ module crn_top
       .disp_unld_valid      (disp_unld_valid),
       .unld_disp_ready      (unld_disp_ready),
       .disp_unld_job        (disp_unld_job),
+      .disp_unld_kill       (1'b0),
+      .unld_disp_killed     (unld_disp_killed),
       .unld_core_start      (unld_core_start),
       .core_unld_valid      (core_unld_valid),
       .unld_core_ready      (unld_core_ready),
@@ -724,6 +753,7 @@ module crn_top
       .unld_dma_wr_data     (cl_dma_wr_data[WR_DATA]),
       .dma_unld_wr_rsp_valid(dma_cl_wr_rsp_valid[WR_DATA]),
       .dma_unld_wr_rsp_error(dma_cl_wr_rsp_error[WR_DATA]),
+      .dma_unld_wr_rsp_ecc  (dma_cl_wr_rsp_ecc[WR_DATA]),
       .unld_rob_valid       (filler_rob_valid[ROB_FILL_UNLD]),
       .unld_rob_index       (filler_rob_index[ROB_FILL_UNLD]),
       .unld_rob_rec         (filler_rob_rec[ROB_FILL_UNLD]),
@@ -732,7 +762,7 @@ module crn_top
       .unld_disp_core       (unld_disp_core)
   );
 
-  assign unused_unld_done = ^{unld_disp_done, unld_disp_core};
+  assign unused_unld_done = ^{unld_disp_done, unld_disp_core, unld_disp_killed};
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_unld_mem
     assign unld_core_mem[c] = core_disp_unld_mem[c];
   end
@@ -783,29 +813,68 @@ module crn_top
     );
   end
 
-  // Hold channel parity events for the log. The core pulses them without a
-  // ready, so an event that meets a held one of the same core is lost.
+  // Hold channel parity events for the log
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_log
-    always_ff @(posedge clk or negedge sync_rst_n) begin
-      if (!sync_rst_n) begin
-        core_log_held_q[c] <= 1'b0;
-      end else if (core_log_valid[c] && !core_log_held_q[c]) begin
-        core_log_held_q[c] <= 1'b1;
-      end else if (log_src_ready[LOG_CORE+c]) begin
-        core_log_held_q[c] <= 1'b0;
-      end
-    end
+    crn_log_hold #(
+        .DEPTH(CORE_LOG_DEPTH)
+    ) u_log_hold (
+        .clk           (clk),
+        .rst_n         (sync_rst_n),
+        .src_hold_valid(core_log_valid[c]),
+        .src_hold_event(core_log_event[c]),
+        .hold_log_valid(log_src_valid[LOG_CORE+c]),
+        .hold_log_event(log_src_event[LOG_CORE+c]),
+        .log_hold_ready(log_src_ready[LOG_CORE+c]),
+        .hold_log_lost (core_log_lost[c])
+    );
 
-    always_ff @(posedge clk) begin
-      if (core_log_valid[c] && !core_log_held_q[c]) core_log_event_q[c] <= core_log_event[c];
-    end
-
-    assign log_src_valid[LOG_CORE+c] = core_log_held_q[c];
-    assign log_src_event[LOG_CORE+c] = core_log_event_q[c];
+    assign log_src_lost[LOG_CORE+c] = LOG_LOST_W'(core_log_lost[c]);
   end
+
+  // The dispatcher holds each event until taken. The reorder buffer has no loss
+  // output, so the events it drops are not counted.
+  assign log_src_lost[LOG_DISP] = '0;
+  assign log_src_lost[LOG_CODE] = LOG_LOST_W'(code_log_lost);
+  assign log_src_lost[LOG_ROB] = '0;
 
   assign unused_core_outputs = ^{core_perf_stall, core_perf_cause, core_perf_distance,
                                  core_copy_rd_valid, core_copy_rd_word};
+
+  // Statistics
+  if (ENABLE_STATS) begin : g_stats
+    logic                 rob_stats_valid;
+    logic [NUM_CORES-1:0] core_stats_done;
+
+    // Count records that the completion queue accepts for writing
+    assign rob_stats_valid = rob_cq_valid && cq_rob_ready && !rob_cq_discard &&
+        (ring_state[rob_cq_ring] != RING_ERROR);
+
+    // Count decodes that end without a fault
+    for (genvar c = 0; c < NUM_CORES; c++) begin : g_done
+      assign core_stats_done[c] = core_disp_done_valid[c] && !core_disp_result[c].fault;
+    end
+
+    crn_stats #(
+        .NUM_CORES(NUM_CORES)
+    ) u_stats (
+        .clk             (clk),
+        .rst_n           (sync_rst_n),
+        .rob_stats_valid (rob_stats_valid),
+        .rob_stats_ring  (rob_cq_ring),
+        .rob_stats_rec   (rob_cq_rec),
+        .ingr_stats_drop (ingr_regs_drop),
+        .core_stats_done (core_stats_done),
+        .disp_stats_fault(disp_stats_fault),
+        .regs_stats_snap (regs_stats_snap),
+        .regs_stats_sel  (regs_stats_sel),
+        .stats_regs_value(stats_regs_value)
+    );
+  end else begin : g_no_stats
+    logic unused_stats;
+
+    assign unused_stats = ^{regs_stats_snap, regs_stats_sel, disp_stats_fault};
+    assign stats_regs_value = '0;
+  end
 
   // Transmit jobs complete UNSUPPORTED without the encoder
   crn_tx_reject u_tx_reject (
