@@ -930,6 +930,49 @@ module tb_crn_ctrl;
   endtask
 
   // Abort drops prefetched descriptors without consuming them
+  // A descriptor counts as posted from the PRODUCER write, before its fetch returns
+  task automatic test_desc_posted();
+    int ring;
+    int early;
+    begin_test("desc_posted");
+    ring = 3;
+    setup_ring(ring, RING_RX_LINE, 3, 3);
+    post_descriptors(ring, 3, 0, 4);
+    rob_hold[ring] <= 1'b1;
+    apb_write(ring_reg(ring, RING_CONTROL), 1);
+    repeat (20) @(posedge clk);
+    check(!ring_desc_posted[ring] && !ring_desc_valid[ring], "posted with PRODUCER at CONSUMER");
+
+    // Check the posted output ahead of the fetch
+    apb_write(ring_reg(ring, RING_PRODUCER), 3);
+    early = 0;
+    for (int t = 0; t < 500 && !ring_desc_valid[ring]; t++) begin
+      @(posedge clk);
+      if (ring_desc_posted[ring] && !ring_desc_valid[ring]) early++;
+    end
+    check(ring_desc_valid[ring] && ring_desc_posted[ring], "descriptor fetched and posted");
+    check(early > 0, "no cycle with the descriptor posted and not yet fetched");
+
+    // Check that it falls with the last pop
+    rob_hold[ring] <= 1'b0;
+    for (int t = 0; t < 2000 && popped[ring] < 3; t++) @(posedge clk);
+    repeat (2) @(posedge clk);
+    check(popped[ring] == 3 && !ring_desc_posted[ring] && !ring_desc_valid[ring],
+          $sformatf("posted after %0d of 3 descriptors were taken", popped[ring]));
+
+    // Check that an abort clears it
+    rob_hold[ring] <= 1'b1;
+    apb_write(ring_reg(ring, RING_PRODUCER), 4);
+    repeat (2) @(posedge clk);
+    check(ring_desc_posted[ring], "posted after the fourth PRODUCER write");
+    apb_write(ring_reg(ring, RING_CONTROL), 2);
+    @(posedge clk);
+    check(!ring_desc_posted[ring], "posted while the ring aborts");
+    rob_hold[ring] <= 1'b0;
+    wait_state(ring, RING_STOPPED);
+    end_test();
+  endtask
+
   task automatic test_abort();
     logic [31:0] data;
     int ring;
@@ -1406,6 +1449,10 @@ module tb_crn_ctrl;
     if (only_test == "" || only_test == "ring_basic") begin
       do_reset();
       test_ring_basic();
+    end
+    if (only_test == "" || only_test == "desc_posted") begin
+      do_reset();
+      test_desc_posted();
     end
     if (only_test == "" || only_test == "abort") begin
       do_reset();
