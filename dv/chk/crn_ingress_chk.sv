@@ -61,6 +61,33 @@ module crn_ingress_chk
   ))
   else $error("column word changed before it was taken");
 
+  // Measure the waits for a descriptor still being fetched
+  // Counts restart at every reset
+  int fetch_wait_now;
+  int fetch_wait_max;
+  int fetch_wait_frames;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_wait_now    <= 0;
+      fetch_wait_max    <= 0;
+      fetch_wait_frames <= 0;
+    end else if (state_q == IN_FETCH) begin
+      if (fetch_wait_now == 0) fetch_wait_frames <= fetch_wait_frames + 1;
+      fetch_wait_now <= fetch_wait_now + 1;
+      if (fetch_wait_now + 1 > fetch_wait_max) fetch_wait_max <= fetch_wait_now + 1;
+    end else begin
+      fetch_wait_now <= 0;
+    end
+  end
+
+  final
+    $display(
+        "ingress: %0d line frames since reset waited for a descriptor fetch, longest wait %0d cycles",
+        fetch_wait_frames,
+        fetch_wait_max
+    );
+
   logic unused;
   assign unused = ^{rx_tvalid, rx_tlast};
 
