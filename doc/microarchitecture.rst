@@ -315,7 +315,9 @@ buffer fetches two descriptors in one burst when they are contiguous in the
 ring. After a pop the ring refills one descriptor, so a
 line stream whose frames are at least L + 40 beats long, for an AXI read
 latency of L cycles, never waits on a fetch. Use case 1 frames are about 500
-beats long.
+beats long. The ingress checker prints the number of frames that waited and
+the longest wait at the end of every top-level test, and ``uc1_throughput``
+reports none.
 
 The reorder buffer offers retirements to the completion queues as
 ``rob_cq_valid`` with ``rob_cq_ring``, ``rob_cq_rec`` and ``rob_cq_discard``

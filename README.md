@@ -133,7 +133,10 @@ as KNOWN by `make test`.
   and B responses out of order across IDs). Every job completes and matches
   the model, but the test makes line jobs only, so its reads use one ID.
 - The bound on a line frame's wait for its descriptor (2L + 80 cycles) is
-  derived from the fetch path and is not measured by a test.
+  derived from the fetch path and is not checked against L by a test. The
+  ingress checker reports the waits: with seed 1 the longest is 157 cycles in
+  `random_traffic` (read latency up to 200 cycles), and no `uc1_throughput`
+  frame waits.
 - The top-level testbench stops at its cycle watchdog without reading DROPS,
   so a drop shows only through the jobs that follow it.
 - Mutants: M26 to M30 (dispatcher lines) survive or time out against the
