@@ -105,6 +105,8 @@ has completed layout yet.
 | unload of 128 columns at Z = 256 | about 135 cycles | 136 cycles | `make test`, unload suite |
 | decoder core at 256 lanes, slow corner, ideal clock | no negative slack | 359,686 cells; worst slack -151.2 ps as synthesized, +323.1 ps after `repair_design` (commit 9813e01) | `DESIGN=crn_dec_core LANES=256 make synth` |
 | statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 31,938 cells, worst slack +292.8 ps as synthesized | `DESIGN=crn_stats make synth` |
+| top-level testbench build, CPU time | shorter than before | 4 min 0 s of CPU (9 min 57 s before the test program was compiled at `-O0`); that one file takes 42 s at `-O0` against 529 s at `-O1` | `dv/top/run.sh build` |
+| `make ci` wall time on 8 cores | about 10 minutes | not measured on an idle machine; see Known issues | `bash .ci/run` |
 | protocol models | no error, counterexamples where expected | 7 of 7 configurations as expected | `make model` |
 | proofs | pass | 5 of 5 pass (the dispatch proof is bounded at depth 16) | `make formal` |
 
@@ -135,7 +137,10 @@ as KNOWN by `make test`.
   and B responses out of order across IDs). Every job completes and matches
   the model, but the test makes line jobs only, so its reads use one ID.
 - The bound on a line frame's wait for its descriptor (2L + 80 cycles) is
-  derived from the fetch path and is not measured by a test.
+  derived from the fetch path and is not checked against L by a test. The
+  ingress checker reports the waits: with seed 1 the longest is 157 cycles in
+  `random_traffic` (read latency up to 200 cycles), and no `uc1_throughput`
+  frame waits.
 - The top-level testbench stops at its cycle watchdog without reading DROPS,
   so a drop shows only through the jobs that follow it.
 - Mutants: M26 to M30 (dispatcher lines) survive or time out against the
@@ -145,6 +150,14 @@ as KNOWN by `make test`.
   out of the CI mutant run, because the receive-path suite (`dv/rx/run.sh`)
   fails its `rx_path` and `rx_abort` tests on this release ("missing
   completions").
+- The ten-minute aim of `make ci` is not shown. The one run of `bash .ci/run`
+  (clean clone, empty HOME) shared the 8-core machine with other builds at a
+  load average of 53 to 67. Its test step took 1,609 s: the top-level
+  testbench build took 1,152 s (the Verilator front end 579 s of wall time for
+  40 s of CPU), then 13 tests passed and 6 failed as known. Lint passed 8 of 8.
+  Every elaboration hit its 900 s limit and every mutant baseline its 600 s
+  limit, and the run was stopped after 29 minutes. The limits are now 1,800 s
+  and 1,500 s.
 - Coverage (`make coverage`) is not set up, so the 90% line and branch target
   is not measured.
 - The dispatch progress proof is bounded at depth 16. The unbounded proof did
@@ -187,4 +200,4 @@ as KNOWN by `make test`.
 | `doc/` | specification, microarchitecture, verification plan, design review, protocol models, implementation, mutants |
 | `syn/` | flow configuration, constraints and scripts |
 | `sw/` | C register header |
-| `scripts/` | lint, elaboration, test, mutant and header scripts |
+| `scripts/` | CI, lint, elaboration, test, mutant and header scripts |
