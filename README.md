@@ -28,7 +28,8 @@ register block. The RTL is SystemVerilog for one 600 MHz clock on ASAP7.
   erased positions.
 - Second phase of layer l overlapping the first phase of layer l+1, a column
   scoreboard that stalls on hazards, a two-stage cyclic shifter for any Z
-  that is a multiple of 4 from 16 to 256, and double-buffered channel stores.
+  that is a multiple of 4 from 16 to 256, and a channel store of two buffers
+  plus a spare for re-decode copies.
 - Codes loaded at run time: 16 resident codes in a 12,288-entry SECDED code
   pool, validation of every rule on commit, generations so that a code can be
   reloaded with frames of the old one in flight.
@@ -59,7 +60,8 @@ specification says for a build without them:
 - the ARQ combiner (jobs with combine set complete UNSUPPORTED,
   CAPABILITY[17] reads 0);
 - fault recovery: a core fault completes its job with CORE_FAULT instead of a
-  re-decode on another core, and the spare channel buffer does not exist.
+  re-decode on another core, and the dispatcher does not yet use the spare
+  channel buffer that each core has.
 
 ## Running
 
@@ -97,11 +99,11 @@ has completed layout yet.
 | figure | target | measured | target that measured it |
 |---|---|---|---|
 | use case 1: information throughput, rate-13/16 code, N = 32,768, Z = 256, 480 circulants, ten iterations, back-to-back line frames, four cores | at least 10 Gb/s | 12.77 Gb/s (12 frames, 319,488 bits in 15,017 cycles) | `make test`, top-level test `uc1_throughput` |
-| use case 2: last input beat to last output beat, ten iterations, idle core | at most 7,500 cycles | 4,986 cycles | `make test`, top-level test `uc2_latency` |
-| one decode of the use case 1 code, ten iterations, start to unload done | at most 6,389 cycles | 5,015 cycles, no stall of any cause | `make test`, decoder-core suite |
+| use case 2: last input beat to last output beat, ten iterations, idle core | at most 7,500 cycles | 4,989 cycles | `make test`, top-level test `uc2_latency` |
+| one decode of the use case 1 code, ten iterations, start to unload done | at most 6,389 cycles | 5,025 cycles, no stall of any cause | `make test`, decoder-core suite (`uc1_fixed10_0`) |
 | DMA bursts in flight | 32 reads, 16 writes | 32 reads, 16 writes | `make test`, DMA suite |
 | unload of 128 columns at Z = 256 | about 135 cycles | 136 cycles | `make test`, unload suite |
-| decoder core at 256 lanes, slow corner, ideal clock | no negative slack | 358,910 cells; worst slack -476.1 ps as synthesized, +104.3 ps after `repair_design` | `DESIGN=crn_dec_core LANES=256 make synth` |
+| decoder core at 256 lanes, slow corner, ideal clock | no negative slack | 359,686 cells; worst slack -151.2 ps as synthesized, +323.1 ps after `repair_design` (commit 9813e01) | `DESIGN=crn_dec_core LANES=256 make synth` |
 | statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 31,938 cells, worst slack +292.8 ps as synthesized | `DESIGN=crn_stats make synth` |
 | top-level testbench build, CPU time | shorter than before | 4 min 0 s of CPU (9 min 57 s before the test program was compiled at `-O0`); that one file takes 42 s at `-O0` against 529 s at `-O1` | `dv/top/run.sh build` |
 | `make ci` wall time on 8 cores | about 10 minutes | not measured on an idle machine; see Known issues | `bash .ci/run` |
@@ -129,13 +131,16 @@ as KNOWN by `make test`.
 
 - Not built: the encoder, CRC insertion, rate matcher and transmit egress
   (TX jobs complete UNSUPPORTED), the ARQ combiner, and fault recovery (re-decode on another core, moves off a core that left
-  service, the spare channel buffer, NO_CORE for a job loaded on a removed
-  core). A core fault completes its job with CORE_FAULT.
+  service, use of each core's spare channel buffer, NO_CORE for a job loaded
+  on a removed core). A core fault completes its job with CORE_FAULT.
 - Top-level test `random_traffic` fails on two of its cover checks (read data
   and B responses out of order across IDs). Every job completes and matches
   the model, but the test makes line jobs only, so its reads use one ID.
 - The bound on a line frame's wait for its descriptor (2L + 80 cycles) is
-  derived from the fetch path and is not measured by a test.
+  derived from the fetch path and is not checked against L by a test. The
+  ingress checker reports the waits: with seed 1 the longest is 157 cycles in
+  `random_traffic` (read latency up to 200 cycles), and no `uc1_throughput`
+  frame waits.
 - The top-level testbench stops at its cycle watchdog without reading DROPS,
   so a drop shows only through the jobs that follow it.
 - Mutants: M26 to M30 (dispatcher lines) survive or time out against the
@@ -157,16 +162,18 @@ as KNOWN by `make test`.
   is not measured.
 - The dispatch progress proof is bounded at depth 16. The unbounded proof did
   not finish in 30 minutes.
-- Timing: the decoder core's worst path, from the layer sequencer's entry
-  through the first-phase hazard checks to the channel RAM enables, has 19 to
-  20 logic levels and -476 ps slack as synthesized (+104 ps after
-  `repair_design`, before any wire delay). `make synth` of the full
+- Timing: the decoder core at 256 lanes has -151 ps slack as synthesized
+  (+323 ps after `repair_design`, before any wire delay). The worst path runs
+  from the commit point of iteration control through the second phase's
+  accumulator write enable to the scoreboard's pending bits (20 logic levels).
+  A later commit shortens it, but its 256-lane synthesis has not finished, so
+  that fix is not measured. `make synth` of the full
   `crn_top` (about 1.5 million cells) did not finish on the shared 24 GB
   machine (ended by the out-of-memory killer in Yosys, then starved of CPU),
   so the full design and the per-build cell counts are not measured, `make pnr` of the
   32-lane core stopped in detailed routing at its time limit, no shared unit
   has been laid out, and the gate-level test of a synthesized netlist has not
-  been run. One 256-lane core synthesizes to 358,910 cells, well above the
+  been run. One 256-lane core synthesizes to 359,686 cells, well above the
   architecture's estimate of 110,000 to 150,000.
 - The reorder buffer drops a fault event that meets a pending one and has no
   loss output, so LOG_STATUS[31:16] does not count it. The code store counts
@@ -179,8 +186,10 @@ as KNOWN by `make test`.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
   with the team's weight table and are reported DECODE_FAIL (`make
   montecarlo`).
-- `crn_dispatch.sv` (about 800 lines) and `crn_check_pipe.sv` (about 670
-  lines of logic) are past the 600-line split guide.
+- `crn_dispatch.sv` (about 800 lines) is past the 600-line split guide.
+- A core's copy reads log a channel parity event through a one-deep holding
+  register behind the decode and unload events, so a second copy event that
+  arrives while one waits is not logged. The copied slice is still erased.
 
 ## Repository
 
