@@ -353,6 +353,11 @@ from the commit point (an assertion of the second-phase checker compares it
 with the full test), the write enable is built apart from the advance, and
 the decode and unload read columns are zero while idle and merged by an OR
 instead of a select. These changes pass the decoder-core suite. Their
-256-lane synthesis was started but is not in this table because it had not
-finished at the time of writing, so the figure above remains the measured
-one and is listed in the README's known issues.
+256-lane synthesis was started but did not finish before this release, so the
+figure above remains the measured one and is listed in the README's known
+issues. A 32-lane run of the final RTL (``DESIGN=crn_dec_core LANES=32 make
+synth``, 53,113 cells) has a worst slack of +641.2 ps as synthesized. In it no
+path from the commit point reaches the scoreboard's pending bits among the
+worst endpoints (with the second phase of ``9813e01`` that path had 18 logic
+levels and +756.5 ps at 32 lanes), and the accumulator write enables are 9
+logic levels deep (+1,058.0 ps).
