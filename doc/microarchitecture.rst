@@ -216,7 +216,8 @@ up in the column scoreboard a cycle ahead, with the scoreboard set and clear
 of that cycle applied, and kept in a flop. The issue decision therefore starts
 from flops, and the accumulator, channel and message reads of an issued entry
 leave from the next stage's registers, one cycle after the issue. The unload
-reads and the message parity sweep drive the same ports from registers too.
+reads leave from registers too, and a sweep read is enabled by a compare of
+the sweep's own address register.
 
 Without other stalls, a column at place a of one layer and place b of the
 next costs no stall when b >= a + 10. This is the architecture's
