@@ -254,8 +254,8 @@ The figures above are from one run of
 ``DESIGN=crn_dec_core LANES=256 make synth`` on the RTL of commit ``9813e01``.
 In that RTL the layer sequencer hands each entry to an issue register, the
 column hazard of the waiting entry is looked up a cycle ahead with that
-cycle's scoreboard set and clear forwarded, and every accumulator, channel and
-message read leaves from a register (see the microarchitecture guide, Check
+cycle's scoreboard set and clear forwarded, and every first-phase and unload
+read leaves from a register (see the microarchitecture guide, Check
 pipeline timing). The former worst path, from the sequencer's entry through
 the hazard checks to the channel RAM enables (-476.1 ps), is gone. Later
 commits moved the issue stage into ``crn_check_issue``, so its flops now sit
