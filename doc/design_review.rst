@@ -52,9 +52,8 @@ list in the README repeats them.
      - No soft reset. ``rst_n`` resets everything at once. Rings recover by
        abort, and indices are writable only while a ring is stopped.
      - Top-level tests ``reset_regs`` (an access in the first cycle after
-       reset) and ``abort_restart``. The mid-traffic reset test
-       ``reset_traffic`` fails in this release (see the README's known
-       issues).
+       reset), ``abort_restart`` and ``reset_traffic`` (``rst_n`` in
+       mid-traffic, then a clean run).
    * - DR-5
      - An all-erasure frame without CRC is marked good after one iteration
        with arbitrary data.
@@ -62,8 +61,7 @@ list in the README repeats them.
      - Ternary decision, undecided when erased with V = 0, and a check with an
        undecided position is unsatisfied.
      - Decoder-core vectors with all-erasure and mostly erased frames, and the
-       model self-test. The top-level ``all_erasure`` test fails in this
-       release for a receive-path reason unrelated to the decision rule.
+       model self-test, and the top-level test ``all_erasure``.
    * - DR-6
      - A message flip after a word's last read is never detected, and unused
        message slots fault every frame from power-up contents.
@@ -90,19 +88,24 @@ list in the README repeats them.
      - The exact recurrence is specified, with P^x p_0 from an idle rotator
        and an assertion on the last row.
      - Model self-test checks the encoder output against H with galois. The
-       RTL encoder is not yet built.
+       encoder core testbench (``dv/enc/run.sh``) matches the model bit for
+       bit on every team code, z16_mb3 included, and its checker asserts the
+       last-row identity on every frame.
    * - DR-9
      - At Z = 32 the encoder's one column per cycle gives 32 bits per cycle,
        not 256, and the egress idles inside frames.
      - medium
      - The 256-bit figure applies at Z = 256. The specification allows egress
        gaps when Z is below 64.
-     - Not yet covered (encoder not built).
+     - The encoder core testbench takes the uc1 information columns one per
+       cycle and reports 256 bits per cycle. Egress gaps at small Z are not
+       yet checked by a top-level test.
    * - DR-10
      - The encoder at about 95,000 cells cannot be routed on these machines.
      - medium-high
      - The encoder width follows ``LANES`` and layout routes it reduced.
-     - Not yet covered (encoder not built).
+     - Not yet run. The encoder follows ``LANES`` and keeps its row sums in
+       flops, but neither ``make synth`` nor ``make pnr`` has included it.
    * - DR-11
      - Message words of two edges make every odd-degree layer stall.
      - low
@@ -133,7 +136,9 @@ list in the README repeats them.
        move copies, and a core runs a re-decode before its other loaded
        frame.
      - Murphi job model: ``jobs_without_spare`` finds the deadlock,
-       ``jobs_no_abort_no_remove`` shows the fix. RTL not yet built.
+       ``jobs_no_abort_no_remove`` shows the fix. Decoder-core run
+       ``spare`` covers the core's third buffer. Its use by the dispatcher is
+       not yet built.
    * - LR-2
      - A flip in the reorder buffer turns a DECODE_FAIL record into OK, or a
        flip in write staging reaches memory after the CRC check, so wrong
@@ -143,7 +148,9 @@ list in the README repeats them.
        SECDED, corrects on read and logs. A double error gives ECC_ERROR.
      - Built for the reorder buffer and the DMA return and staging buffers.
        The DMA testbench flips return-buffer bits (corrected, and a double
-       error reported). Top-level test ``rob_flip`` flips a bit of a held
+       error reported) and write-staging bits during a write (corrected and
+       logged, and a double error answered with the ECC flag that completes
+       the job ECC_ERROR). Top-level test ``rob_flip`` flips a bit of a held
        DECODE_FAIL record: every completion matches the model and the fault
        log holds the corrected error.
    * - LR-3
@@ -153,8 +160,7 @@ list in the README repeats them.
      - The load bus is arbitrated per column word. Each source keeps its own
        destination buffer and column index.
      - Top-level test ``paused_line``. The memory frames complete during the
-       pause, but the resumed line frame never completes, so the test fails
-       and is listed as a known issue.
+       pause, and the resumed line frame completes.
    * - LR-4
      - A payload read error in a TX job that has sent beats leaves the egress
        frame without TLAST, or sends it with a matching CRC.

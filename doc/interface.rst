@@ -454,7 +454,7 @@ WO (reads return 0).
      - LOG_STATUS
      - RO
      - 0
-     - [4:0] records held, [8] overflow
+     - [4:0] records held, [8] overflow, [31:16] events lost, saturating
    * - 0x0044
      - LOG_DATA0
      - RO
@@ -480,7 +480,7 @@ WO (reads return 0).
      - LOG_POP
      - WO
      -
-     - [0] remove the oldest record, [1] clear overflow
+     - [0] remove the oldest record, [1] clear overflow and events lost
    * - 0x0060
      - STATS_SNAP
      - WO
@@ -854,8 +854,8 @@ Completion entries
      -
      - reserved, zero
 
-A job that is not decoded (every status from 3 to 14 except DMA_WRITE_ERROR
-and ECC_ERROR after a decode) reports 0 in iterations, generation, converged,
+A receive job that is not decoded (every status from 3 to 14 except
+DMA_WRITE_ERROR and ECC_ERROR after a decode) reports 0 in iterations, generation, converged,
 both CRC bits, core, retried, unsatisfied checks, corrected bits, erasures and
 bytes written.
 
@@ -922,17 +922,29 @@ Receive jobs
 
 A line frame starts with its first beat. It is accepted when its ring (from
 ``rx_tdest``) is RX_LINE and RUNNING, has a posted descriptor and a free
-reorder entry, and at least one core is in service. A descriptor counts as
-posted once PRODUCER covers it and the block has fetched it. The fetch
-starts within a few cycles of the PRODUCER write and takes one memory read,
-so software posts descriptors ahead of the frames they are for. Otherwise every beat up to
-TLAST is taken with ``rx_tready`` high and dropped, the ring's DROPS counter
-increments, and IRQ_STATUS[17] is set. An accepted frame can wait with
+reorder entry, and at least one core is in service. The ring has a posted
+descriptor when PRODUCER differs from CONSUMER at the first beat, whether or
+not the block has read that descriptor from memory yet. Otherwise every beat
+up to TLAST is taken with ``rx_tready`` high and dropped, the ring's DROPS
+counter increments, and IRQ_STATUS[17] is set. An accepted frame can wait with
 ``rx_tready`` low until a core buffer is free. TLAST must arrive on beat
 ceil(E/64), and the bits past E in the last beat are ignored. A frame whose
 TLAST comes early, or that has no TLAST on that beat, completes with
 LENGTH_ERROR and is not decoded. Its remaining beats up to TLAST are taken and
 dropped.
+
+A frame whose descriptor is posted but still being read waits with
+``rx_tready`` low. The conditions above are checked again when the descriptor
+arrives, and the frame is then accepted or dropped. It takes the descriptor no
+later than 2L + 80 cycles after its first beat is presented, where L is the
+longest time in cycles from the address handshake of a read burst to its last
+data beat. The bound assumes that ``axi_arready`` is high whenever
+``axi_arvalid`` is, and grows by the cycles in which an address waits for it.
+Each ring reads up to two descriptors ahead of its frames, so when software
+posts descriptors ahead of the line, frames of at least L + 40 beats never
+wait. If the ring leaves RUNNING while the frame waits, the frame is dropped as
+above. This happens when the descriptor read ends with SLVERR or DECERR (the
+ring goes to ERROR) and when the ring is aborted or disabled.
 
 The line bits fill transmitted positions in order. Shortened positions are
 filled with hard bit 0, not erased, and punctured positions are erased. With
@@ -961,9 +973,68 @@ CRC), appends the CRC when the code has one, encodes, and sends the E
 transmitted positions on the egress as ceil(E/64) beats with TLAST on the last
 and zero bits past E. The completion entry is written after the last beat.
 ``tx_tdest`` carries the descriptor's egress TDEST. The egress can idle inside
-a frame when Z is below 64. When an aborted TX job or a read error ends a
-frame that has sent at least one beat, the frame is ended at once with a beat
-that has TLAST and ``tx_tuser`` set, before the completion is written.
+a frame when Z is below 64.
+
+The payload occupies ceil((K - S - 32c)/256) 32-byte beats at ``addr_in``,
+where c is 1 with CRC and 0 without. Information bit b is bit b mod 8 of byte
+b div 8, and the bits of the last beat past the payload are ignored. When the
+payload is empty (S = K without CRC) nothing is read. Codeword positions go
+out in position order, so TDATA bit i of beat j carries the (64j + i)-th
+transmitted position.
+
+Every TX ring shares one encoder, which runs one job at a time and takes the
+next job from the TX rings in rotation. A TX descriptor is consumed only when
+the encoder is free to start its job, so jobs of one ring are encoded and sent
+in descriptor order. Frames on the egress never interleave.
+
+A TX completion entry holds the fields below. Every other field is 0.
+
+.. list-table:: TX completion fields
+   :header-rows: 1
+
+   * - field
+     - value
+   * - status
+     - OK when the frame was sent whole, otherwise as listed below
+   * - code id
+     - from the descriptor
+   * - generation
+     - the generation of the code used, also for CODE_ECC_ERROR,
+       DMA_READ_ERROR and ABORTED. It is 0 for BAD_DESCRIPTOR and
+       CODE_INVALID, because no code was taken
+   * - tag, descriptor index, ring
+     - as for every job
+
+.. list-table:: TX status
+   :header-rows: 1
+
+   * - status
+     - given when
+     - egress
+   * - BAD_DESCRIPTOR
+     - a reserved bit is set, or ``addr_in`` has bits [4:0] or [63:48] set
+     - nothing sent
+   * - CODE_INVALID
+     - the code id names no valid code
+     - nothing sent
+   * - CODE_ECC_ERROR
+     - an uncorrectable code entry was read while the encoder copied the code
+     - nothing sent
+   * - DMA_READ_ERROR
+     - a payload read returned SLVERR or DECERR
+     - the frame is cut
+   * - ABORTED
+     - the ring was aborted before the last beat was queued
+     - the frame is cut
+
+A cut frame that has sent at least one beat is ended at once with one more
+beat that has TLAST and ``tx_tuser`` set and TDATA zero, before the completion
+is written. This discard beat is never a data beat, so a cut frame has from 2
+to ceil(E/64) beats. A frame cut before its first beat sends nothing. A frame
+whose last beat has been offered on the egress (``tx_tvalid`` with TLAST and
+without ``tx_tuser``) completes OK even if its ring is aborted before the
+record enters the reorder buffer. This is an exception to the abort row of
+the table under Meeting requests.
 
 Faults and recovery
 -------------------
@@ -979,6 +1050,22 @@ error marks the lanes of its 64-bit slice as erased, is logged, and the decode
 continues. A single error in a code entry or a shared RAM word is corrected,
 written back and logged. A double error in a code entry completes the job with
 CODE_ECC_ERROR, and in a shared RAM with ECC_ERROR.
+
+Every fault event goes to the fault log, which holds 16 records and takes one
+event per cycle. Events waiting in the same cycle are taken in this source
+order: the dispatcher, cores 0 to 3, the code store, the DMA read engine, the
+DMA write engine and the reorder buffer. A record is stamped with the cycle it
+enters the log, so stamps never decrease, and a record can be stamped later
+than the fault it reports. Each core has its own queue of four events in front
+of the log, so a core can report an event every cycle while other sources are
+logged. An event is lost only when the log is full, when a
+core's queue is full, or when a DMA engine finds a second buffer error
+before its first is logged. Each lost event increments LOG_STATUS[31:16] and
+sets LOG_STATUS[8], both of which LOG_POP[1] clears. IRQ_STATUS[16] is set for
+lost events as well. The code store counts one lost event for each pool word
+it cannot queue, although such a word can report up to eight entries. Events
+that the reorder buffer drops while one of its events is pending are not
+counted.
 
 A core runs a re-decode before the other frame already loaded in its buffers.
 One spare channel buffer, used only by re-decode and move copies, guarantees

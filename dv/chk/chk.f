@@ -1,3 +1,4 @@
+dv/chk/crn_check_issue_chk.sv
 dv/chk/crn_check_pipe_chk.sv
 dv/chk/crn_check_update_chk.sv
 dv/chk/crn_code_check_chk.sv
@@ -14,6 +15,7 @@ dv/chk/crn_dma_wr_chk.sv
 dv/chk/crn_fault_log_chk.sv
 dv/chk/crn_ingress_chk.sv
 dv/chk/crn_irq_chk.sv
+dv/chk/crn_log_hold_chk.sv
 dv/chk/crn_layer_seq_chk.sv
 dv/chk/crn_mem_src_chk.sv
 dv/chk/crn_regs_chk.sv
@@ -22,3 +24,7 @@ dv/chk/crn_rob_chk.sv
 dv/chk/crn_shift_chk.sv
 dv/chk/crn_stats_counter_chk.sv
 dv/chk/crn_unload_chk.sv
+dv/chk/crn_enc_core_chk.sv
+dv/chk/crn_enc_in_chk.sv
+dv/chk/crn_enc_out_chk.sv
+dv/chk/crn_enc_table_chk.sv

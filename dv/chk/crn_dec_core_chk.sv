@@ -29,16 +29,24 @@ module crn_dec_core_chk
     input logic                         pipe_iter_change_valid,
     input logic         [   ITER_W-1:0] pipe_iter_change_iter,
     input logic                         pipe_iter_change_last,
-    input logic                         disp_core_kill
+    input logic                         disp_core_kill,
+    input logic                         pipe_chan_rd_en,
+    input logic         [    COL_W-1:0] pipe_chan_rd_col,
+    input logic                         unload_rd_p1,
+    input logic         [    COL_W-1:0] unload_rd_col_p1
 );
 
   localparam logic [2:0] STATE_IDLE = 3'd0;
+  localparam logic [2:0] STATE_DECODE = 3'd1;
   localparam logic [2:0] STATE_HOLD = 3'd2;
+  localparam logic [2:0] STATE_UNLOAD = 3'd3;
 
   logic busy;
+  logic reading;
   logic [MB_W-1:0] layers_seen_q[2];
 
   assign busy = state_q != STATE_IDLE;
+  assign reading = state_q == STATE_DECODE || state_q == STATE_UNLOAD;
 
   // A load or copy never touches the buffer in use
   core_load_other_buffer :
@@ -47,7 +55,23 @@ module crn_dec_core_chk
 
   core_copy_other_buffer :
   assert property (@(posedge clk) disable iff (!rst_n)
-      copy_core_rd_valid && busy |-> copy_core_rd_buffer != job_q.buffer);
+      copy_core_rd_valid && reading |-> copy_core_rd_buffer != job_q.buffer);
+
+  core_copy_not_loading :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      copy_core_rd_valid && load_core_valid |-> copy_core_rd_buffer != load_core_beat.buffer);
+
+  // Buffers 0 and 1 and the spare only
+  core_buffer_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (load_core_valid |-> load_core_beat.buffer <= CHAN_SPARE) and
+      (copy_core_rd_valid |-> copy_core_rd_buffer <= CHAN_SPARE));
+
+  // Decode and unload reads never meet, and an idle read column is zero
+  core_reads_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(pipe_chan_rd_en && unload_rd_p1) && (pipe_chan_rd_en || pipe_chan_rd_col == '0) &&
+      (unload_rd_p1 || unload_rd_col_p1 == '0));
 
   // Start only while idle, done is a pulse
   core_start_ready_idle :

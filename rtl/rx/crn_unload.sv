@@ -13,6 +13,8 @@ module crn_unload
     input  logic      disp_unld_valid,
     output logic      unld_disp_ready,
     input  unld_job_t disp_unld_job,
+    input  logic      disp_unld_kill,
+    output logic      unld_disp_killed,
 
     // Core unload ports
     output logic    [NUM_CORES-1:0]                unld_core_start,
@@ -37,6 +39,7 @@ module crn_unload
     output logic     [AXI_DATA_W-1:0] unld_dma_wr_data,
     input  logic                      dma_unld_wr_rsp_valid,
     input  logic                      dma_unld_wr_rsp_error,
+    input  logic                      dma_unld_wr_rsp_ecc,
 
     // Reorder buffer write
     output logic                      unld_rob_valid,
@@ -49,14 +52,10 @@ module crn_unload
     output logic [CORE_W-1:0] unld_disp_core
 );
 
+  localparam int SEL_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
   localparam int BEAT_W = AXI_DATA_W;
   localparam int WIDE_W = 2 * BEAT_W;
   localparam int FILL_W = $clog2(BEAT_W);
-  localparam int WIDTH_W = FILL_W + 1;
-  localparam int DIFF_W = LEN_W + 1;
-  localparam int GROUP_W = 16;
-  localparam int GROUPS = LANES_MAX / GROUP_W;
-  localparam int GROUP_CNT_W = $clog2(GROUP_W + 1);
   localparam int COL_CNT_W = $clog2(LANES_MAX + 1);
   localparam int CRC_W = 32;
   localparam int CRC_BYTES_W = $clog2(BEAT_BYTES + 1);
@@ -78,7 +77,8 @@ module crn_unload
     UL_SAVE_COLUMNS,
     UL_SAVE_DRAIN,
     UL_RESPONSES,
-    UL_RECORD
+    UL_RECORD,
+    UL_KILL
   } unload_state_e;
 
   // Lengths of the job, in positions
@@ -109,12 +109,17 @@ module crn_unload
   logic                          crc_result_seen_q;
   logic                          field_ready_q;
   logic                          write_error_q;
+  logic                          write_ecc_q;
   logic          [RSP_CNT_W-1:0] rsp_pending_q;
   logic                          req_valid_q;
   logic                          good;
   logic                          crc_match;
   logic          [    CRC_W-1:0] crc_value_q;
   logic          [    CRC_W-1:0] crc_field_q;
+  logic                          kill_take;
+  logic                          kill_pad;
+  logic                          kill_finish;
+  logic          [  BEATS_W-1:0] beats_due_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) running_q <= 1'b0;
@@ -155,6 +160,10 @@ module crn_unload
     end
   end
 
+  // A kill ends any job that has not yet handed over its record
+  assign kill_take = disp_unld_kill && (state_q != UL_IDLE) && (state_q != UL_KILL) &&
+      !((state_q == UL_RECORD) && rob_unld_ready);
+
   // Control
   assign cols_done = col_count_q == job_q.code.n_b;
   assign good = !core_fault_seen_q && job_q.result.converged && (!job_q.code.crc_en || crc_match);
@@ -165,6 +174,8 @@ module crn_unload
       state_q      <= UL_IDLE;
       setup_step_q <= '0;
       save_pass_q  <= 1'b0;
+    end else if (kill_take) begin
+      state_q <= UL_KILL;
     end else begin
       case (state_q)
         UL_IDLE: begin
@@ -200,6 +211,7 @@ module crn_unload
           if (!req_valid_q && rsp_pending_q == '0 && !unld_dma_wr_valid) state_q <= UL_RECORD;
         end
         UL_RECORD:       if (rob_unld_ready) state_q <= UL_IDLE;
+        UL_KILL:         if (kill_finish) state_q <= UL_IDLE;
         default:         state_q <= UL_IDLE;
       endcase
     end
@@ -207,13 +219,15 @@ module crn_unload
 
   // Core handshakes
   logic [CORE_W-1:0] core_sel;
+  logic [ SEL_W-1:0] core_index;
 
-  assign core_sel = job_q.core;
+  assign core_sel   = job_q.core;
+  assign core_index = SEL_W'(job_q.core);
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     assign unld_core_start[c] = ((state_q == UL_START) || (state_q == UL_SAVE_START)) &&
         (core_sel == CORE_W'(c));
-    assign unld_core_release[c] = (state_q == UL_RECORD) && rob_unld_ready &&
+    assign unld_core_release[c] = (((state_q == UL_RECORD) && rob_unld_ready) || kill_finish) &&
         (core_sel == CORE_W'(c));
   end
 
@@ -226,8 +240,8 @@ module crn_unload
       core_done_seen_q  <= 1'b0;
       core_fault_seen_q <= 1'b0;
     end else begin
-      if (core_disp_unld_done[core_sel]) core_done_seen_q <= 1'b1;
-      if (core_disp_unld_fault[core_sel]) core_fault_seen_q <= 1'b1;
+      if (core_disp_unld_done[core_index]) core_done_seen_q <= 1'b1;
+      if (core_disp_unld_fault[core_index]) core_fault_seen_q <= 1'b1;
     end
   end
 
@@ -253,10 +267,11 @@ module crn_unload
       (32'(out_count_q) + 32'(pipe_count_q) + 2 <= OUT_DEPTH);
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_ready
-    assign unld_core_ready[c] = col_phase && take_room && (core_sel == CORE_W'(c));
+    assign unld_core_ready[c] = col_phase && take_room && !disp_unld_kill &&
+        (core_sel == CORE_W'(c));
   end
 
-  assign col_take = core_unld_valid[core_sel] && unld_core_ready[core_sel];
+  assign col_take = core_unld_valid[core_index] && unld_core_ready[core_index];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -269,230 +284,7 @@ module crn_unload
     end
   end
 
-  // Stage 1: column word and its first position
-  logic                 pipe_valid_s1;
-  logic                 pipe_last_s1;
-  logic [    LEN_W-1:0] pipe_base_s1;
-  logic [LANES_MAX-1:0] pipe_dec_s1;
-  logic [LANES_MAX-1:0] pipe_hard_s1;
-  logic [LANES_MAX-1:0] pipe_erase_s1;
-  logic [    LEN_W-1:0] col_base_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pipe_valid_s1 <= 1'b0;
-      pipe_last_s1  <= 1'b0;
-      pipe_base_s1  <= '0;
-      col_base_q    <= '0;
-    end else begin
-      pipe_valid_s1 <= col_take;
-      if ((state_q == UL_START) || (state_q == UL_SAVE_START)) col_base_q <= '0;
-      else if (col_take) col_base_q <= col_base_q + LEN_W'(job_q.code.z);
-      if (col_take) begin
-        pipe_last_s1 <= col_count_q == job_q.code.n_b - 1'b1;
-        pipe_base_s1 <= col_base_q;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (col_take) begin
-      pipe_dec_s1   <= core_unld_dec[core_sel];
-      pipe_hard_s1  <= core_unld_hard[core_sel];
-      pipe_erase_s1 <= core_unld_erase[core_sel];
-    end
-  end
-
-  // Stage 2: distances from the column start to each boundary
-  logic                 pipe_valid_s2;
-  logic                 pipe_last_s2;
-  logic [   DIFF_W-1:0] dist_out_s2;
-  logic [   DIFF_W-1:0] dist_info_s2;
-  logic [   DIFF_W-1:0] dist_k_s2;
-  logic [   DIFF_W-1:0] dist_sent_s2;
-  logic [LANES_MAX-1:0] pipe_dec_s2;
-  logic [LANES_MAX-1:0] pipe_hard_s2;
-  logic [LANES_MAX-1:0] pipe_erase_s2;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pipe_valid_s2 <= 1'b0;
-      pipe_last_s2  <= 1'b0;
-      dist_out_s2   <= '0;
-      dist_info_s2  <= '0;
-      dist_k_s2     <= '0;
-      dist_sent_s2  <= '0;
-    end else begin
-      pipe_valid_s2 <= pipe_valid_s1;
-      if (pipe_valid_s1) begin
-        pipe_last_s2 <= pipe_last_s1;
-        dist_out_s2  <= DIFF_W'(len_q.out) - DIFF_W'(pipe_base_s1);
-        dist_info_s2 <= DIFF_W'(len_q.info) - DIFF_W'(pipe_base_s1);
-        dist_k_s2    <= DIFF_W'(len_q.k) - DIFF_W'(pipe_base_s1);
-        dist_sent_s2 <= DIFF_W'(len_q.sent_end) - DIFF_W'(pipe_base_s1);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pipe_valid_s1) begin
-      pipe_dec_s2   <= pipe_dec_s1;
-      pipe_hard_s2  <= pipe_hard_s1;
-      pipe_erase_s2 <= pipe_erase_s1;
-    end
-  end
-
-  // Stage 3: distances clipped to the column
-  function automatic logic [WIDTH_W-1:0] clip(input logic [DIFF_W-1:0] distance,
-                                              input logic [Z_W-1:0] z);
-    if (distance[DIFF_W-1]) return '0;
-    if (distance > DIFF_W'(z)) return WIDTH_W'(z);
-    return WIDTH_W'(distance);
-  endfunction
-
-  logic                 pipe_valid_s3;
-  logic                 pipe_last_s3;
-  logic [  WIDTH_W-1:0] width_out_s3;
-  logic [  WIDTH_W-1:0] width_info_s3;
-  logic [  WIDTH_W-1:0] width_k_s3;
-  logic [  WIDTH_W-1:0] width_sent_s3;
-  logic [LANES_MAX-1:0] pipe_dec_s3;
-  logic [LANES_MAX-1:0] pipe_hard_s3;
-  logic [LANES_MAX-1:0] pipe_erase_s3;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pipe_valid_s3 <= 1'b0;
-      pipe_last_s3  <= 1'b0;
-      width_out_s3  <= '0;
-      width_info_s3 <= '0;
-      width_k_s3    <= '0;
-      width_sent_s3 <= '0;
-    end else begin
-      pipe_valid_s3 <= pipe_valid_s2;
-      if (pipe_valid_s2) begin
-        pipe_last_s3  <= pipe_last_s2;
-        width_out_s3  <= clip(dist_out_s2, job_q.code.z);
-        width_info_s3 <= clip(dist_info_s2, job_q.code.z);
-        width_k_s3    <= clip(dist_k_s2, job_q.code.z);
-        width_sent_s3 <= clip(dist_sent_s2, job_q.code.z);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pipe_valid_s2) begin
-      pipe_dec_s3   <= pipe_dec_s2;
-      pipe_hard_s3  <= pipe_hard_s2;
-      pipe_erase_s3 <= pipe_erase_s2;
-    end
-  end
-
-  // Stage 4: lane masks, counted lanes and the output fill
-  function automatic logic [LANES_MAX-1:0] lanes_below(input logic [WIDTH_W-1:0] width);
-    logic [LANES_MAX-1:0] mask;
-    for (int i = 0; i < LANES_MAX; i++) mask[i] = WIDTH_W'(i) < width;
-    return mask;
-  endfunction
-
-  logic [LANES_MAX-1:0] out_mask;
-  logic [LANES_MAX-1:0] sent_mask;
-  logic [LANES_MAX-1:0] z_mask;
-  logic [WIDTH_W:0] fill_sum;
-  logic [FILL_W-1:0] fill_q;
-
-  assign out_mask = lanes_below(width_out_s3);
-  assign sent_mask = lanes_below(
-      width_sent_s3
-  ) & ~(lanes_below(
-      width_k_s3
-  ) & ~lanes_below(
-      width_info_s3
-  ));
-  assign z_mask = lanes_below(WIDTH_W'(job_q.code.z));
-  assign fill_sum = (WIDTH_W + 1)'(fill_q) + (WIDTH_W + 1)'(width_out_s3);
-
-  logic                 pipe_valid_s4;
-  logic                 pipe_last_s4;
-  logic                 pipe_emit_s4;
-  logic [   FILL_W-1:0] pipe_fill_s4;
-  logic [   FILL_W-1:0] pipe_fill_after_s4;
-  logic [LANES_MAX-1:0] pipe_data_s4;
-  logic [LANES_MAX-1:0] pipe_erase_s4;
-  logic [LANES_MAX-1:0] count_fixed_s4;
-  logic [LANES_MAX-1:0] count_erased_s4;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pipe_valid_s4      <= 1'b0;
-      pipe_last_s4       <= 1'b0;
-      pipe_emit_s4       <= 1'b0;
-      pipe_fill_s4       <= '0;
-      pipe_fill_after_s4 <= '0;
-      fill_q             <= '0;
-    end else begin
-      pipe_valid_s4 <= pipe_valid_s3;
-      if (state_q == UL_START) fill_q <= '0;
-      else if (pipe_valid_s3 && !save_pass_q) fill_q <= fill_sum[FILL_W-1:0];
-      if (pipe_valid_s3) begin
-        pipe_last_s4       <= pipe_last_s3;
-        pipe_emit_s4       <= fill_sum[WIDTH_W:FILL_W] != '0;
-        pipe_fill_s4       <= save_pass_q ? '0 : fill_q;
-        pipe_fill_after_s4 <= fill_sum[FILL_W-1:0];
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pipe_valid_s3) begin
-      pipe_data_s4    <= save_pass_q ? pipe_hard_s3 & z_mask : pipe_dec_s3 & out_mask;
-      pipe_erase_s4   <= pipe_erase_s3 & z_mask;
-      count_fixed_s4  <= sent_mask & ~pipe_erase_s3 & (pipe_dec_s3 ^ pipe_hard_s3);
-      count_erased_s4 <= sent_mask & pipe_erase_s3;
-    end
-  end
-
-  // Stage 5: coarse shift and group counts
-  logic                                  pipe_valid_s5;
-  logic                                  pipe_last_s5;
-  logic                                  pipe_emit_s5;
-  logic [   FILL_W-3:0]                  pipe_fill_s5;
-  logic [   FILL_W-1:0]                  pipe_fill_after_s5;
-  logic [   WIDE_W-1:0]                  pipe_wide_s5;
-  logic [LANES_MAX-1:0]                  pipe_erase_s5;
-  logic [   GROUPS-1:0][GROUP_CNT_W-1:0] group_fixed_s5;
-  logic [   GROUPS-1:0][GROUP_CNT_W-1:0] group_erased_s5;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pipe_valid_s5      <= 1'b0;
-      pipe_last_s5       <= 1'b0;
-      pipe_emit_s5       <= 1'b0;
-      pipe_fill_s5       <= '0;
-      pipe_fill_after_s5 <= '0;
-    end else begin
-      pipe_valid_s5 <= pipe_valid_s4;
-      if (pipe_valid_s4) begin
-        pipe_last_s5       <= pipe_last_s4;
-        pipe_emit_s5       <= pipe_emit_s4;
-        pipe_fill_s5       <= pipe_fill_s4[FILL_W-3:0];
-        pipe_fill_after_s5 <= pipe_fill_after_s4;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pipe_valid_s4) begin
-      pipe_wide_s5  <= WIDE_W'(pipe_data_s4) << {pipe_fill_s4[FILL_W-1:FILL_W-2], 6'd0};
-      pipe_erase_s5 <= pipe_erase_s4;
-      for (int g = 0; g < GROUPS; g++) begin
-        group_fixed_s5[g]  <= GROUP_CNT_W'($countones(count_fixed_s4[g*GROUP_W+:GROUP_W]));
-        group_erased_s5[g] <= GROUP_CNT_W'($countones(count_erased_s4[g*GROUP_W+:GROUP_W]));
-      end
-    end
-  end
-
-  // Stage 6: fine shift and column counts
+  // Column packing, six stages
   logic                 pipe_valid_s6;
   logic                 pipe_last_s6;
   logic                 pipe_emit_s6;
@@ -501,44 +293,32 @@ module crn_unload
   logic [LANES_MAX-1:0] pipe_erase_s6;
   logic [COL_CNT_W-1:0] col_fixed_s6;
   logic [COL_CNT_W-1:0] col_erased_s6;
-  logic [COL_CNT_W-1:0] fixed_sum;
-  logic [COL_CNT_W-1:0] erased_sum;
 
-  always_comb begin
-    fixed_sum  = '0;
-    erased_sum = '0;
-    for (int g = 0; g < GROUPS; g++) begin
-      fixed_sum  = fixed_sum + COL_CNT_W'(group_fixed_s5[g]);
-      erased_sum = erased_sum + COL_CNT_W'(group_erased_s5[g]);
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pipe_valid_s6      <= 1'b0;
-      pipe_last_s6       <= 1'b0;
-      pipe_emit_s6       <= 1'b0;
-      pipe_fill_after_s6 <= '0;
-      col_fixed_s6       <= '0;
-      col_erased_s6      <= '0;
-    end else begin
-      pipe_valid_s6 <= pipe_valid_s5;
-      if (pipe_valid_s5) begin
-        pipe_last_s6       <= pipe_last_s5;
-        pipe_emit_s6       <= pipe_emit_s5;
-        pipe_fill_after_s6 <= pipe_fill_after_s5;
-        col_fixed_s6       <= fixed_sum;
-        col_erased_s6      <= erased_sum;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (pipe_valid_s5) begin
-      pipe_wide_s6  <= pipe_wide_s5 << pipe_fill_s5;
-      pipe_erase_s6 <= pipe_erase_s5;
-    end
-  end
+  crn_unload_pack u_pack (
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .unld_pack_restart      ((state_q == UL_START) || (state_q == UL_SAVE_START)),
+      .unld_pack_out_start    (state_q == UL_START),
+      .unld_pack_save         (save_pass_q),
+      .unld_pack_z            (job_q.code.z),
+      .unld_pack_out_len      (len_q.out),
+      .unld_pack_info_len     (len_q.info),
+      .unld_pack_k_len        (len_q.k),
+      .unld_pack_sent_end     (len_q.sent_end),
+      .unld_pack_take         (col_take),
+      .unld_pack_last         (col_count_q == job_q.code.n_b - 1'b1),
+      .unld_pack_dec          (core_unld_dec[core_index]),
+      .unld_pack_hard         (core_unld_hard[core_index]),
+      .unld_pack_erase        (core_unld_erase[core_index]),
+      .pack_unld_valid_s6     (pipe_valid_s6),
+      .pack_unld_last_s6      (pipe_last_s6),
+      .pack_unld_emit_s6      (pipe_emit_s6),
+      .pack_unld_fill_after_s6(pipe_fill_after_s6),
+      .pack_unld_wide_s6      (pipe_wide_s6),
+      .pack_unld_erase_s6     (pipe_erase_s6),
+      .pack_unld_fixed_s6     (col_fixed_s6),
+      .pack_unld_erased_s6    (col_erased_s6)
+  );
 
   // Stage 7: merge into the partial beat
   logic [    BEAT_W-1:0] partial_q;
@@ -566,6 +346,9 @@ module crn_unload
       out_push_data = pipe_wide_s6[BEAT_W-1:0];
     end else if (pipe_valid_s6 && pipe_emit_s6) begin
       out_push = 1'b1;
+    end else if (kill_pad) begin
+      out_push      = 1'b1;
+      out_push_data = '0;
     end
   end
 
@@ -708,7 +491,28 @@ module crn_unload
     end
   end
 
-  // Write requests, output at the start and the saved copy after the decision
+  // Beats still owed to issued write requests
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      beats_due_q <= '0;
+    end else if ((state_q == UL_START) || (state_q == UL_SAVE_START) || out_push) begin
+      beats_due_q <= beats_due_q - BEATS_W'(out_push) +
+          ((state_q == UL_START) ? len_q.out_beats : '0) +
+          ((state_q == UL_SAVE_START) ? BEATS_W'({job_q.code.n_b, 1'b0}) : '0);
+    end
+  end
+
+  // Pad a killed job's writes with zero beats once the columns in flight are out, because the
+  // write client needs exactly the beats it asked for
+  assign kill_pad = (state_q == UL_KILL) && pipe_empty && !flush_pending_q && !erase_pending_q &&
+      (beats_due_q != '0) && (32'(out_count_q) < OUT_DEPTH);
+  assign kill_finish = (state_q == UL_KILL) && pipe_empty && !flush_pending_q &&
+      !erase_pending_q && (beats_due_q == '0) && !req_valid_q && (rsp_pending_q == '0) &&
+      !unld_dma_wr_valid;
+  assign unld_disp_killed = kill_finish;
+
+  // Write requests, output at the start and the saved copy after the decision. An empty output is
+  // not requested, because the write client takes no request of zero beats.
   logic req_take;
 
   assign req_take = unld_dma_wr_req_valid && dma_unld_wr_req_ready;
@@ -719,7 +523,7 @@ module crn_unload
       req_valid_q     <= 1'b0;
       unld_dma_wr_req <= '0;
     end else if (state_q == UL_START) begin
-      req_valid_q           <= 1'b1;
+      req_valid_q           <= len_q.out_beats != '0;
       unld_dma_wr_req.addr  <= job_q.job.desc.addr_out[AXI_ADDR_W-1:0];
       unld_dma_wr_req.beats <= len_q.out_beats;
     end else if (state_q == UL_SAVE_START) begin
@@ -736,11 +540,14 @@ module crn_unload
     if (!rst_n) begin
       rsp_pending_q <= '0;
       write_error_q <= 1'b0;
+      write_ecc_q   <= 1'b0;
     end else begin
       if (req_take != dma_unld_wr_rsp_valid)
         rsp_pending_q <= req_take ? rsp_pending_q + 1'b1 : rsp_pending_q - 1'b1;
       if (state_q == UL_SETUP) write_error_q <= 1'b0;
       else if (dma_unld_wr_rsp_valid && dma_unld_wr_rsp_error) write_error_q <= 1'b1;
+      if (state_q == UL_SETUP) write_ecc_q <= 1'b0;
+      else if (dma_unld_wr_rsp_valid && dma_unld_wr_rsp_ecc) write_ecc_q <= 1'b1;
     end
   end
 
@@ -754,6 +561,7 @@ module crn_unload
     else decode_status = ST_OK;
     if (core_fault_seen_q) status = ST_CORE_FAULT;
     else if (write_error_q) status = ST_DMA_WRITE_ERROR;
+    else if (write_ecc_q) status = ST_ECC_ERROR;
     else status = decode_status;
   end
 

@@ -28,7 +28,8 @@ register block. The RTL is SystemVerilog for one 600 MHz clock on ASAP7.
   erased positions.
 - Second phase of layer l overlapping the first phase of layer l+1, a column
   scoreboard that stalls on hazards, a two-stage cyclic shifter for any Z
-  that is a multiple of 4 from 16 to 256, and double-buffered channel stores.
+  that is a multiple of 4 from 16 to 256, and a channel store of two buffers
+  plus a spare for re-decode copies.
 - Codes loaded at run time: 16 resident codes in a 12,288-entry SECDED code
   pool, validation of every rule on commit, generations so that a code can be
   reloaded with frames of the old one in flight.
@@ -42,6 +43,12 @@ register block. The RTL is SystemVerilog for one 600 MHz clock on ASAP7.
   ring, written only after the job's data writes have their responses.
 - Parity on every core RAM word with a post-decode sweep, SECDED on shared
   RAMs, per-core watchdog, fault log and core service control.
+- Encoder for TX jobs: payload read from memory, zlib CRC-32 insertion,
+  dual-diagonal parity with eight rotators into 32 row-sum registers at one
+  block column per cycle (256 bits per cycle at Z = 256), a column-ordered
+  copy of the active code rebuilt on a code or generation change, rate
+  matching and a 64-bit egress with TLAST, TDEST and a discard beat on abort
+  or read error.
 
 The interface specification is `doc/interface.rst`. The units and their
 interfaces are in `doc/microarchitecture.rst`, and the C register header is
@@ -49,17 +56,16 @@ interfaces are in `doc/microarchitecture.rst`, and the C register header is
 
 ## Status
 
-This release decodes line and memory frames on the decoder cores with the
-receive path, DMA, control and code memory around them. These parts of the
+This release decodes line and memory frames on the decoder cores and encodes
+TX jobs, with the receive path, DMA, control and code memory around them. These parts of the
 specification are not built yet, and their jobs complete as the
 specification says for a build without them:
 
-- the encoder, rate matcher and transmit egress (TX jobs complete
-  UNSUPPORTED, `tx_tvalid` stays low, CAPABILITY[16] reads 0);
 - the ARQ combiner (jobs with combine set complete UNSUPPORTED,
   CAPABILITY[17] reads 0);
 - fault recovery: a core fault completes its job with CORE_FAULT instead of a
-  re-decode on another core, and the spare channel buffer does not exist.
+  re-decode on another core, and the dispatcher does not yet use the spare
+  channel buffer that each core has.
 
 ## Running
 
@@ -96,13 +102,16 @@ has completed layout yet.
 
 | figure | target | measured | target that measured it |
 |---|---|---|---|
-| use case 1: information throughput, rate-13/16 code, N = 32,768, Z = 256, 480 circulants, ten iterations, back-to-back line frames, four cores | at least 10 Gb/s | 12.77 Gb/s (12 frames, 319,488 bits in 15,017 cycles) | `make test`, top-level test `uc1_throughput` |
-| use case 2: last input beat to last output beat, ten iterations, idle core | at most 7,500 cycles | 4,986 cycles | `make test`, top-level test `uc2_latency` |
-| one decode of the use case 1 code, ten iterations, start to unload done | at most 6,389 cycles | 5,015 cycles, no stall of any cause | `make test`, decoder-core suite |
+| use case 1: information throughput, rate-13/16 code, N = 32,768, Z = 256, 480 circulants, ten iterations, back-to-back line frames, four cores | at least 10 Gb/s | 12.75 Gb/s (12 frames, 319,488 bits in 15,039 cycles) | `make test`, top-level test `uc1_throughput` |
+| use case 2: last input beat to last output beat, ten iterations, idle core | at most 7,500 cycles | 4,989 cycles | `make test`, top-level test `uc2_latency` |
+| one decode of the use case 1 code, ten iterations, start to unload done | at most 6,389 cycles | 5,025 cycles, no stall of any cause | `make test`, decoder-core suite (`uc1_fixed10_0`) |
+| encoder core, use case 1 code (Z = 256), information columns without backpressure | one block column (256 bits) per cycle | 104 columns in 104 cycles, 256 bits per cycle | `make test`, encoder core suite |
 | DMA bursts in flight | 32 reads, 16 writes | 32 reads, 16 writes | `make test`, DMA suite |
 | unload of 128 columns at Z = 256 | about 135 cycles | 136 cycles | `make test`, unload suite |
-| decoder core at 256 lanes, slow corner, ideal clock | no negative slack | 358,910 cells; worst slack -476.1 ps as synthesized, +104.3 ps after `repair_design` | `DESIGN=crn_dec_core LANES=256 make synth` |
+| decoder core at 256 lanes, slow corner, ideal clock | no negative slack | 359,686 cells; worst slack -151.2 ps as synthesized, +323.1 ps after `repair_design` (commit 9813e01) | `DESIGN=crn_dec_core LANES=256 make synth` |
 | statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 31,938 cells, worst slack +292.8 ps as synthesized | `DESIGN=crn_stats make synth` |
+| top-level testbench build, CPU time | shorter than before | 4 min 0 s of CPU (9 min 57 s before the test program was compiled at `-O0`); that one file takes 42 s at `-O0` against 529 s at `-O1` | `dv/top/run.sh build` |
+| `make ci` wall time on 8 cores | about 10 minutes | not measured on an idle machine; see Known issues | `bash .ci/run` |
 | protocol models | no error, counterexamples where expected | 7 of 7 configurations as expected | `make model` |
 | proofs | pass | 5 of 5 pass (the dispatch proof is bounded at depth 16) | `make formal` |
 
@@ -125,72 +134,97 @@ CI; the failing top-level tests are listed with their reasons in
 `dv/top/known_failures.txt`, run with a shorter cycle watchdog, and reported
 as KNOWN by `make test`.
 
-- Not built: the encoder, CRC insertion, rate matcher and transmit egress
-  (TX jobs complete UNSUPPORTED), the ARQ combiner, and fault recovery (re-decode on another core, moves off a core that left
-  service, the spare channel buffer, NO_CORE for a job loaded on a removed
-  core). A core fault completes its job with CORE_FAULT.
-- Top-level tests `small_codes`, `length_errors` and `all_erasure` fail: a
-  line frame that arrives before its posted descriptor has been fetched is
-  dropped, because the ring manager holds two descriptors per ring and
-  fetches the next one only after one is taken. The intended fix is for the
-  ingress to wait with `rx_tready` low while its ring has a posted descriptor
-  not yet fetched.
-- Top-level test `paused_line` fails: memory frames of another ring load and
-  complete while a line frame is paused mid-frame, so the load bus does not
-  block them, but the paused line frame never completes after it resumes.
-- Top-level tests `reset_traffic` and `random_traffic` fail with the same
-  pattern (LENGTH_ERROR completions, then the cycle watchdog). The cause is
-  not proved.
+- Not built: the ARQ combiner and fault recovery (re-decode on another core,
+  moves off a core that left service, use of each core's spare channel buffer,
+  NO_CORE for a job loaded on a removed core). A core fault completes its job
+  with CORE_FAULT.
+- Top-level test `random_traffic` fails on two of its cover checks (read data
+  and B responses out of order across IDs). Every job completes and matches
+  the model, but the test makes line jobs only, so its reads use one ID.
+- The bound on a line frame's wait for its descriptor (2L + 80 cycles) is
+  derived from the fetch path and is not checked against L by a test. The
+  ingress checker reports the waits: with seed 1 the longest is 157 cycles in
+  `random_traffic` (read latency up to 200 cycles), and no `uc1_throughput`
+  frame waits.
 - The top-level testbench compares every ring's DROPS with the model at the
   end of a test, but a test stopped by its cycle watchdog ends without that
   comparison, so a drop then shows only through the jobs that follow it.
 - Top-level tests `reset_points` and `abort_unload` fail: after `rst_n` in
   the middle of a line frame the line jobs of the next run never complete, and
   a line job that keeps its own status after an abort or a reset during its
-  unload carries an output that differs from the model.
+  unload carries an output that differs from the model. Both were measured
+  before the descriptor wait and the unload kill were merged and have not been
+  run again since.
 - The fault recovery tests (`uc3_flips`, `repeat_fault`, `watchdog_expiry`,
   `dr3_no_core`, `dr2_oldest_fault`, `core_remove`, `abort_redecode`,
-  `fault_log_multi`) fail while fault recovery is not built. `dr3_no_core` and
-  `core_remove` also end in a hang of the line ring. The use case 3 figure is
-  therefore not measured.
+  `fault_log_multi`) fail while fault recovery is not built. `dr3_no_core`,
+  `repeat_fault`, `core_remove` and `abort_redecode` also end in a hang of the
+  line ring. The use case 3 figure is therefore not measured.
 - Fault injection reaches only the RAM macros, one bit of one macro per clock
   edge. The RAM wrappers' flop arrays have no flip facility, and two faults
   from different sources meet in one cycle only by chance.
-- Mutants: M17 (DMA write engine marks a staging ECC error on the wrong
-  client) survives against the DMA suite of this release, which injects no
-  staging error during a write. M26 to M30 (dispatcher lines) survive or time
-  out against the receive-path unit tests, which do not reach those branches,
-  and M29 ends on the wall-clock limit because the receive-path abort test has
-  no cycle watchdog. These need new tests. M26 to M30 have no targeted
-  command and stay out of the CI mutant run, because the receive-path suite
-  (`dv/rx/run.sh`) fails its `rx_path` and `rx_abort` tests on this release
-  ("missing completions").
+- Mutants: M26 to M30 (dispatcher lines) survive or time out against the
+  receive-path unit tests, which do not reach those branches, and M29 ends on
+  the wall-clock limit because the receive-path abort test has no cycle
+  watchdog. These need new tests. M26 to M30 have no targeted command and stay
+  out of the CI mutant run, because the receive-path suite (`dv/rx/run.sh`)
+  fails its `rx_path` and `rx_abort` tests on this release ("missing
+  completions").
+- The ten-minute aim of `make ci` is not shown. The one run of `bash .ci/run`
+  (clean clone, empty HOME) shared the 8-core machine with other builds at a
+  load average of 53 to 67. Its test step took 1,609 s: the top-level
+  testbench build took 1,152 s (the Verilator front end 579 s of wall time for
+  40 s of CPU), then 13 tests passed and 6 failed as known. Lint passed 8 of 8.
+  Every elaboration hit its 900 s limit and every mutant baseline its 600 s
+  limit, and the run was stopped after 29 minutes. The limits are now 1,800 s
+  and 1,500 s.
 - Coverage (`make coverage`) is not set up, so the 90% line and branch target
   is not measured.
 - The dispatch progress proof is bounded at depth 16. The unbounded proof did
   not finish in 30 minutes.
-- Timing: the decoder core's worst path, from the layer sequencer's entry
-  through the first-phase hazard checks to the channel RAM enables, has 19 to
-  20 logic levels and -476 ps slack as synthesized (+104 ps after
-  `repair_design`, before any wire delay). `make synth` of the full
+- Timing: the decoder core at 256 lanes has -151 ps slack as synthesized
+  (+323 ps after `repair_design`, before any wire delay). The worst path runs
+  from the commit point of iteration control through the second phase's
+  accumulator write enable to the scoreboard's pending bits (20 logic levels).
+  A later commit shortens it, but its 256-lane synthesis has not finished, so
+  that fix is not measured. `make synth` of the full
   `crn_top` (about 1.5 million cells) did not finish on the shared 24 GB
   machine (ended by the out-of-memory killer in Yosys, then starved of CPU),
   so the full design and the per-build cell counts are not measured, `make pnr` of the
   32-lane core stopped in detailed routing at its time limit, no shared unit
   has been laid out, and the gate-level test of a synthesized netlist has not
-  been run. One 256-lane core synthesizes to 358,910 cells, well above the
+  been run. One 256-lane core synthesizes to 359,686 cells, well above the
   architecture's estimate of 110,000 to 150,000.
-- A core's fault log output has no ready, so the top holds one event per
-  core, and a second event that arrives while one is held is lost.
-- The unload unit waits for the core's unload-done pulse and does not handle
-  a kill in the middle of an unload.
+- The reorder buffer drops a fault event that meets a pending one and has no
+  loss output, so LOG_STATUS[31:16] does not count it. The code store counts
+  one loss per pool word it cannot queue, not per entry.
+- The dispatcher does not drive the unload unit's kill yet (`disp_unld_kill`
+  is tied low), so an abort or watchdog expiry during an unload waits for the
+  unload to end.
 - Each DMA read client has a 64-beat return buffer, so a long memory latency
   limits a frame read to 64 beats per round trip.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
   with the team's weight table and are reported DECODE_FAIL (`make
   montecarlo`).
-- `crn_dispatch.sv` (about 800 lines) and `crn_check_pipe.sv` (about 670
-  lines of logic) are past the 600-line split guide.
+- No top-level test of TX jobs is in the suite yet, so the encoder's
+  intake, table build, CRC insertion, rate matcher, egress and its abort
+  and read-error cuts are checked only by their bound checkers in the
+  top-level build, and the core alone by its unit testbench.
+- The encoder runs one job at a time: the next descriptor is taken only after
+  the previous job's last information column has entered the core, so back
+  to back TX frames are separated by the payload read latency, and the core
+  adds five cycles plus m_b parity cycles per job before it takes the
+  next job's first column.
+- A table build places one code entry per cycle (up to 640 cycles) whenever
+  a TX job's code or generation differs from the last one, so alternating
+  codes on TX rings pay that time on every job.
+- The encoder has not been synthesized. Its row-sum update (eight 256-bit
+  inputs into 32 rows) and the 512-to-256 column cut are the paths to time
+  first.
+- `crn_dispatch.sv` (about 800 lines) is past the 600-line split guide.
+- A core's copy reads log a channel parity event through a one-deep holding
+  register behind the decode and unload events, so a second copy event that
+  arrives while one waits is not logged. The copied slice is still erased.
 
 ## Repository
 
@@ -201,4 +235,4 @@ as KNOWN by `make test`.
 | `doc/` | specification, microarchitecture, verification plan, design review, protocol models, implementation, mutants |
 | `syn/` | flow configuration, constraints and scripts |
 | `sw/` | C register header |
-| `scripts/` | lint, elaboration, test, mutant and header scripts |
+| `scripts/` | CI, lint, elaboration, test, mutant and header scripts |
