@@ -149,12 +149,11 @@ as KNOWN by `make test`.
 - The top-level testbench compares every ring's DROPS with the model at the
   end of a test, but a test stopped by its cycle watchdog ends without that
   comparison, so a drop then shows only through the jobs that follow it.
-- Top-level tests `reset_points` and `abort_unload` fail: after `rst_n` in
-  the middle of a line frame the line jobs of the next run never complete, and
-  a line job that keeps its own status after an abort or a reset during its
-  unload carries an output that differs from the model. Both were measured
-  before the descriptor wait and the unload kill were merged and have not been
-  run again since.
+- Top-level test `reset_points` fails on its own trigger: with seed 1 the
+  reset point with read and write bursts outstanding at once is never reached,
+  because the memory model answers the writes before the next reads start.
+  The other four reset points are reached and every run after them matches
+  the model.
 - The fault recovery tests (`uc3_flips`, `repeat_fault`, `watchdog_expiry`,
   `dr3_no_core`, `dr2_oldest_fault`, `core_remove`, `abort_redecode`,
   `fault_log_multi`) fail while fault recovery is not built. `dr3_no_core`,
