@@ -185,16 +185,16 @@ logic levels between the launching flop or port and the endpoint.
    * - ``crn_dec_core``, as synthesized
      - 256
      - ``make synth`` with ``DESIGN=crn_dec_core``
-     - 359,686
-     - -151.2
-     - -14,031.5
+     - 357,958
+     - -528.6
+     - -5,249.4
      - not timed
-     - 129 failing endpoints
+     - 40 failing endpoints
    * - ``crn_dec_core``, after ``repair_design``
      - 256
      - ``make synth`` with ``DESIGN=crn_dec_core``
-     - 359,686
-     - 0 (worst slack +323.1)
+     - 357,958
+     - 0 (worst slack +480.8)
      - 0
      - not timed
      - pass
@@ -250,19 +250,48 @@ slack.
 Decoder core timing
 -------------------
 
-The figures above are from one run of
-``DESIGN=crn_dec_core LANES=256 make synth`` on the RTL of commit ``9813e01``.
-In that RTL the layer sequencer hands each entry to an issue register, the
-column hazard of the waiting entry is looked up a cycle ahead with that
-cycle's scoreboard set and clear forwarded, and every first-phase and unload
-read leaves from a register (see the microarchitecture guide, Check
-pipeline timing). The former worst path, from the sequencer's entry through
-the hazard checks to the channel RAM enables (-476.1 ps), is gone. Later
-commits moved the issue stage into ``crn_check_issue``, so its flops now sit
-under ``u_check_pipe.u_issue``.
+The core was synthesized twice at 256 lanes with
+``DESIGN=crn_dec_core LANES=256 make synth``. Both runs have the issue
+register of ``crn_check_issue``, in which the column hazard of the waiting
+entry is looked up a cycle ahead with that cycle's scoreboard set and clear
+forwarded, and every first-phase and unload read leaves from a register (see
+the microarchitecture guide, Check pipeline timing). The former worst path,
+from the sequencer's entry through the hazard checks to the channel RAM
+enables (-476.1 ps), is gone in both.
 
-The table gives the worst path ending in each unit as synthesized, from the
-summary's per-unit list (the 20,000 worst endpoints).
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - cells
+     - worst slack as synthesized (ps)
+     - failing endpoints
+     - worst slack after ``repair_design`` (ps)
+   * - commit ``9813e01``
+     - 359,686
+     - -151.2
+     - 129
+     - +323.1
+   * - commit ``e29e8d7`` (this release's core RTL)
+     - 357,958
+     - -528.6
+     - 40
+     - +480.8
+
+In the first run the failing paths went from the commit point of iteration
+control through the second phase's accumulator write enable to the
+scoreboard's pending bits (-151.2 ps, 20 levels) and fresh bits (-117.7 ps),
+and from the unload read flag to the channel RAMs (-13.8 ps). Commit
+``e29e8d7`` removed them: the commit test uses two bits of the iteration
+difference, because entries in flight are at most one iteration from the
+commit point (an assertion of the second-phase checker compares it with the
+full test), the write enable is built apart from the widely loaded stage
+advance, and the decode and unload read columns are zero while idle and
+merged by an OR. The second run shows those paths positive, but the second
+phase's issue into the layer buffer is now worse than in the first run.
+
+The table gives the worst path ending in each unit in the second run, as
+synthesized, from the summary's per-unit list (the 20,000 worst endpoints).
 
 .. list-table::
    :header-rows: 1
@@ -272,92 +301,82 @@ summary's per-unit list (the 20,000 worst endpoints).
      - end
      - slack (ps)
      - levels
-   * - ``u_check_pipe.u_scoreboard``
-     - ``u_iter_ctrl.iter_pipe_commit``
-     - pending bits
-     - -151.2
-     - 20
-   * - ``u_check_pipe`` (issue stage)
-     - ``u_iter_ctrl.iter_pipe_commit``
-     - fresh bits
-     - -117.7
-     - 19
-   * - ``u_core_mem`` (channel RAMs)
-     - ``unload_rd_p1``
-     - channel RAM read-fresh flags
-     - -13.8
-     - 6
    * - ``u_check_pipe.u_update``
-     - layer buffer read pointer
-     - layer buffer read pointer
-     - +55.1
-     - 6
-   * - ``u_core_mem.u_acc_ram``
-     - ``u_iter_ctrl.iter_pipe_commit``
-     - accumulator macro write enables
-     - +241.0
-     - 13
+     - ``u_check_pipe.ctl_p5`` (place, end of layer)
+     - ready entry count
+     - -528.6
+     - 18
    * - ``u_core_mem.u_lbuf_ram``
-     - ``u_iter_ctrl.iter_pipe_commit``
-     - layer buffer read-fresh flag
-     - +297.2
-     - 15
+     - ``u_check_pipe.ctl_p5``
+     - layer buffer read-fresh flag and macro read enables
+     - -253.6
+     - 14
+   * - ``u_core_mem`` (channel RAMs)
+     - ``unload_rd_col_p1``
+     - channel macro addresses
+     - +47.0
+     - 4
+   * - ``u_check_pipe``
+     - layer buffer write pointer
+     - layer buffer write pointer
+     - +122.4
+     - 3
+   * - ``u_check_pipe.u_issue``
+     - ``u_check_pipe.u_update`` iteration of stage 3
+     - column hazard flag
+     - +476.9
+     - 14
+   * - ``u_core_mem.u_acc_ram``
+     - ``unload_rd_p1``
+     - accumulator RAM read-fresh flag
+     - +522.4
+     - 2
    * - ``crn_dec_core`` own logic
      - channel macro outputs
      - copy parity event register
-     - +570.1
+     - +555.8
      - 18
+   * - ``u_iter_ctrl``
+     - popcount bank register
+     - unsatisfied count
+     - +661.1
+     - 19
    * - ``u_core_mem.u_msg_ram``
-     - ``u_check_pipe.msg_words_q``
+     - ``u_check_pipe.u_issue.msg_words_q``
      - message macro addresses (sweep)
-     - +706.1
-     - 13
+     - +697.3
+     - 14
    * - ``u_layer_seq``
      - input ``disp_core_kill``
      - prefetch buffer
-     - +714.8
-     - 10
+     - +721.1
+     - 9
+   * - ``u_iter_ctrl.u_unsat_count``
+     - popcount group sums
+     - popcount total
+     - +724.1
+     - 18
+   * - ``u_check_pipe.u_issue.u_scoreboard``
+     - ``u_check_pipe.u_issue.iter_p0``
+     - pending bits
+     - +750.9
+     - 16
    * - ``u_check_pipe.u_update.u_inv_shift``
      - ``job_q`` (Z)
      - first shifter stage
-     - +742.5
-     - 18
-   * - ``u_iter_ctrl``
-     - ``u_iter_ctrl.iter_pipe_commit``
-     - converged flag
-     - +775.4
+     - +756.5
      - 18
    * - ``u_check_pipe.u_fwd_shift``
      - ``job_q`` (Z)
      - first shifter stage
-     - +784.7
-     - 17
-   * - ``u_iter_ctrl.u_unsat_count``
-     - popcount group sums
-     - popcount total
-     - +809.2
+     - +771.0
      - 17
 
-The remaining negative paths share one cause. The accumulator write enable of
-the second phase (``upd_acc_wr_en``) was the stage advance of
-``crn_check_update`` ANDed with a full compare of the entry's iteration
-against the commit point, and it clears the scoreboard's pending bit and the
-fresh bit of the written column. The advance also enables every register of
-the inverse shifter, so the enable sat behind a net of several thousand loads.
-The channel RAM path is the unload read flag selecting the read column of
-all three buffers.
-
-Commit ``e29e8d7`` addresses both. The commit test uses two bits of the
-iteration difference, because entries in flight are at most one iteration
-from the commit point (an assertion of the second-phase checker compares it
-with the full test), the write enable is built apart from the advance, and
-the decode and unload read columns are zero while idle and merged by an OR
-instead of a select. These changes pass the decoder-core suite. Their
-256-lane synthesis was started but did not finish before this release, so the
-figure above remains the measured one and is listed in the README's known
-issues. A 32-lane run of the final RTL (``DESIGN=crn_dec_core LANES=32 make
-synth``, 53,113 cells) has a worst slack of +641.2 ps as synthesized. In it no
-path from the commit point reaches the scoreboard's pending bits among the
-worst endpoints (with the second phase of ``9813e01`` that path had 18 logic
-levels and +756.5 ps at 32 lanes), and the accumulator write enables are 9
-logic levels deep (+1,058.0 ps).
+The remaining negative paths start at the first phase's stage 5, where the
+end of a layer adds the layer's entry count (place plus one) to the second
+phase's ready count. The sum is tested for zero to issue a layer buffer read,
+so two adders sit in front of the read enable, which fans out to every layer
+buffer macro, and in front of the count register. The intended fix tests for
+zero without the sum (the count register is nonzero, or a layer ends in this
+cycle) and registers the layer buffer read. It has not been made or timed in
+this release.

@@ -103,7 +103,7 @@ has completed layout yet.
 | one decode of the use case 1 code, ten iterations, start to unload done | at most 6,389 cycles | 5,025 cycles, no stall of any cause | `make test`, decoder-core suite (`uc1_fixed10_0`) |
 | DMA bursts in flight | 32 reads, 16 writes | 32 reads, 16 writes | `make test`, DMA suite |
 | unload of 128 columns at Z = 256 | about 135 cycles | 136 cycles | `make test`, unload suite |
-| decoder core at 256 lanes, slow corner, ideal clock | no negative slack | 359,686 cells; worst slack -151.2 ps as synthesized, +323.1 ps after `repair_design` (commit 9813e01) | `DESIGN=crn_dec_core LANES=256 make synth` |
+| decoder core at 256 lanes, slow corner, ideal clock | no negative slack | 357,958 cells; worst slack -528.6 ps as synthesized (40 failing endpoints), +480.8 ps after `repair_design`; the earlier commit 9813e01 had -151.2 ps and +323.1 ps | `DESIGN=crn_dec_core LANES=256 make synth` |
 | statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 31,938 cells, worst slack +292.8 ps as synthesized | `DESIGN=crn_stats make synth` |
 | top-level testbench build, CPU time | shorter than before | 4 min 0 s of CPU (9 min 57 s before the test program was compiled at `-O0`); that one file takes 42 s at `-O0` against 529 s at `-O1` | `dv/top/run.sh build` |
 | `make ci` wall time on 8 cores | about 10 minutes | not measured on an idle machine; see Known issues | `bash .ci/run` |
@@ -162,12 +162,12 @@ as KNOWN by `make test`.
   is not measured.
 - The dispatch progress proof is bounded at depth 16. The unbounded proof did
   not finish in 30 minutes.
-- Timing: the decoder core at 256 lanes has -151 ps slack as synthesized
-  (+323 ps after `repair_design`, before any wire delay). The worst path runs
-  from the commit point of iteration control through the second phase's
-  accumulator write enable to the scoreboard's pending bits (20 logic levels).
-  A later commit shortens it, but its 256-lane synthesis has not finished, so
-  that fix is not measured. `make synth` of the full
+- Timing: the decoder core at 256 lanes has -528.6 ps slack as synthesized
+  (+480.8 ps after `repair_design`, before any wire delay), after two
+  attempts. The worst paths run from the first phase's end-of-layer stage
+  through the second phase's ready count (two adders and a zero test) to the
+  ready count and the layer buffer read enables (18 and 14 logic levels). The
+  fix is described in `doc/implementation.rst` and is not made. `make synth` of the full
   `crn_top` (about 1.5 million cells) did not finish on the shared 24 GB
   machine (ended by the out-of-memory killer in Yosys, then starved of CPU),
   so the full design and the per-build cell counts are not measured, `make pnr` of the
