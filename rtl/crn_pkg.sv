@@ -329,6 +329,7 @@ package crn_pkg;
 
   // Event for the fault log
   typedef struct packed {
+    logic                  repeat_fault;
     fault_kind_e           kind;
     mem_id_e               source;
     logic [CORE_W-1:0]     core;

@@ -27,8 +27,15 @@ rtl/dma/crn_dma_rd.sv
 rtl/dma/crn_dma_wr.sv
 rtl/rx/crn_crc32.sv
 rtl/rx/crn_derate.sv
+rtl/rx/crn_disp_pkg.sv
+rtl/rx/crn_disp_admit.sv
+rtl/rx/crn_disp_bufs.sv
+rtl/rx/crn_disp_copy.sv
+rtl/rx/crn_disp_cores.sv
+rtl/rx/crn_disp_records.sv
 rtl/rx/crn_dispatch.sv
 rtl/rx/crn_ingress.sv
+rtl/rx/crn_load_bus.sv
 rtl/rx/crn_mem_src.sv
 rtl/rx/crn_rob.sv
 rtl/rx/crn_unload.sv

@@ -279,6 +279,9 @@ module crn_top
   logic          [    NUM_CORES-1:0][     LAYER_W-1:0] core_perf_distance;
   logic          [    NUM_CORES-1:0]                   core_copy_rd_valid;
   col_word_t     [    NUM_CORES-1:0]                   core_copy_rd_word;
+  logic          [    NUM_CORES-1:0]                   copy_core_rd_valid;
+  logic          [   CHAN_SEL_W-1:0]                   copy_core_rd_buffer;
+  logic          [        COL_W-1:0]                   copy_core_rd_col;
   logic                                                unused_core_outputs;
   logic          [    NUM_CORES-1:0]                   core_log_valid;
   fault_event_t  [    NUM_CORES-1:0]                   core_log_event;
@@ -292,6 +295,10 @@ module crn_top
   logic                                                unld_disp_done;
   logic          [       CORE_W-1:0]                   unld_disp_core;
   logic                                                unused_unld_done;
+  logic                                                disp_unld_kill;
+  logic                                                unld_disp_killed;
+  logic                                                ingr_disp_loaded_error;
+  logic                                                unused_recovery;
   mem_id_e                                             unld_core_mem               [ NUM_CORES];
 
   // Reset
@@ -587,8 +594,16 @@ module crn_top
   );
 
   // Dispatcher
+  // The unload kill and the line read error are not driven yet, and the
+  // cores do not build their spare channel buffer yet
+  assign unld_disp_killed = 1'b0;
+  assign ingr_disp_loaded_error = 1'b0;
+  assign unused_recovery = disp_unld_kill;
+
   crn_dispatch #(
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES   (NUM_CORES),
+      .ARQ_PRESENT (1'b0),
+      .SPARE_BUFFER(1'b0)
   ) u_dispatch (
       .clk                   (clk),
       .rst_n                 (sync_rst_n),
@@ -621,12 +636,17 @@ module crn_top
       .disp_ingr_rsp_core    (disp_ingr_rsp_core),
       .disp_ingr_rsp_buffer  (disp_ingr_rsp_buffer),
       .ingr_disp_loaded      (ingr_disp_loaded),
+      .ingr_disp_loaded_error(ingr_disp_loaded_error),
       .disp_ingr_in_service  (disp_ingr_in_service),
       .ingr_disp_load_valid  (ingr_disp_load_valid),
       .disp_ingr_load_ready  (disp_ingr_load_ready),
       .ingr_disp_load_beat   (ingr_disp_load_beat),
       .disp_core_load_valid  (disp_core_load_valid),
       .disp_core_load_beat   (disp_core_load_beat),
+      .copy_core_rd_valid    (copy_core_rd_valid),
+      .copy_core_rd_buffer   (copy_core_rd_buffer),
+      .copy_core_rd_col      (copy_core_rd_col),
+      .core_copy_rd_word     (core_copy_rd_word),
       .disp_dma_rd_req_valid (cl_dma_rd_req_valid[RD_FRAME]),
       .dma_disp_rd_req_ready (dma_cl_rd_req_ready[RD_FRAME]),
       .disp_dma_rd_req       (disp_rd_req),
@@ -646,6 +666,8 @@ module crn_top
       .disp_unld_valid       (disp_unld_valid),
       .unld_disp_ready       (unld_disp_ready),
       .disp_unld_job         (disp_unld_job),
+      .disp_unld_kill        (disp_unld_kill),
+      .unld_disp_killed      (unld_disp_killed),
       .regs_disp_core_return (regs_disp_core_return),
       .regs_disp_core_remove (regs_disp_core_remove),
       .disp_regs_in_service  (disp_regs_in_service),
@@ -747,9 +769,9 @@ module crn_top
         .rst_n                (sync_rst_n),
         .load_core_valid      (disp_core_load_valid[c]),
         .load_core_beat       (disp_core_load_beat),
-        .copy_core_rd_valid   (1'b0),
-        .copy_core_rd_buffer  ('0),
-        .copy_core_rd_col     ('0),
+        .copy_core_rd_valid   (copy_core_rd_valid[c]),
+        .copy_core_rd_buffer  (copy_core_rd_buffer),
+        .copy_core_rd_col     (copy_core_rd_col),
         .core_copy_rd_valid   (core_copy_rd_valid[c]),
         .core_copy_rd_word    (core_copy_rd_word[c]),
         .disp_core_start_valid(disp_core_start_valid[c]),
@@ -805,7 +827,7 @@ module crn_top
   end
 
   assign unused_core_outputs = ^{core_perf_stall, core_perf_cause, core_perf_distance,
-                                 core_copy_rd_valid, core_copy_rd_word};
+                                 core_copy_rd_valid};
 
   // Transmit jobs complete UNSUPPORTED without the encoder
   crn_tx_reject u_tx_reject (

@@ -2,43 +2,47 @@
 
 module crn_dispatch_chk
   import crn_pkg::*;
+  import crn_disp_pkg::*;
 #(
-    parameter int NUM_CORES = 4,
-    localparam int BUFS = NUM_CORES * CHAN_BUFS
+    parameter  int NUM_CORES = 4,
+    localparam int SLOTS     = CHAN_BUFS + 1
 ) (
-    input logic                                          clk,
-    input logic                                          rst_n,
-    input logic         [      BUFS-1:0][           2:0] buf_state_q,
-    input logic         [      BUFS-1:0][ROB_ADDR_W-1:0] buf_rob_index_q,
-    input job_t         [      BUFS-1:0]                 buf_job_q,
-    input logic         [ NUM_RINGS-1:0]                 ring_desc_valid,
-    input logic         [ NUM_RINGS-1:0]                 disp_ring_pop,
-    input logic         [ NUM_RINGS-1:0]                 disp_rob_alloc,
-    input logic         [ NUM_RINGS-1:0]                 rob_free,
-    input logic         [ NUM_RINGS-1:0]                 ring_accepting,
-    input logic         [ NUM_RINGS-1:0]                 ring_aborting,
-    input logic         [ NUM_CORES-1:0]                 disp_core_load_valid,
-    input load_beat_t                                    disp_core_load_beat,
-    input logic         [ NUM_CORES-1:0]                 disp_core_start_valid,
-    input logic         [ NUM_CORES-1:0]                 core_disp_start_ready,
-    input core_job_t    [ NUM_CORES-1:0]                 disp_core_job,
-    input logic                                          disp_unld_valid,
-    input logic                                          unld_disp_ready,
-    input unld_job_t                                     disp_unld_job,
-    input logic                                          disp_rob_valid,
-    input logic                                          rob_disp_ready,
-    input logic         [ROB_ADDR_W-1:0]                 disp_rob_index,
-    input cpl_rec_t                                      disp_rob_rec,
-    input logic                                          disp_log_valid,
-    input logic                                          log_disp_ready,
-    input fault_event_t                                  disp_log_event
+    input logic                                                      clk,
+    input logic                                                      rst_n,
+    input buf_state_e   [NUM_CORES-1:0][SLOTS-1:0]                   buf_state_q,
+    input logic         [NUM_CORES-1:0][SLOTS-1:0][ROB_ADDR_W-1:0]   buf_rob_index_q,
+    input job_t         [NUM_CORES-1:0][SLOTS-1:0]                   buf_job_q,
+    input logic         [NUM_CORES-1:0][SLOTS-1:0]                   buf_first_q,
+    input logic         [NUM_CORES-1:0]                              core_in_service_q,
+    input logic                                                      copy_start,
+    input logic         [   CORE_W-1:0]                              copy_src_core,
+    input logic         [   CORE_W-1:0]                              copy_dst_core,
+    input logic                                                      copy_pending,
+    input logic                                                      adm_place,
+    input logic         [CHAN_SEL_W-1:0]                             adm_place_buffer,
+    input logic         [ NUM_RINGS-1:0]                             ring_desc_valid,
+    input logic         [ NUM_RINGS-1:0]                             disp_ring_pop,
+    input logic         [ NUM_RINGS-1:0]                             disp_rob_alloc,
+    input logic         [ NUM_RINGS-1:0]                             rob_free,
+    input logic         [ NUM_RINGS-1:0]                             ring_accepting,
+    input logic         [ NUM_RINGS-1:0]                             ring_aborting,
+    input logic         [ NUM_CORES-1:0]                             disp_core_load_valid,
+    input load_beat_t                                                disp_core_load_beat,
+    input logic         [ NUM_CORES-1:0]                             copy_core_rd_valid,
+    input logic         [ NUM_CORES-1:0]                             disp_core_start_valid,
+    input logic         [ NUM_CORES-1:0]                             core_disp_start_ready,
+    input core_job_t    [ NUM_CORES-1:0]                             disp_core_job,
+    input logic                                                      disp_unld_valid,
+    input logic                                                      unld_disp_ready,
+    input unld_job_t                                                 disp_unld_job,
+    input logic                                                      disp_rob_valid,
+    input logic                                                      rob_disp_ready,
+    input logic         [ROB_ADDR_W-1:0]                             disp_rob_index,
+    input cpl_rec_t                                                  disp_rob_rec,
+    input logic                                                      disp_log_valid,
+    input logic                                                      log_disp_ready,
+    input fault_event_t                                              disp_log_event
 );
-
-  // Buffer states as encoded by the dispatcher
-  localparam logic [2:0] BUF_FREE = 3'd0;
-  localparam logic [2:0] BUF_LOADING = 3'd1;
-  localparam logic [2:0] BUF_LOADED = 3'd2;
-  localparam logic [2:0] BUF_DECODING = 3'd3;
 
   // Descriptors consumed only when posted and with a reorder entry
   assert property (@(posedge clk) disable iff (!rst_n) disp_rob_alloc == disp_ring_pop)
@@ -50,20 +54,41 @@ module crn_dispatch_chk
     else $error("ring %0d descriptor consumed while not allowed", r);
   end
 
-  // Load beats go only to a loading buffer
+  // Load beats go only to a buffer being filled
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(disp_core_load_valid))
   else $error("load beat to two cores");
 
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_load
+    for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+      assert property (@(posedge clk) disable iff (!rst_n)
+          disp_core_load_valid[c] && disp_core_load_beat.buffer == CHAN_SEL_W'(s) |->
+          buf_state_q[c][s] inside {BUF_LOADING, BUF_COPY_IN})
+      else $error("load beat into core %0d buffer %0d, which is not loading", c, s);
+    end
+
+    // A copy leaves its core for another core in service
+    assert property (@(posedge clk) disable iff (!rst_n)
+        copy_start && copy_dst_core == CORE_W'(c) |->
+        copy_src_core != copy_dst_core && core_in_service_q[c])
+    else $error("copy to its own core or to core %0d out of service", c);
+  end
+
+  // New frames never take the spare buffer, and wait behind copies
   assert property (@(posedge clk) disable iff (!rst_n)
-      disp_core_load_valid != '0 |->
-      buf_state_q[2*disp_core_load_beat.core+disp_core_load_beat.buffer] == BUF_LOADING)
-  else $error("load beat into a buffer that is not loading");
+      adm_place |-> adm_place_buffer != CHAN_SPARE && !copy_pending)
+  else $error("new frame placed in the spare buffer or ahead of a copy");
+
+  // Copies read one core at a time
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(copy_core_rd_valid))
+  else $error("copy reads two cores");
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
-    logic [1:0] loaded_idle;
-    for (genvar b = 0; b < CHAN_BUFS; b++) begin : g_buf
-      assign loaded_idle[b] = buf_state_q[2*c+b] == BUF_LOADED &&
-          !ring_aborting[buf_job_q[2*c+b].ring];
+    logic [SLOTS-1:0] loaded_idle;
+    logic [SLOTS-1:0] decoding;
+    for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+      assign loaded_idle[s] = buf_state_q[c][s] == BUF_LOADED && core_in_service_q[c] &&
+          !ring_aborting[buf_job_q[c][s].ring];
+      assign decoding[s] = buf_state_q[c][s] == BUF_DECODING;
     end
 
     // A loaded frame starts in the cycle its core is idle
@@ -73,21 +98,36 @@ module crn_dispatch_chk
 
     assert property (@(posedge clk) disable iff (!rst_n)
         disp_core_start_valid[c] |-> core_disp_start_ready[c] &&
-        buf_state_q[2*c+disp_core_job[c].buffer] == BUF_LOADED &&
-        disp_core_job[c].rob_index == buf_rob_index_q[2*c+disp_core_job[c].buffer])
+        buf_state_q[c][disp_core_job[c].buffer] == BUF_LOADED &&
+        disp_core_job[c].rob_index == buf_rob_index_q[c][disp_core_job[c].buffer])
     else $error("core %0d started on a buffer that is not loaded", c);
 
+    // A copied job runs before the other loaded frame
     assert property (@(posedge clk) disable iff (!rst_n)
-        !(buf_state_q[2*c] == BUF_DECODING && buf_state_q[2*c+1] == BUF_DECODING))
+        disp_core_start_valid[c] && (loaded_idle & buf_first_q[c]) != '0 |->
+        buf_first_q[c][disp_core_job[c].buffer])
+    else $error("core %0d started a new frame ahead of a copied job", c);
+
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(decoding))
     else $error("core %0d decodes two buffers", c);
+
+    // The spare buffer holds only copies
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(buf_state_q[c][CHAN_SPARE] inside {BUF_LOADING}))
+    else $error("core %0d spare buffer loads a new frame", c);
   end
 
-  // Every job holds its own reorder entry
-  for (genvar k = 0; k < BUFS; k++) begin : g_unique
-    for (genvar j = k + 1; j < BUFS; j++) begin : g_other
+  // Every job holds its own reorder entry, except a copy source and its target
+  for (genvar k = 0; k < NUM_CORES * SLOTS; k++) begin : g_unique
+    for (genvar j = k + 1; j < NUM_CORES * SLOTS; j++) begin : g_other
+      localparam int KC = k / SLOTS;
+      localparam int KS = k % SLOTS;
+      localparam int JC = j / SLOTS;
+      localparam int JS = j % SLOTS;
       assert property (@(posedge clk) disable iff (!rst_n)
-          buf_state_q[k] != BUF_FREE && buf_state_q[j] != BUF_FREE |->
-          buf_rob_index_q[k] != buf_rob_index_q[j])
+          !(buf_state_q[KC][KS] inside {BUF_FREE, BUF_COPY_OUT}) &&
+          !(buf_state_q[JC][JS] inside {BUF_FREE, BUF_COPY_OUT}) |->
+          buf_rob_index_q[KC][KS] != buf_rob_index_q[JC][JS])
       else $error("buffers %0d and %0d hold the same job", k, j);
     end
   end
@@ -112,7 +152,9 @@ module crn_dispatch_chk
   else $error("fault event dropped before it was taken");
 
   logic unused;
-  assign unused = ^{disp_log_event, disp_core_load_beat.word, disp_core_load_beat.col, disp_core_load_beat.last};
+  assign unused = ^{disp_log_event, disp_core_load_beat.word, disp_core_load_beat.col,
+                    disp_core_load_beat.core,
+                    disp_core_load_beat.last};
 
 endmodule
 
@@ -124,6 +166,14 @@ bind crn_dispatch crn_dispatch_chk #(
     .buf_state_q          (buf_state_q),
     .buf_rob_index_q      (buf_rob_index_q),
     .buf_job_q            (buf_job_q),
+    .buf_first_q          (buf_first_q),
+    .core_in_service_q    (core_in_service_q),
+    .copy_start           (copy_start),
+    .copy_src_core        (copy_src_core),
+    .copy_dst_core        (copy_dst_core),
+    .copy_pending         (copy_pending),
+    .adm_place            (adm_place),
+    .adm_place_buffer     (adm_place_buffer),
     .ring_desc_valid      (ring_desc_valid),
     .disp_ring_pop        (disp_ring_pop),
     .disp_rob_alloc       (disp_rob_alloc),
@@ -132,6 +182,7 @@ bind crn_dispatch crn_dispatch_chk #(
     .ring_aborting        (ring_aborting),
     .disp_core_load_valid (disp_core_load_valid),
     .disp_core_load_beat  (disp_core_load_beat),
+    .copy_core_rd_valid   (copy_core_rd_valid),
     .disp_core_start_valid(disp_core_start_valid),
     .core_disp_start_ready(core_disp_start_ready),
     .disp_core_job        (disp_core_job),

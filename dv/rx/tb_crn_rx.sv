@@ -282,6 +282,18 @@ module tb_crn_rx;
       .ingr_disp_load_beat (ingr_disp_load_beat)
   );
 
+  // Recovery ports, idle here
+  logic      [NC-1:0] copy_core_rd_valid;
+  logic      [CHAN_SEL_W-1:0] copy_core_rd_buffer;
+  logic      [COL_W-1:0] copy_core_rd_col;
+  col_word_t [NC-1:0] core_copy_rd_word;
+  logic               disp_unld_kill;
+  logic               unused_recovery;
+
+  assign core_copy_rd_word = '0;
+  assign unused_recovery = ^{copy_core_rd_valid, copy_core_rd_buffer, copy_core_rd_col,
+                             disp_unld_kill};
+
   crn_dispatch #(
       .NUM_CORES(NC)
   ) u_dispatch (
@@ -316,12 +328,17 @@ module tb_crn_rx;
       .disp_ingr_rsp_core    (disp_ingr_rsp_core),
       .disp_ingr_rsp_buffer  (disp_ingr_rsp_buffer),
       .ingr_disp_loaded      (ingr_disp_loaded),
+      .ingr_disp_loaded_error(1'b0),
       .disp_ingr_in_service  (disp_ingr_in_service),
       .ingr_disp_load_valid  (ingr_disp_load_valid),
       .disp_ingr_load_ready  (disp_ingr_load_ready),
       .ingr_disp_load_beat   (ingr_disp_load_beat),
       .disp_core_load_valid  (disp_core_load_valid),
       .disp_core_load_beat   (disp_core_load_beat),
+      .copy_core_rd_valid    (copy_core_rd_valid),
+      .copy_core_rd_buffer   (copy_core_rd_buffer),
+      .copy_core_rd_col      (copy_core_rd_col),
+      .core_copy_rd_word     (core_copy_rd_word),
       .disp_dma_rd_req_valid (disp_dma_rd_req_valid),
       .dma_disp_rd_req_ready (dma_disp_rd_req_ready),
       .disp_dma_rd_req       (disp_dma_rd_req),
@@ -341,6 +358,8 @@ module tb_crn_rx;
       .disp_unld_valid       (disp_unld_valid),
       .unld_disp_ready       (unld_disp_ready),
       .disp_unld_job         (disp_unld_job),
+      .disp_unld_kill        (disp_unld_kill),
+      .unld_disp_killed      (1'b0),
       .regs_disp_core_return ('0),
       .regs_disp_core_remove ('0),
       .disp_regs_in_service  (disp_regs_in_service),
@@ -381,12 +400,12 @@ module tb_crn_rx;
   end
 
   // Core models, check the column order per buffer, decode a while, then wait for the unload
-  int            last_col_q     [NC] [2];
+  int            last_col_q     [NC] [3];
   int            run_left_q     [NC];
   int            jobs_started;
   logic [NC-1:0] core_busy_q;
   logic [NC-1:0] core_hang_q;
-  logic [NC-1:0] run_buffer_q;
+  logic [NC-1:0][CHAN_SEL_W-1:0] run_buffer_q;
   logic [NC-1:0] unld_release_q;
 
   assign core_disp_start_ready = ~core_busy_q;
@@ -415,18 +434,19 @@ module tb_crn_rx;
         run_left_q[c] <= 0;
         last_col_q[c][0] <= 0;
         last_col_q[c][1] <= 0;
+        last_col_q[c][2] <= 0;
       end
     end else begin
       for (int c = 0; c < NC; c++) begin
         if (disp_core_load_valid[c]) begin
           if (disp_core_load_beat.col != '0 &&
-              int'(disp_core_load_beat.col) != last_col_q[c][disp_core_load_beat.buffer[0]] + 1) begin
+              int'(disp_core_load_beat.col) != last_col_q[c][disp_core_load_beat.buffer] + 1) begin
             core_errors++;
             $display("core %0d buffer %0d: column %0d after %0d", c, disp_core_load_beat.buffer,
-                     disp_core_load_beat.col, last_col_q[c][disp_core_load_beat.buffer[0]]);
+                     disp_core_load_beat.col, last_col_q[c][disp_core_load_beat.buffer]);
           end
-          last_col_q[c][disp_core_load_beat.buffer[0]] <= int'(disp_core_load_beat.col);
-          if (core_busy_q[c] && disp_core_load_beat.buffer[0] == run_buffer_q[c]) begin
+          last_col_q[c][disp_core_load_beat.buffer] <= int'(disp_core_load_beat.col);
+          if (core_busy_q[c] && disp_core_load_beat.buffer == run_buffer_q[c]) begin
             core_errors++;
             $display("core %0d: load into the buffer being decoded", c);
           end
@@ -435,7 +455,7 @@ module tb_crn_rx;
           jobs_started++;
           core_busy_q[c]  <= 1'b1;
           run_left_q[c]   <= 20 + int'($urandom_range(30));
-          run_buffer_q[c] <= disp_core_job[c].buffer[0];
+          run_buffer_q[c] <= disp_core_job[c].buffer;
           core_hang_q[c]  <= jobs_started % HANG_EVERY == 0;
           if (disp_core_job[c].code.generation != GOOD_GEN || disp_core_job[c].max_iter != MAX_ITER) begin
             core_errors++;
@@ -537,7 +557,8 @@ module tb_crn_rx;
 
       // A good job can end in a core fault, and a receive job in an abort
       if (rob_cq_rec.status != expected &&
-          !(expected == ST_OK && rob_cq_rec.status == ST_CORE_FAULT) &&
+          !(expected == ST_OK &&
+            rob_cq_rec.status inside {ST_CORE_FAULT, ST_REPEAT_FAULT, ST_NO_CORE}) &&
           !(abort_q && ring < TX_RING && rob_cq_rec.status == ST_ABORTED)) begin
         cq_errors++;
         $display("ring %0d job %0d: status %0d expected %0d", ring, index, rob_cq_rec.status,
@@ -673,7 +694,7 @@ module tb_crn_rx;
       end_errors++;
       $display("code snapshots %0d released %0d", snapshots, releases);
     end
-    if (core_faults_seen == 0 && !abort_q) begin
+    if (disp_regs_fault_counts == '0 && !abort_q) begin
       end_errors++;
       $display("watchdog never fired");
     end

@@ -5,3 +5,7 @@ lint_off -rule SYNCASYNCNET -file "*dv/rx/tb_crn_*.sv"
 lint_off -rule BLKSEQ -file "*dv/rx/tb_crn_rx.sv"
 // Design outputs the receive path testbench does not check stay on named signals for tracing
 lint_off -rule UNUSEDSIGNAL -file "*dv/rx/tb_crn_rx.sv"
+// The recovery testbench models count and check with blocking assignments
+lint_off -rule BLKSEQ -file "*dv/rx/tb_crn_recovery.sv"
+// Its models read only the fields they check
+lint_off -rule UNUSEDSIGNAL -file "*dv/rx/tb_crn_recovery.sv"

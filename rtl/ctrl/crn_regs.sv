@@ -334,7 +334,11 @@ module crn_regs
           hit   = 1'b1;
           rdata = {log_regs_stamp[STAMP_W-1:32], log_regs_fault.addr};
         end
-        REG_LOG_DATA3, REG_STATS_LO, REG_STATS_HI: begin
+        REG_LOG_DATA3: begin
+          hit      = 1'b1;
+          rdata[0] = log_regs_fault.repeat_fault;
+        end
+        REG_STATS_LO, REG_STATS_HI: begin
           hit = 1'b1;
         end
         REG_STATS_SEL: begin

@@ -2,10 +2,12 @@
 
 module crn_dispatch
   import crn_pkg::*;
+  import crn_disp_pkg::*;
 #(
-    parameter int NUM_CORES = 4,
-    localparam int BUFS = NUM_CORES * CHAN_BUFS,
-    localparam int BUF_W = $clog2(BUFS)
+    parameter  int NUM_CORES   = 4,
+    parameter  bit ARQ_PRESENT = 1'b0,
+    parameter  bit SPARE_BUFFER = 1'b1,
+    localparam int SLOTS       = CHAN_BUFS + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -46,6 +48,7 @@ module crn_dispatch
     output logic         [CORE_W-1:0] disp_ingr_rsp_core,
     output logic [    CHAN_SEL_W-1:0] disp_ingr_rsp_buffer,
     input  logic                      ingr_disp_loaded,
+    input  logic                      ingr_disp_loaded_error,
     output logic                      disp_ingr_in_service,
 
     // Load bus
@@ -54,6 +57,12 @@ module crn_dispatch
     input  load_beat_t                 ingr_disp_load_beat,
     output logic       [NUM_CORES-1:0] disp_core_load_valid,
     output load_beat_t                 disp_core_load_beat,
+
+    // Channel copies
+    output logic      [ NUM_CORES-1:0] copy_core_rd_valid,
+    output logic      [CHAN_SEL_W-1:0] copy_core_rd_buffer,
+    output logic      [     COL_W-1:0] copy_core_rd_col,
+    input  col_word_t [ NUM_CORES-1:0] core_copy_rd_word,
 
     // Frame reads
     output logic         disp_dma_rd_req_valid,
@@ -79,6 +88,8 @@ module crn_dispatch
     output logic      disp_unld_valid,
     input  logic      unld_disp_ready,
     output unld_job_t disp_unld_job,
+    output logic      disp_unld_kill,
+    input  logic      unld_disp_killed,
 
     // Register side
     input  logic [NUM_CORES_MAX-1:0] regs_disp_core_return,
@@ -96,337 +107,145 @@ module crn_dispatch
     input  logic         log_disp_ready
 );
 
-  typedef enum logic [2:0] {
-    BUF_FREE,
-    BUF_LOADING,
-    BUF_LOADED,
-    BUF_DECODING,
-    BUF_UNLOAD_WAIT,
-    BUF_UNLOADING,
-    BUF_RETAINED
-  } buf_state_e;
-
-  typedef enum logic [2:0] {
-    ADM_IDLE,
-    ADM_LOOKUP_REQ,
-    ADM_LOOKUP_RSP,
-    ADM_PLACE,
-    ADM_RECORD
-  } adm_state_e;
-
-  // Buffer table, entry c * 2 + b
-  buf_state_e   [      BUFS-1:0]                 buf_state_q;
-  logic         [      BUFS-1:0][ROB_ADDR_W-1:0] buf_rob_index_q;
-  job_t         [      BUFS-1:0]                 buf_job_q;
-  code_params_t [      BUFS-1:0]                 buf_code_q;
-  logic         [      BUFS-1:0]                 buf_rec_pending_q;
-  status_e      [      BUFS-1:0]                 buf_rec_status_q;
-  logic         [      BUFS-1:0]                 buf_release;
-  logic         [      BUFS-1:0]                 buf_free;
-
-  // Core service state
-  logic         [ NUM_CORES-1:0]                 core_in_service_q;
-  logic         [ NUM_CORES-1:0][           7:0] core_faults_q;
-  logic         [ NUM_CORES-1:0]                 core_older_q;
-  logic         [ NUM_CORES-1:0]                 core_running_buf_q;
-  logic         [ NUM_CORES-1:0]                 core_idle;
-  logic         [ NUM_CORES-1:0]                 core_has_free;
-  logic         [ NUM_CORES-1:0]                 core_start;
-  logic         [ NUM_CORES-1:0]                 core_start_buf;
-  logic         [ NUM_CORES-1:0]                 core_kill_abort;
-  logic         [ NUM_CORES-1:0]                 core_kill_wdog;
-  logic         [ NUM_CORES-1:0]                 core_wdog_expired;
-  logic         [ NUM_CORES-1:0]                 core_fault_event;
-  logic         [ NUM_CORES-1:0]                 core_limit_hit;
-  logic         [ NUM_CORES-1:0]                 core_choice_rotate_q;
+  // Buffer table
+  buf_state_e   [NUM_CORES-1:0][SLOTS-1:0]                 buf_state_q;
+  job_t         [NUM_CORES-1:0][SLOTS-1:0]                 buf_job_q;
+  code_params_t [NUM_CORES-1:0][SLOTS-1:0]                 buf_code_q;
+  logic         [NUM_CORES-1:0][SLOTS-1:0][ROB_ADDR_W-1:0] buf_rob_index_q;
+  logic         [NUM_CORES-1:0][SLOTS-1:0]                 buf_retried_q;
+  logic         [NUM_CORES-1:0][SLOTS-1:0]                 buf_first_q;
+  logic         [NUM_CORES-1:0][SLOTS-1:0]                 buf_rec_pending_q;
+  status_e      [NUM_CORES-1:0][SLOTS-1:0]                 buf_rec_status_q;
+  logic         [NUM_CORES-1:0][SLOTS-1:0]                 buf_free;
+  logic         [NUM_CORES-1:0][SLOTS-1:0]                 buf_copy_wait;
+  logic         [NUM_CORES-1:0][SLOTS-1:0][      NB_W-1:0] buf_n_b;
+  logic         [NUM_CORES-1:0][SLOTS-1:0]                 rec_take;
+  logic         [NUM_CORES-1:0]                            core_older_q;
 
   // Admission
-  adm_state_e                                    adm_state_q;
-  job_t                                          adm_job_q;
-  logic                                          adm_line_q;
-  logic                                          adm_bad_q;
-  logic                                          adm_unsupported_q;
-  code_params_t                                  adm_code_q;
-  status_e                                       adm_status_q;
-  logic         [ NUM_RINGS-1:0]                 adm_ring_rotate_q;
-  logic         [ NUM_RINGS-1:0]                 adm_ring_request;
-  logic         [ NUM_RINGS-1:0]                 adm_ring_pick;
-  logic         [    RING_W-1:0]                 adm_ring;
-  logic                                          adm_take_line;
-  logic                                          adm_take_ring;
-  logic                                          adm_any_free;
-  logic         [ NUM_CORES-1:0]                 adm_core_pick;
-  logic         [     BUF_W-1:0]                 adm_buf;
-  logic                                          adm_place;
-  logic                                          adm_line_abort;
-  logic                                          adm_line_no_core;
-  status_e                                       adm_lookup_status;
-  logic                                          adm_rec_offer;
-  logic         [     BUF_W-1:0]                 line_buf_q;
-
-  // Memory source
-  logic                                          mem_enqueue;
-  logic                                          mem_ready;
-  logic                                          mem_load_valid;
-  logic                                          mem_load_ready;
-  load_beat_t                                    mem_load_beat;
-  logic                                          mem_done;
-  logic         [    CORE_W-1:0]                 mem_done_core;
-  logic         [CHAN_SEL_W-1:0]                 mem_done_buffer;
-  logic                                          mem_done_error;
-  logic                                          mem_done_q;
-  logic         [    CORE_W-1:0]                 mem_done_core_q;
-  logic         [CHAN_SEL_W-1:0]                 mem_done_buffer_q;
-  logic                                          mem_done_error_q;
-  logic                                          line_loaded_q;
-
-  // Load arbiter
-  logic                                          load_pick_line;
-  logic                                          load_pick_mem;
-  logic                                          load_last_mem_q;
-  logic                                          load_valid_q;
-  load_beat_t                                    load_beat_q;
-
-  // Record writer
-  logic                                          rec_valid_q;
-  logic         [ROB_ADDR_W-1:0]                 rec_index_q;
-  cpl_rec_t                                      rec_q;
-  logic                                          rec_load;
-  logic         [      BUFS-1:0]                 rec_buf_pick;
-
-  // Unload request
-  logic                                          unld_valid_q;
-  unld_job_t                                     unld_job_q;
-  logic         [     BUF_W-1:0]                 unld_buf_q;
-  logic         [      BUFS-1:0]                 unld_wait;
-  logic         [      BUFS-1:0]                 unld_pick;
-  logic         [ NUM_CORES-1:0]                 unld_rotate_q;
-
-  // Fault log
-  logic         [ NUM_CORES-1:0]                 log_pending_q;
-  fault_event_t [ NUM_CORES-1:0]                 log_event_q;
-  logic         [ NUM_CORES-1:0]                 log_pick;
-
-  // Functions below see whole jobs and addresses but use a few fields
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic addr_bad(input logic [63:0] addr);
-    return addr[4:0] != '0 || addr[63:48] != '0;
-  endfunction
-
-  // Descriptor rules
-  function automatic logic desc_bad(input job_t job);
-    logic bad;
-    bad = job.desc.ctrl.reserved != '0;
-    if (job.kind == JOB_TX) begin
-      bad = bad || addr_bad(job.desc.addr_in);
-    end else begin
-      bad = bad || job.desc.ctrl.max_iter == '0 || addr_bad(job.desc.addr_out);
-      bad = bad || (job.desc.ctrl.save_on_fail && addr_bad(job.desc.addr_save));
-      bad = bad || ((job.kind == JOB_MEM || job.desc.ctrl.combine) && addr_bad(job.desc.addr_in));
-      bad = bad || (job.kind == JOB_MEM && job.desc.ctrl.combine);
-    end
-    return bad;
-  endfunction
-
-  // The combiner is not built
-  function automatic logic desc_unsupported(input job_t job);
-    return job.kind == JOB_LINE && job.desc.ctrl.combine;
-  endfunction
-
-  function automatic cpl_rec_t plain_record(input job_t job, input status_e status,
-                                            input logic [GEN_W-1:0] generation,
-                                            input logic [CORE_W-1:0] core);
-    cpl_rec_t rec;
-    rec            = '0;
-    rec.status     = status;
-    rec.code_id    = job.desc.ctrl.code_id;
-    rec.generation = generation;
-    rec.tag        = job.desc.tag;
-    rec.desc_index = job.desc_index;
-    rec.ring       = job.ring;
-    rec.core       = core;
-    return rec;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  function automatic logic [NUM_CORES-1:0] pick_core(input logic [NUM_CORES-1:0] request,
-                                                     input logic [NUM_CORES-1:0] after);
-    logic [NUM_CORES-1:0] masked;
-    masked = request & after;
-    if (masked != '0) return masked & (~masked + 1'b1);
-    return request & (~request + 1'b1);
-  endfunction
-
-  function automatic logic [NUM_RINGS-1:0] pick_ring(input logic [NUM_RINGS-1:0] request,
-                                                     input logic [NUM_RINGS-1:0] after);
-    logic [NUM_RINGS-1:0] masked;
-    masked = request & after;
-    if (masked != '0) return masked & (~masked + 1'b1);
-    return request & (~request + 1'b1);
-  endfunction
-
-  // Core status
-  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_status
-    assign core_idle[c] = buf_free[2*c] && buf_free[2*c+1];
-    assign core_has_free[c] = buf_free[2*c] || buf_free[2*c+1];
-  end
-
-  for (genvar k = 0; k < BUFS; k++) begin : g_buf_status
-    assign buf_free[k] = buf_state_q[k] == BUF_FREE;
-    assign buf_release[k] = rob_fill_done && rob_fill_index == buf_rob_index_q[k] &&
-        buf_state_q[k] != BUF_FREE;
-  end
-
-  assign disp_ingr_in_service = core_in_service_q != '0;
-
-  // Pick a ring job for admission
-  for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring_request
-    assign adm_ring_request[r] = ring_desc_valid[r] && ring_accepting[r] && rob_free[r] &&
-        ring_type[r] == RING_RX_MEM && adm_any_free && mem_ready;
-  end
-
-  assign adm_any_free  = (core_in_service_q & core_has_free) != '0;
-  assign adm_ring_pick = pick_ring(adm_ring_request, adm_ring_rotate_q);
-  assign adm_take_line = adm_state_q == ADM_IDLE && ingr_disp_req_valid;
-  assign adm_take_ring = adm_state_q == ADM_IDLE && !ingr_disp_req_valid && adm_ring_request != '0;
-
-  always_comb begin
-    adm_ring = '0;
-    for (int r = 0; r < NUM_RINGS; r++) begin
-      if (adm_ring_pick[r]) adm_ring = adm_ring | RING_W'(r);
-    end
-  end
-
-  // Consume the descriptor and take the reorder entry together
-  assign disp_ring_pop = adm_take_ring ? adm_ring_pick : '0;
-  assign disp_rob_alloc = disp_ring_pop;
-
-  // Look up the code one cycle after the job is latched
-  assign disp_code_lookup_id = adm_job_q.desc.ctrl.code_id;
-
-  always_comb begin
-    if (adm_bad_q) adm_lookup_status = ST_BAD_DESCRIPTOR;
-    else if (adm_unsupported_q) adm_lookup_status = ST_UNSUPPORTED;
-    else if (!code_disp_valid) adm_lookup_status = ST_CODE_INVALID;
-    else if (adm_line_q && ring_aborting[adm_job_q.ring]) adm_lookup_status = ST_ABORTED;
-    else adm_lookup_status = ST_OK;
-  end
-
-  // Choose a core, idle cores first
-  always_comb begin
-    logic [NUM_CORES-1:0] idle_ready;
-    logic [NUM_CORES-1:0] any_ready;
-    idle_ready = core_in_service_q & core_idle;
-    any_ready  = core_in_service_q & core_has_free;
-    if (idle_ready != '0) adm_core_pick = pick_core(idle_ready, core_choice_rotate_q);
-    else adm_core_pick = pick_core(any_ready, core_choice_rotate_q);
-    adm_buf = '0;
-    for (int c = 0; c < NUM_CORES; c++) begin
-      if (adm_core_pick[c]) adm_buf = BUF_W'(2 * c + (buf_free[2*c] ? 0 : 1));
-    end
-  end
-
-  assign adm_place = adm_state_q == ADM_PLACE && adm_any_free && (!adm_line_q || !adm_line_abort);
-  assign adm_line_abort = ring_aborting[adm_job_q.ring];
-  assign adm_line_no_core = core_in_service_q == '0;
-  assign mem_enqueue = adm_place && !adm_line_q;
-
-  // Admission sequence
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      adm_state_q          <= ADM_IDLE;
-      adm_ring_rotate_q    <= '1;
-      core_choice_rotate_q <= '1;
-    end else begin
-      case (adm_state_q)
-        ADM_IDLE: begin
-          if (adm_take_line || adm_take_ring) adm_state_q <= ADM_LOOKUP_REQ;
-          if (adm_take_ring) adm_ring_rotate_q <= ~((adm_ring_pick - 1'b1) | adm_ring_pick);
-        end
-        ADM_LOOKUP_REQ: adm_state_q <= ADM_LOOKUP_RSP;
-        ADM_LOOKUP_RSP: begin
-          if (adm_lookup_status == ST_OK) adm_state_q <= ADM_PLACE;
-          else if (adm_line_q) adm_state_q <= ADM_IDLE;
-          else adm_state_q <= ADM_RECORD;
-        end
-        ADM_PLACE: begin
-          if (adm_place) begin
-            adm_state_q <= ADM_IDLE;
-            core_choice_rotate_q <= ~((adm_core_pick - 1'b1) | adm_core_pick);
-          end else if (adm_line_q && (adm_line_abort || adm_line_no_core)) begin
-            adm_state_q <= ADM_IDLE;
-          end else if (!adm_line_q) begin
-            adm_state_q <= ADM_RECORD;
-          end
-        end
-        ADM_RECORD: if (adm_rec_offer && rec_load) adm_state_q <= ADM_IDLE;
-        default: adm_state_q <= ADM_IDLE;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (adm_take_line) begin
-      adm_job_q         <= ingr_disp_req_job;
-      adm_line_q        <= 1'b1;
-      adm_bad_q         <= desc_bad(ingr_disp_req_job);
-      adm_unsupported_q <= desc_unsupported(ingr_disp_req_job);
-    end else if (adm_take_ring) begin
-      adm_job_q         <= ring_desc_job[adm_ring];
-      adm_job_q.slot    <= rob_tail_slot[adm_ring];
-      adm_line_q        <= 1'b0;
-      adm_bad_q         <= desc_bad(ring_desc_job[adm_ring]);
-      adm_unsupported_q <= desc_unsupported(ring_desc_job[adm_ring]);
-    end
-    if (adm_state_q == ADM_LOOKUP_RSP) begin
-      adm_code_q   <= code_disp_params;
-      adm_status_q <= adm_lookup_status;
-    end
-    if (adm_state_q == ADM_PLACE && !adm_line_q && !adm_any_free) begin
-      adm_status_q <= ST_NO_CORE;
-    end
-  end
-
-  // Answer the ingress
-  always_comb begin
-    disp_ingr_rsp_valid  = 1'b0;
-    disp_ingr_rsp_status = ST_OK;
-    if (adm_line_q && adm_state_q == ADM_LOOKUP_RSP && adm_lookup_status != ST_OK) begin
-      disp_ingr_rsp_valid  = 1'b1;
-      disp_ingr_rsp_status = adm_lookup_status;
-    end else if (adm_line_q && adm_state_q == ADM_PLACE) begin
-      if (adm_place) begin
-        disp_ingr_rsp_valid = 1'b1;
-      end else if (adm_line_abort) begin
-        disp_ingr_rsp_valid  = 1'b1;
-        disp_ingr_rsp_status = ST_ABORTED;
-      end else if (adm_line_no_core) begin
-        disp_ingr_rsp_valid  = 1'b1;
-        disp_ingr_rsp_status = ST_NO_CORE;
-      end
-    end
-  end
-
-  assign disp_ingr_rsp_code   = adm_code_q;
-  assign disp_ingr_rsp_core   = CORE_W'(adm_buf >> 1);
-  assign disp_ingr_rsp_buffer = CHAN_SEL_W'(adm_buf[0]);
-
-  // Take the code snapshot with the buffer
-  assign disp_code_job_start = adm_place;
-  assign disp_code_job_id    = adm_code_q.code_id;
-  assign disp_code_job_gen   = adm_code_q.generation;
+  logic                  adm_place;
+  logic                  adm_place_line;
+  logic [    CORE_W-1:0] adm_place_core;
+  logic [CHAN_SEL_W-1:0] adm_place_buffer;
+  job_t                  adm_place_job;
+  code_params_t          adm_place_code;
+  logic                  adm_mem_valid;
+  logic                  adm_rec_valid;
+  logic                  rec_adm_ready;
+  logic [ROB_ADDR_W-1:0] adm_rec_index;
+  cpl_rec_t              adm_rec;
+  logic                  copy_pending;
 
   // Memory frames
+  logic                  mem_ready;
+  logic                  mem_load_valid;
+  logic                  mem_load_ready;
+  load_beat_t            mem_load_beat;
+  logic                  mem_done;
+  logic [    CORE_W-1:0] mem_done_core;
+  logic [CHAN_SEL_W-1:0] mem_done_buffer;
+  logic                  mem_done_error;
+
+  // Copies
+  logic                  copy_start;
+  logic                  copy_no_core;
+  logic [    CORE_W-1:0] copy_src_core;
+  logic [CHAN_SEL_W-1:0] copy_src_buffer;
+  logic [    CORE_W-1:0] copy_dst_core;
+  logic [CHAN_SEL_W-1:0] copy_dst_buffer;
+  logic                  copy_done;
+  logic [    CORE_W-1:0] copy_done_src_core;
+  logic [CHAN_SEL_W-1:0] copy_done_src_buffer;
+  logic [    CORE_W-1:0] copy_done_dst_core;
+  logic [CHAN_SEL_W-1:0] copy_done_dst_buffer;
+  logic                  copy_load_valid;
+  load_beat_t            copy_load_beat;
+
+  // Cores and unloads
+  logic [NUM_CORES-1:0]                 core_start;
+  logic [NUM_CORES-1:0][CHAN_SEL_W-1:0] core_start_buffer;
+  logic [NUM_CORES-1:0]                 core_end;
+  logic [NUM_CORES-1:0]                 core_end_unload;
+  logic [NUM_CORES-1:0]                 core_end_fault;
+  logic [NUM_CORES-1:0]                 core_end_code_ecc;
+  logic [NUM_CORES-1:0]                 core_end_abort;
+  logic [NUM_CORES-1:0]                 core_in_service_q;
+  logic                                 unld_take;
+  logic [    CORE_W-1:0]                unld_take_core;
+  logic [CHAN_SEL_W-1:0]                unld_take_buffer;
+  logic                                 unld_killed;
+  logic                                 unld_killed_fault;
+  logic [    CORE_W-1:0]                unld_killed_core;
+  logic [CHAN_SEL_W-1:0]                unld_killed_buffer;
+
+  // Summarize the table for admission and copies
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+    for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+      assign buf_free[c][s] = buf_state_q[c][s] == BUF_FREE;
+      assign buf_copy_wait[c][s] = buf_state_q[c][s] == BUF_COPY_WAIT &&
+          !ring_aborting[buf_job_q[c][s].ring];
+      assign buf_n_b[c][s] = buf_code_q[c][s].n_b;
+    end
+  end
+
+  assign copy_pending = buf_copy_wait != '0;
+  assign disp_ingr_in_service = core_in_service_q != '0;
+
+  crn_disp_admit #(
+      .NUM_CORES  (NUM_CORES),
+      .ARQ_PRESENT(ARQ_PRESENT)
+  ) u_admit (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ring_desc_valid     (ring_desc_valid),
+      .ring_desc_job       (ring_desc_job),
+      .disp_ring_pop       (disp_ring_pop),
+      .ring_type           (ring_type),
+      .ring_accepting      (ring_accepting),
+      .ring_aborting       (ring_aborting),
+      .rob_free            (rob_free),
+      .rob_tail_slot       (rob_tail_slot),
+      .disp_rob_alloc      (disp_rob_alloc),
+      .disp_code_lookup_id (disp_code_lookup_id),
+      .code_disp_valid     (code_disp_valid),
+      .code_disp_params    (code_disp_params),
+      .disp_code_job_start (disp_code_job_start),
+      .disp_code_job_id    (disp_code_job_id),
+      .disp_code_job_gen   (disp_code_job_gen),
+      .ingr_disp_req_valid (ingr_disp_req_valid),
+      .ingr_disp_req_job   (ingr_disp_req_job),
+      .disp_ingr_rsp_valid (disp_ingr_rsp_valid),
+      .disp_ingr_rsp_status(disp_ingr_rsp_status),
+      .disp_ingr_rsp_code  (disp_ingr_rsp_code),
+      .disp_ingr_rsp_core  (disp_ingr_rsp_core),
+      .disp_ingr_rsp_buffer(disp_ingr_rsp_buffer),
+      .buf_free            (buf_free),
+      .core_in_service     (core_in_service_q),
+      .copy_pending        (copy_pending),
+      .mem_ready           (mem_ready),
+      .adm_place           (adm_place),
+      .adm_place_line      (adm_place_line),
+      .adm_place_core      (adm_place_core),
+      .adm_place_buffer    (adm_place_buffer),
+      .adm_place_job       (adm_place_job),
+      .adm_place_code      (adm_place_code),
+      .adm_mem_valid       (adm_mem_valid),
+      .adm_rec_valid       (adm_rec_valid),
+      .rec_adm_ready       (rec_adm_ready),
+      .adm_rec_index       (adm_rec_index),
+      .adm_rec             (adm_rec)
+  );
+
   crn_mem_src u_mem_src (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .disp_mem_valid      (mem_enqueue),
+      .disp_mem_valid      (adm_mem_valid),
       .mem_disp_ready      (mem_ready),
-      .disp_mem_core       (CORE_W'(adm_buf >> 1)),
-      .disp_mem_buffer     (CHAN_SEL_W'(adm_buf[0])),
-      .disp_mem_addr       (adm_job_q.desc.addr_in[AXI_ADDR_W-1:0]),
-      .disp_mem_n_b        (adm_code_q.n_b),
-      .disp_mem_z          (adm_code_q.z),
+      .disp_mem_core       (adm_place_core),
+      .disp_mem_buffer     (adm_place_buffer),
+      .disp_mem_addr       (adm_place_job.desc.addr_in[AXI_ADDR_W-1:0]),
+      .disp_mem_n_b        (adm_place_code.n_b),
+      .disp_mem_z          (adm_place_code.z),
       .mem_dma_rd_req_valid(disp_dma_rd_req_valid),
       .dma_mem_rd_req_ready(dma_disp_rd_req_ready),
       .mem_dma_rd_req      (disp_dma_rd_req),
@@ -442,362 +261,188 @@ module crn_dispatch
       .mem_disp_done_error (mem_done_error)
   );
 
-  // Arbitrate the load bus per beat
-  always_comb begin
-    load_pick_line = 1'b0;
-    load_pick_mem  = 1'b0;
-    if (ingr_disp_load_valid && mem_load_valid) begin
-      load_pick_line = load_last_mem_q;
-      load_pick_mem  = !load_last_mem_q;
-    end else begin
-      load_pick_line = ingr_disp_load_valid;
-      load_pick_mem  = mem_load_valid;
-    end
-  end
+  crn_disp_copy #(
+      .NUM_CORES   (NUM_CORES),
+      .SPARE_BUFFER(SPARE_BUFFER)
+  ) u_copy (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .buf_copy_wait       (buf_copy_wait),
+      .buf_n_b             (buf_n_b),
+      .buf_free            (buf_free),
+      .core_in_service     (core_in_service_q),
+      .copy_start          (copy_start),
+      .copy_no_core        (copy_no_core),
+      .copy_src_core       (copy_src_core),
+      .copy_src_buffer     (copy_src_buffer),
+      .copy_dst_core       (copy_dst_core),
+      .copy_dst_buffer     (copy_dst_buffer),
+      .copy_done           (copy_done),
+      .copy_done_src_core  (copy_done_src_core),
+      .copy_done_src_buffer(copy_done_src_buffer),
+      .copy_done_dst_core  (copy_done_dst_core),
+      .copy_done_dst_buffer(copy_done_dst_buffer),
+      .copy_core_rd_valid  (copy_core_rd_valid),
+      .copy_core_rd_buffer (copy_core_rd_buffer),
+      .copy_core_rd_col    (copy_core_rd_col),
+      .core_copy_rd_word   (core_copy_rd_word),
+      .copy_load_valid     (copy_load_valid),
+      .copy_load_beat      (copy_load_beat)
+  );
 
-  assign disp_ingr_load_ready = load_pick_line;
-  assign mem_load_ready = load_pick_mem;
+  crn_load_bus #(
+      .NUM_CORES(NUM_CORES)
+  ) u_load_bus (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .ingr_load_valid(ingr_disp_load_valid),
+      .load_ingr_ready(disp_ingr_load_ready),
+      .ingr_load_beat (ingr_disp_load_beat),
+      .mem_load_valid (mem_load_valid),
+      .load_mem_ready (mem_load_ready),
+      .mem_load_beat  (mem_load_beat),
+      .copy_load_valid(copy_load_valid),
+      .copy_load_beat (copy_load_beat),
+      .load_core_valid(disp_core_load_valid),
+      .load_core_beat (disp_core_load_beat)
+  );
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      load_valid_q    <= 1'b0;
-      load_last_mem_q <= 1'b0;
-    end else begin
-      load_valid_q <= load_pick_line || load_pick_mem;
-      if (load_pick_line || load_pick_mem) load_last_mem_q <= load_pick_mem;
-    end
-  end
+  crn_disp_bufs #(
+      .NUM_CORES(NUM_CORES)
+  ) u_bufs (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ring_aborting         (ring_aborting),
+      .adm_place             (adm_place),
+      .adm_place_line        (adm_place_line),
+      .adm_place_core        (adm_place_core),
+      .adm_place_buffer      (adm_place_buffer),
+      .adm_place_job         (adm_place_job),
+      .adm_place_code        (adm_place_code),
+      .ingr_disp_loaded      (ingr_disp_loaded),
+      .ingr_disp_loaded_error(ingr_disp_loaded_error),
+      .mem_done              (mem_done),
+      .mem_done_core         (mem_done_core),
+      .mem_done_buffer       (mem_done_buffer),
+      .mem_done_error        (mem_done_error),
+      .copy_start            (copy_start),
+      .copy_no_core          (copy_no_core),
+      .copy_src_core         (copy_src_core),
+      .copy_src_buffer       (copy_src_buffer),
+      .copy_dst_core         (copy_dst_core),
+      .copy_dst_buffer       (copy_dst_buffer),
+      .copy_done             (copy_done),
+      .copy_done_src_core    (copy_done_src_core),
+      .copy_done_src_buffer  (copy_done_src_buffer),
+      .copy_done_dst_core    (copy_done_dst_core),
+      .copy_done_dst_buffer  (copy_done_dst_buffer),
+      .core_end              (core_end),
+      .core_end_unload       (core_end_unload),
+      .core_end_fault        (core_end_fault),
+      .core_end_code_ecc     (core_end_code_ecc),
+      .core_end_abort        (core_end_abort),
+      .core_start            (core_start),
+      .core_start_buffer     (core_start_buffer),
+      .core_in_service       (core_in_service_q),
+      .unld_take             (unld_take),
+      .unld_take_core        (unld_take_core),
+      .unld_take_buffer      (unld_take_buffer),
+      .unld_killed           (unld_killed),
+      .unld_killed_fault     (unld_killed_fault),
+      .unld_killed_core      (unld_killed_core),
+      .unld_killed_buffer    (unld_killed_buffer),
+      .rob_fill_done         (rob_fill_done),
+      .rob_fill_index        (rob_fill_index),
+      .rec_take              (rec_take),
+      .buf_state_q           (buf_state_q),
+      .buf_job_q             (buf_job_q),
+      .buf_code_q            (buf_code_q),
+      .buf_rob_index_q       (buf_rob_index_q),
+      .buf_retried_q         (buf_retried_q),
+      .buf_first_q           (buf_first_q),
+      .buf_rec_pending_q     (buf_rec_pending_q),
+      .buf_rec_status_q      (buf_rec_status_q),
+      .core_older_q          (core_older_q)
+  );
 
-  always_ff @(posedge clk) begin
-    if (load_pick_line) load_beat_q <= ingr_disp_load_beat;
-    else if (load_pick_mem) load_beat_q <= mem_load_beat;
-  end
+  crn_disp_cores #(
+      .NUM_CORES(NUM_CORES)
+  ) u_cores (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ring_aborting         (ring_aborting),
+      .buf_state_q           (buf_state_q),
+      .buf_job_q             (buf_job_q),
+      .buf_code_q            (buf_code_q),
+      .buf_rob_index_q       (buf_rob_index_q),
+      .buf_retried_q         (buf_retried_q),
+      .buf_first_q           (buf_first_q),
+      .core_older_q          (core_older_q),
+      .disp_core_start_valid (disp_core_start_valid),
+      .core_disp_start_ready (core_disp_start_ready),
+      .disp_core_job         (disp_core_job),
+      .core_disp_done_valid  (core_disp_done_valid),
+      .core_disp_result      (core_disp_result),
+      .core_disp_unld_done   (core_disp_unld_done),
+      .core_disp_unld_fault  (core_disp_unld_fault),
+      .core_disp_unld_mem    (core_disp_unld_mem),
+      .core_disp_unld_addr   (core_disp_unld_addr),
+      .disp_core_kill        (disp_core_kill),
+      .core_start            (core_start),
+      .core_start_buffer     (core_start_buffer),
+      .core_end              (core_end),
+      .core_end_unload       (core_end_unload),
+      .core_end_fault        (core_end_fault),
+      .core_end_code_ecc     (core_end_code_ecc),
+      .core_end_abort        (core_end_abort),
+      .core_in_service_q     (core_in_service_q),
+      .disp_unld_kill        (disp_unld_kill),
+      .unld_disp_killed      (unld_disp_killed),
+      .unld_killed           (unld_killed),
+      .unld_killed_fault     (unld_killed_fault),
+      .unld_killed_core      (unld_killed_core),
+      .unld_killed_buffer    (unld_killed_buffer),
+      .regs_disp_core_return (regs_disp_core_return),
+      .regs_disp_core_remove (regs_disp_core_remove),
+      .disp_regs_in_service  (disp_regs_in_service),
+      .disp_regs_busy        (disp_regs_busy),
+      .disp_regs_fault_counts(disp_regs_fault_counts),
+      .disp_regs_core_left   (disp_regs_core_left),
+      .regs_disp_fault_limit (regs_disp_fault_limit),
+      .regs_disp_watchdog    (regs_disp_watchdog),
+      .disp_log_valid        (disp_log_valid),
+      .disp_log_event        (disp_log_event),
+      .log_disp_ready        (log_disp_ready)
+  );
 
-  // Mark a frame loaded once its last beat has left the bus register
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mem_done_q    <= 1'b0;
-      line_loaded_q <= 1'b0;
-    end else begin
-      mem_done_q    <= mem_done;
-      line_loaded_q <= ingr_disp_loaded;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (mem_done) begin
-      mem_done_core_q   <= mem_done_core;
-      mem_done_buffer_q <= mem_done_buffer;
-      mem_done_error_q  <= mem_done_error;
-    end
-  end
-
-  for (genvar c = 0; c < NUM_CORES; c++) begin : g_load_valid
-    assign disp_core_load_valid[c] = load_valid_q && load_beat_q.core == CORE_W'(c);
-  end
-  assign disp_core_load_beat = load_beat_q;
-
-  // Start a loaded frame on an idle core, the older frame first
-  for (genvar c = 0; c < NUM_CORES; c++) begin : g_start
-    logic [1:0] startable;
-    for (genvar b = 0; b < CHAN_BUFS; b++) begin : g_startable
-      assign startable[b] = buf_state_q[2*c+b] == BUF_LOADED &&
-          !ring_aborting[buf_job_q[2*c+b].ring];
-    end
-    assign core_start_buf[c] = (startable == 2'b11) ? core_older_q[c] : startable[1];
-    assign core_start[c] = core_disp_start_ready[c] && startable != '0;
-    assign disp_core_start_valid[c] = core_start[c];
-
-    always_comb begin
-      disp_core_job[c]            = '0;
-      disp_core_job[c].rob_index  = buf_rob_index_q[2*c+core_start_buf[c]];
-      disp_core_job[c].buffer     = CHAN_SEL_W'(core_start_buf[c]);
-      disp_core_job[c].max_iter   = buf_job_q[2*c+core_start_buf[c]].desc.ctrl.max_iter;
-      disp_core_job[c].early_term = buf_job_q[2*c+core_start_buf[c]].desc.ctrl.early_term;
-      disp_core_job[c].code       = buf_code_q[2*c+core_start_buf[c]];
-    end
-
-    // Stop a decode on abort or watchdog expiry, unless it finishes now
-    assign core_kill_abort[c] = buf_state_q[2*c+core_running_buf_q[c]] == BUF_DECODING &&
-        ring_aborting[buf_job_q[2*c+core_running_buf_q[c]].ring] && !core_disp_done_valid[c];
-    assign core_kill_wdog[c] = core_wdog_expired[c] && !core_disp_done_valid[c] &&
-        !core_kill_abort[c];
-    assign disp_core_kill[c] = core_kill_abort[c] || core_kill_wdog[c];
-
-    crn_watchdog u_watchdog (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .disp_wdog_start  (core_start[c]),
-        .disp_wdog_stop   (core_disp_done_valid[c] || core_kill_abort[c]),
-        .regs_wdog_limit  (regs_disp_watchdog),
-        .wdog_disp_expired(core_wdog_expired[c])
-    );
-
-    // Count faults of the core itself
-    assign core_fault_event[c] = core_kill_wdog[c] ||
-        (core_disp_done_valid[c] && core_disp_result[c].fault && !core_disp_result[c].code_ecc) ||
-        (core_disp_unld_done[c] && core_disp_unld_fault[c]);
-    assign core_limit_hit[c] = core_fault_event[c] && regs_disp_fault_limit != '0 &&
-        core_faults_q[c] != 8'hFF && core_faults_q[c] + 1'b1 >= regs_disp_fault_limit;
-  end
-
-  // Buffer state machines
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int k = 0; k < BUFS; k++) buf_state_q[k] <= BUF_FREE;
-      buf_rec_pending_q <= '0;
-      core_older_q <= '0;
-      core_running_buf_q <= '0;
-    end else begin
-      for (int k = 0; k < BUFS; k++) begin
-        if (rec_load && rec_buf_pick[k]) buf_rec_pending_q[k] <= 1'b0;
-        case (buf_state_q[k])
-          BUF_LOADING: begin
-            if (buf_release[k]) begin
-              buf_state_q[k] <= BUF_FREE;
-            end else if (mem_done_q && mem_done_core_q == CORE_W'(k / 2) &&
-                mem_done_buffer_q == CHAN_SEL_W'(k % 2)) begin
-              if (mem_done_error_q) begin
-                buf_state_q[k]       <= BUF_RETAINED;
-                buf_rec_pending_q[k] <= 1'b1;
-                buf_rec_status_q[k]  <= ST_DMA_READ_ERROR;
-              end else begin
-                buf_state_q[k] <= BUF_LOADED;
-                core_older_q[k/2] <= (buf_state_q[k^1] == BUF_LOADED) ? 1'((k ^ 1) % 2) : 1'(k % 2);
-              end
-            end else if (line_loaded_q && line_buf_q == BUF_W'(k)) begin
-              buf_state_q[k] <= BUF_LOADED;
-              core_older_q[k/2] <= (buf_state_q[k^1] == BUF_LOADED) ? 1'((k ^ 1) % 2) : 1'(k % 2);
-            end
-          end
-          BUF_LOADED: begin
-            if (core_start[k/2] && core_start_buf[k/2] == 1'(k % 2)) begin
-              buf_state_q[k] <= BUF_DECODING;
-              core_running_buf_q[k/2] <= 1'(k % 2);
-            end else if (ring_aborting[buf_job_q[k].ring]) begin
-              buf_state_q[k]       <= BUF_RETAINED;
-              buf_rec_pending_q[k] <= 1'b1;
-              buf_rec_status_q[k]  <= ST_ABORTED;
-            end
-          end
-          BUF_DECODING: begin
-            if (core_disp_done_valid[k/2]) begin
-              if (core_disp_result[k/2].fault) begin
-                buf_state_q[k] <= BUF_RETAINED;
-                buf_rec_pending_q[k] <= 1'b1;
-                buf_rec_status_q[k]  <= core_disp_result[k/2].code_ecc ? ST_CODE_ECC_ERROR :
-                    ST_CORE_FAULT;
-              end else begin
-                buf_state_q[k] <= BUF_UNLOAD_WAIT;
-              end
-            end else if (disp_core_kill[k/2]) begin
-              buf_state_q[k]       <= BUF_RETAINED;
-              buf_rec_pending_q[k] <= 1'b1;
-              buf_rec_status_q[k]  <= core_kill_abort[k/2] ? ST_ABORTED : ST_CORE_FAULT;
-            end
-          end
-          BUF_UNLOAD_WAIT: begin
-            if (unld_valid_q && unld_disp_ready && unld_buf_q == BUF_W'(k)) begin
-              buf_state_q[k] <= BUF_UNLOADING;
-            end
-          end
-          BUF_UNLOADING, BUF_RETAINED: begin
-            if (buf_release[k]) buf_state_q[k] <= BUF_FREE;
-          end
-          default: begin
-            if (adm_place && adm_buf == BUF_W'(k)) buf_state_q[k] <= BUF_LOADING;
-          end
-        endcase
-      end
-    end
-  end
-
-  // Job held by each buffer
-  always_ff @(posedge clk) begin
-    if (adm_place) begin
-      buf_rob_index_q[adm_buf] <= {adm_job_q.ring, adm_job_q.slot};
-      buf_job_q[adm_buf]       <= adm_job_q;
-      buf_code_q[adm_buf]      <= adm_code_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (adm_place && adm_line_q) line_buf_q <= adm_buf;
-  end
-
-  // Write records of jobs that end here, admission first
-  always_comb begin
-    rec_buf_pick = '0;
-    for (int k = BUFS - 1; k >= 0; k--) begin
-      if (buf_rec_pending_q[k]) rec_buf_pick = BUFS'(1) << k;
-    end
-  end
-
-  assign adm_rec_offer = adm_state_q == ADM_RECORD;
-  assign rec_load = (!rec_valid_q || rob_disp_ready) && (adm_rec_offer || rec_buf_pick != '0);
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rec_valid_q <= 1'b0;
-    end else begin
-      if (rec_load) rec_valid_q <= 1'b1;
-      else if (rob_disp_ready) rec_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (rec_load) begin
-      if (adm_rec_offer) begin
-        rec_index_q <= {adm_job_q.ring, adm_job_q.slot};
-        rec_q       <= plain_record(adm_job_q, adm_status_q, '0, '0);
-      end else begin
-        for (int k = 0; k < BUFS; k++) begin
-          if (rec_buf_pick[k]) begin
-            rec_index_q <= buf_rob_index_q[k];
-            rec_q <= plain_record(
-                buf_job_q[k], buf_rec_status_q[k], buf_code_q[k].generation, CORE_W'(k / 2)
-            );
-          end
-        end
-      end
-    end
-  end
-
-  assign disp_rob_valid = rec_valid_q;
-  assign disp_rob_index = rec_index_q;
-  assign disp_rob_rec   = rec_q;
-
-  // Request unloads, one at a time in core rotation
-  for (genvar k = 0; k < BUFS; k++) begin : g_unld_wait
-    assign unld_wait[k] = buf_state_q[k] == BUF_UNLOAD_WAIT;
-  end
-
-  always_comb begin
-    logic [NUM_CORES-1:0] core_waiting;
-    logic [NUM_CORES-1:0] core_pick;
-    for (int c = 0; c < NUM_CORES; c++) core_waiting[c] = unld_wait[2*c] || unld_wait[2*c+1];
-    core_pick = pick_core(core_waiting, unld_rotate_q);
-    unld_pick = '0;
-    for (int c = 0; c < NUM_CORES; c++) begin
-      if (core_pick[c]) begin
-        if (unld_wait[2*c]) unld_pick[2*c] = 1'b1;
-        else unld_pick[2*c+1] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      unld_valid_q  <= 1'b0;
-      unld_rotate_q <= '1;
-    end else begin
-      if (!unld_valid_q && unld_pick != '0) begin
-        unld_valid_q <= 1'b1;
-      end else if (unld_valid_q && unld_disp_ready) begin
-        unld_valid_q <= 1'b0;
-        unld_rotate_q <= ~((NUM_CORES'(1) << unld_job_q.core) |
-                           ((NUM_CORES'(1) << unld_job_q.core) - 1'b1));
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!unld_valid_q) begin
-      for (int k = 0; k < BUFS; k++) begin
-        if (unld_pick[k]) begin
-          unld_buf_q           <= BUF_W'(k);
-          unld_job_q.core      <= CORE_W'(k / 2);
-          unld_job_q.rob_index <= buf_rob_index_q[k];
-          unld_job_q.retried   <= 1'b0;
-          unld_job_q.job       <= buf_job_q[k];
-          unld_job_q.code      <= buf_code_q[k];
-          unld_job_q.result    <= core_disp_result[k/2];
-        end
-      end
-    end
-  end
-
-  assign disp_unld_valid = unld_valid_q;
-  assign disp_unld_job   = unld_job_q;
-
-  // Service state and fault counts
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      core_in_service_q <= '1;
-      core_faults_q     <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CORES; c++) begin
-        if (core_fault_event[c] && core_faults_q[c] != 8'hFF) begin
-          core_faults_q[c] <= core_faults_q[c] + 1'b1;
-        end
-        if (regs_disp_core_remove[c] || core_limit_hit[c]) begin
-          core_in_service_q[c] <= 1'b0;
-        end else if (regs_disp_core_return[c]) begin
-          core_in_service_q[c] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    disp_regs_in_service   = '0;
-    disp_regs_busy         = '0;
-    disp_regs_fault_counts = '0;
-    for (int c = 0; c < NUM_CORES; c++) begin
-      disp_regs_in_service[c] = core_in_service_q[c];
-      disp_regs_busy[c] = !core_disp_start_ready[c];
-      disp_regs_fault_counts[8*c+:8] = core_faults_q[c];
-    end
-  end
-
-  assign disp_regs_core_left = (core_limit_hit & core_in_service_q) != '0;
-
-  // Log core faults, lower core first
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      log_pending_q <= '0;
-    end else begin
-      for (int c = 0; c < NUM_CORES; c++) begin
-        if (core_fault_event[c]) log_pending_q[c] <= 1'b1;
-        else if (log_pick[c] && log_disp_ready) log_pending_q[c] <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    for (int c = 0; c < NUM_CORES; c++) begin
-      if (core_fault_event[c]) begin
-        log_event_q[c].core       <= CORE_W'(c);
-        log_event_q[c].ring       <= buf_job_q[2*c+core_running_buf_q[c]].ring;
-        log_event_q[c].desc_index <= buf_job_q[2*c+core_running_buf_q[c]].desc_index;
-        if (core_kill_wdog[c]) begin
-          log_event_q[c].kind   <= FK_WATCHDOG;
-          log_event_q[c].source <= MEM_ACC;
-          log_event_q[c].addr   <= '0;
-        end else if (core_disp_done_valid[c]) begin
-          log_event_q[c].kind   <= FK_PARITY;
-          log_event_q[c].source <= core_disp_result[c].fault_mem;
-          log_event_q[c].addr   <= core_disp_result[c].fault_addr;
-        end else begin
-          log_event_q[c].kind   <= FK_PARITY;
-          log_event_q[c].source <= core_disp_unld_mem[c];
-          log_event_q[c].addr   <= core_disp_unld_addr[c];
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    log_pick = '0;
-    for (int c = NUM_CORES - 1; c >= 0; c--) begin
-      if (log_pending_q[c]) log_pick = NUM_CORES'(1) << c;
-    end
-    disp_log_event = '0;
-    for (int c = 0; c < NUM_CORES; c++) begin
-      if (log_pick[c]) disp_log_event = log_event_q[c];
-    end
-  end
-
-  assign disp_log_valid = log_pending_q != '0;
+  crn_disp_records #(
+      .NUM_CORES(NUM_CORES)
+  ) u_records (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .buf_state_q      (buf_state_q),
+      .buf_job_q        (buf_job_q),
+      .buf_code_q       (buf_code_q),
+      .buf_rob_index_q  (buf_rob_index_q),
+      .buf_retried_q    (buf_retried_q),
+      .buf_rec_pending_q(buf_rec_pending_q),
+      .buf_rec_status_q (buf_rec_status_q),
+      .rec_take         (rec_take),
+      .adm_rec_valid    (adm_rec_valid),
+      .rec_adm_ready    (rec_adm_ready),
+      .adm_rec_index    (adm_rec_index),
+      .adm_rec          (adm_rec),
+      .disp_rob_valid   (disp_rob_valid),
+      .rob_disp_ready   (rob_disp_ready),
+      .disp_rob_index   (disp_rob_index),
+      .disp_rob_rec     (disp_rob_rec),
+      .core_disp_result (core_disp_result),
+      .disp_unld_valid  (disp_unld_valid),
+      .unld_disp_ready  (unld_disp_ready),
+      .disp_unld_job    (disp_unld_job),
+      .unld_take        (unld_take),
+      .unld_take_core   (unld_take_core),
+      .unld_take_buffer (unld_take_buffer)
+  );
 
 endmodule

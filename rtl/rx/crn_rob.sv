@@ -412,6 +412,7 @@ module crn_rob
 
   always_ff @(posedge clk) begin
     if (read_valid_s1_q && !log_valid_q) begin
+      log_event_q.repeat_fault <= 1'b0;
       log_event_q.kind       <= (slice_uncorrectable != '0) ? FK_RAM_UNCORR : FK_RAM_CORRECTED;
       log_event_q.source     <= MEM_ROB;
       log_event_q.core       <= '0;

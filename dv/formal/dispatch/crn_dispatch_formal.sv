@@ -5,7 +5,7 @@ module crn_dispatch_formal
 #(
     parameter int NUM_CORES = 2,
     parameter int START_BOUND = 2,
-    localparam int BUFS = NUM_CORES * CHAN_BUFS
+    localparam int SLOTS = CHAN_BUFS + 1
 ) (
     input logic                                             clk,
     input logic                                             rst_n,
@@ -78,10 +78,13 @@ module crn_dispatch_formal
   logic                                  started = 1'b0;
   logic                                  line_req_q;
   logic                                  line_dest_valid_q;
-  logic         [       CORE_W-1:0]      line_core_q;
-  logic                                  line_buf_q;
   logic         [    NUM_CORES-1:0]      core_busy_q;
-  logic         [         BUFS-1:0]      loaded_q;
+  logic         [    NUM_CORES-1:0]      copy_core_rd_valid;
+  logic         [   CHAN_SEL_W-1:0]      copy_core_rd_buffer;
+  logic         [        COL_W-1:0]      copy_core_rd_col;
+  logic                                  disp_unld_kill;
+  logic         [    NUM_CORES-1:0]      copy_dst_open;
+  logic                                  copy_waiting;
   logic         [    NUM_CORES-1:0][7:0] wait_q;
   logic                                  ingr_disp_req_valid;
   logic                                  ingr_disp_loaded;
@@ -130,10 +133,7 @@ module crn_dispatch_formal
     if (!rst_n) begin
       line_req_q        <= 1'b0;
       line_dest_valid_q <= 1'b0;
-      line_core_q       <= '0;
-      line_buf_q        <= 1'b0;
       core_busy_q       <= '0;
-      loaded_q          <= '0;
     end else begin
       if (!line_req_q && !line_dest_valid_q && ingr_req_in) begin
         line_req_q <= 1'b1;
@@ -141,20 +141,12 @@ module crn_dispatch_formal
       end
       if (line_req_q && disp_ingr_rsp_valid) begin
         line_req_q <= 1'b0;
-        if (disp_ingr_rsp_status == ST_OK) begin
-          line_dest_valid_q <= 1'b1;
-          line_core_q       <= disp_ingr_rsp_core;
-          line_buf_q        <= disp_ingr_rsp_buffer[0];
-        end
+        if (disp_ingr_rsp_status == ST_OK) line_dest_valid_q <= 1'b1;
       end
-      if (ingr_disp_loaded) begin
-        line_dest_valid_q <= 1'b0;
-        loaded_q[{line_core_q, line_buf_q}] <= 1'b1;
-      end
+      if (ingr_disp_loaded) line_dest_valid_q <= 1'b0;
       for (int c = 0; c < NUM_CORES; c++) begin
         if (disp_core_start_valid[c] && core_disp_start_ready[c]) begin
           core_busy_q[c] <= 1'b1;
-          loaded_q[2*c+int'(disp_core_job[c].buffer[0])] <= 1'b0;
         end else if (core_disp_done_valid[c] || disp_core_kill[c]) begin
           core_busy_q[c] <= 1'b0;
         end
@@ -181,10 +173,20 @@ module crn_dispatch_formal
     end
   end
 
-  // Cycles an idle core waits while it holds a loaded frame
+  // Cycles an idle core in service waits while it holds a loaded frame
+  logic [NUM_CORES-1:0] table_loaded;
+
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_wait
+    always_comb begin
+      table_loaded[c] = 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (u_dispatch.buf_state_q[c][s] == crn_disp_pkg::BUF_LOADED) table_loaded[c] = 1'b1;
+      end
+    end
+
     always @(posedge clk) begin
-      if (!rst_n || loaded_q[2*c+:2] == '0 || !core_disp_start_ready[c] ||
+      if (!rst_n || !table_loaded[c] || !core_disp_start_ready[c] ||
+          !u_dispatch.core_in_service_q[c] ||
           disp_core_start_valid[c]) begin
         wait_q[c] <= '0;
       end else begin
@@ -226,6 +228,25 @@ module crn_dispatch_formal
     end
   end
 
+  // A job waiting for a copy leaves at once when the copy engine is free and
+  // another core in service has a free buffer, or when no other core is in service
+  always_comb begin
+    copy_waiting = 1'b0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (u_dispatch.buf_copy_wait[c][s]) copy_waiting = 1'b1;
+      end
+    end
+    for (int c = 0; c < NUM_CORES; c++) begin
+      copy_dst_open[c] = u_dispatch.core_in_service_q[c] &&
+          u_dispatch.u_copy.pick_core != CORE_W'(c) && u_dispatch.buf_free[c] != '0;
+    end
+    if (rst_n && copy_waiting && !u_dispatch.u_copy.busy_q) begin
+      assert (u_dispatch.copy_start || u_dispatch.copy_no_core || copy_dst_open == '0);
+      assert (u_dispatch.copy_no_core == (u_dispatch.u_copy.dst_cores == '0));
+    end
+  end
+
   crn_dispatch #(
       .NUM_CORES(NUM_CORES)
   ) u_dispatch (
@@ -260,12 +281,17 @@ module crn_dispatch_formal
       .disp_ingr_rsp_core    (disp_ingr_rsp_core),
       .disp_ingr_rsp_buffer  (disp_ingr_rsp_buffer),
       .ingr_disp_loaded      (ingr_disp_loaded),
+      .ingr_disp_loaded_error(1'b0),
       .disp_ingr_in_service  (disp_ingr_in_service),
       .ingr_disp_load_valid  (ingr_disp_load_valid),
       .disp_ingr_load_ready  (disp_ingr_load_ready),
       .ingr_disp_load_beat   (ingr_disp_load_beat),
       .disp_core_load_valid  (disp_core_load_valid),
       .disp_core_load_beat   (disp_core_load_beat),
+      .copy_core_rd_valid    (copy_core_rd_valid),
+      .copy_core_rd_buffer   (copy_core_rd_buffer),
+      .copy_core_rd_col      (copy_core_rd_col),
+      .core_copy_rd_word     ('0),
       .disp_dma_rd_req_valid (disp_dma_rd_req_valid),
       .dma_disp_rd_req_ready (dma_disp_rd_req_ready),
       .disp_dma_rd_req       (disp_dma_rd_req),
@@ -285,6 +311,8 @@ module crn_dispatch_formal
       .disp_unld_valid       (disp_unld_valid),
       .unld_disp_ready       (unld_disp_ready),
       .disp_unld_job         (disp_unld_job),
+      .disp_unld_kill        (disp_unld_kill),
+      .unld_disp_killed      (1'b0),
       .regs_disp_core_return (regs_disp_core_return),
       .regs_disp_core_remove (regs_disp_core_remove),
       .disp_regs_in_service  (disp_regs_in_service),

@@ -1,5 +1,6 @@
-# Dispatcher with two cores: an idle core holding a frame reported loaded starts one
-# within one cycle, checked on every trace of up to 16 cycles from reset
+# Dispatcher with two cores: an idle core holding a loaded frame starts one within one cycle,
+# and a job waiting for a copy starts it, or completes NO_CORE, in the cycle the copy engine
+# is free and a target exists. Bounded proof, every trace of up to 16 cycles from reset.
 [options]
 mode bmc
 depth 16
@@ -8,12 +9,19 @@ depth 16
 smtbmc yices
 
 [script]
-read_slang --top crn_dispatch_formal crn_pkg.sv crn_watchdog.sv crn_mem_src.sv crn_dispatch.sv crn_dispatch_formal.sv
+read_slang --top crn_dispatch_formal crn_pkg.sv crn_disp_pkg.sv crn_watchdog.sv crn_mem_src.sv crn_load_bus.sv crn_disp_admit.sv crn_disp_bufs.sv crn_disp_copy.sv crn_disp_cores.sv crn_disp_records.sv crn_dispatch.sv crn_dispatch_formal.sv
 prep -top crn_dispatch_formal
 
 [files]
 ../../../rtl/crn_pkg.sv
+../../../rtl/rx/crn_disp_pkg.sv
 ../../../rtl/rx/crn_watchdog.sv
 ../../../rtl/rx/crn_mem_src.sv
+../../../rtl/rx/crn_load_bus.sv
+../../../rtl/rx/crn_disp_admit.sv
+../../../rtl/rx/crn_disp_bufs.sv
+../../../rtl/rx/crn_disp_copy.sv
+../../../rtl/rx/crn_disp_cores.sv
+../../../rtl/rx/crn_disp_records.sv
 ../../../rtl/rx/crn_dispatch.sv
 crn_dispatch_formal.sv

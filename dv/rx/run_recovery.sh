@@ -1,0 +1,54 @@
+#!/usr/bin/env bash
+# Build and run the dispatcher fault recovery tests
+#
+# Usage: dv/rx/run_recovery.sh [BUILD] [SEED]
+#        RECOVERY_TESTS="dr3 abort" dv/rx/run_recovery.sh    run a subset
+set -u
+
+root=$(cd "$(dirname "$0")/../.." && pwd)
+mkdir -p "${1:-build/recovery}"
+build=$(cd "${1:-build/recovery}" && pwd)
+seed=${2:-1}
+time_limit=${CRN_RX_TIME_LIMIT:-300}
+tests=${RECOVERY_TESTS:-"fault_first repeat_fault all_faulted fault_limit fault_limit_loading dr3 watchdog abort abort_wait"}
+cd "$root"
+
+passed=0
+failed=0
+
+# Build once from the top-level file list without the top
+if [ ! -f rtl/crn_top.f ] || [ ! -f dv/macros/macros.f ]; then
+  echo "FAIL recovery: file list missing"
+  exit 1
+fi
+grep -v '^rtl/crn_top\.sv$' rtl/crn_top.f >"$build/rtl.f"
+echo "recovery: building tb_crn_recovery"
+if ! verilator --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" \
+    --x-assign unique --x-initial unique --timescale 1ns/1ps \
+    --top-module tb_crn_recovery --Mdir "$build/obj" \
+    rtl/lint/waivers.vlt dv/rx/waivers.vlt -f dv/macros/macros.f -f "$build/rtl.f" \
+    dv/chk/crn_dispatch_chk.sv dv/rx/tb_crn_recovery.sv >"$build/build.log" 2>&1; then
+  grep -E "%(Error|Warning)" "$build/build.log" | head -20
+  for test in $tests; do echo "FAIL recovery_$test: build, see $build/build.log"; done
+  exit 1
+fi
+
+# Run each test on its own, pass only on its PASS line
+for test in $tests; do
+  log=$build/$test.log
+  echo "recovery: running $test"
+  timeout "$time_limit" "$build/obj/Vtb_crn_recovery" +test="$test" +verilator+seed+"$seed" \
+    +verilator+rand+reset+2 >"$log" 2>&1
+  rc=$?
+  if [ $rc -eq 0 ] && grep -q "^PASS recovery_$test\$" "$log"; then
+    echo "PASS recovery_$test"
+    passed=$((passed + 1))
+  else
+    grep -E "expected|watchdog|holds|left in|completed .* times|out of step|without" "$log" | head -8 | sed 's/^/  /'
+    echo "FAIL recovery_$test (exit $rc, see $log)"
+    failed=$((failed + 1))
+  fi
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,730 @@
+// Dispatcher fault recovery testbench
+
+module tb_crn_recovery;
+  import crn_pkg::*;
+  import crn_disp_pkg::*;
+
+  localparam int NC = 4;
+  localparam int SLOTS = CHAN_BUFS + 1;
+  localparam int MAX_JOBS = 32;
+  localparam int UNLOAD_CYCLES = 20;
+  localparam int TEST_CYCLES = 40_000;
+  localparam logic [GEN_W-1:0] GEN = GEN_W'(1);
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Test knobs
+  string       test_name;
+  int          errors;
+  int          n_b;
+  int          dec_cycles      [MAX_JOBS];
+  int          faults_planned  [MAX_JOBS];
+  int          attempts        [MAX_JOBS];
+  logic [7:0]  fault_limit;
+  logic [23:0] watchdog;
+  logic [NUM_CORES_MAX-1:0] core_remove;
+  logic [NUM_CORES_MAX-1:0] core_return;
+  logic        abort;
+
+  // Scoreboard
+  int          done_count      [MAX_JOBS];
+  status_e     done_status     [MAX_JOBS];
+  logic        done_retried    [MAX_JOBS];
+  int          done_core       [MAX_JOBS];
+  int          first_core      [MAX_JOBS];
+  int          spare_beats;
+  int          log_events;
+  int          log_repeats;
+  int          copy_jobs;
+
+  // Cycle watchdog over each whole test
+  longint      cycle;
+  longint      test_start;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle - test_start > longint'(2 * TEST_CYCLES)) begin
+      $display("%s: cycle watchdog at cycle %0d", test_name, cycle);
+      $display("FAIL recovery_%s (cycle watchdog)", test_name);
+      $finish;
+    end
+  end
+
+  // Dispatcher ports
+  logic         [NUM_RINGS-1:0]                 ring_aborting;
+  logic         [NUM_RINGS-1:0]                 disp_ring_pop;
+  logic         [NUM_RINGS-1:0]                 disp_rob_alloc;
+  logic                                         disp_rob_valid;
+  logic                                         rob_disp_ready;
+  logic         [ROB_ADDR_W-1:0]                disp_rob_index;
+  cpl_rec_t                                     disp_rob_rec;
+  logic                                         rob_fill_done;
+  logic         [ROB_ADDR_W-1:0]                rob_fill_index;
+  logic         [ CODE_ID_W-1:0]                disp_code_lookup_id;
+  code_params_t                                 code_params;
+  logic                                         disp_code_job_start;
+  logic         [ CODE_ID_W-1:0]                disp_code_job_id;
+  logic         [     GEN_W-1:0]                disp_code_job_gen;
+  logic                                         ingr_disp_req_valid;
+  job_t                                         ingr_disp_req_job;
+  logic                                         disp_ingr_rsp_valid;
+  status_e                                      disp_ingr_rsp_status;
+  code_params_t                                 disp_ingr_rsp_code;
+  logic         [    CORE_W-1:0]                disp_ingr_rsp_core;
+  logic         [CHAN_SEL_W-1:0]                disp_ingr_rsp_buffer;
+  logic                                         ingr_disp_loaded;
+  logic                                         disp_ingr_in_service;
+  logic                                         ingr_disp_load_valid;
+  logic                                         disp_ingr_load_ready;
+  load_beat_t                                   ingr_disp_load_beat;
+  logic         [NC-1:0]                        disp_core_load_valid;
+  load_beat_t                                   disp_core_load_beat;
+  logic         [NC-1:0]                        copy_core_rd_valid;
+  logic         [CHAN_SEL_W-1:0]                copy_core_rd_buffer;
+  logic         [COL_W-1:0]                     copy_core_rd_col;
+  col_word_t    [NC-1:0]                        core_copy_rd_word;
+  logic                                         disp_dma_rd_req_valid;
+  dma_req_t                                     disp_dma_rd_req;
+  logic                                         disp_dma_rd_ready;
+  logic         [NC-1:0]                        disp_core_start_valid;
+  logic         [NC-1:0]                        core_disp_start_ready;
+  core_job_t    [NC-1:0]                        disp_core_job;
+  logic         [NC-1:0]                        core_disp_done_valid;
+  core_result_t [NC-1:0]                        core_disp_result;
+  logic         [NC-1:0]                        core_disp_unld_done;
+  logic         [NC-1:0]                        disp_core_kill;
+  logic                                         disp_unld_valid;
+  logic                                         unld_disp_ready;
+  unld_job_t                                    disp_unld_job;
+  logic                                         disp_unld_kill;
+  logic         [NUM_CORES_MAX-1:0]             disp_regs_in_service;
+  logic         [NUM_CORES_MAX-1:0]             disp_regs_busy;
+  logic         [             31:0]             disp_regs_fault_counts;
+  logic                                         disp_regs_core_left;
+  logic                                         disp_log_valid;
+  fault_event_t                                 disp_log_event;
+  logic                                         unused;
+
+  assign unused = ^{disp_ring_pop, disp_rob_alloc, disp_code_job_start, disp_code_job_id,
+                    disp_code_job_gen, disp_ingr_rsp_code, disp_dma_rd_req_valid,
+                    disp_dma_rd_req, disp_dma_rd_ready, disp_regs_busy, disp_regs_core_left,
+                    disp_unld_kill, disp_code_lookup_id, disp_log_event, disp_rob_rec.core};
+
+  assign ring_aborting = {{(NUM_RINGS - 1) {1'b0}}, abort};
+
+  always_comb begin
+    code_params            = '0;
+    code_params.generation = GEN;
+    code_params.z          = Z_W'(16);
+    code_params.n_b        = NB_W'(n_b);
+    code_params.m_b        = MB_W'(3);
+  end
+
+  crn_dispatch #(
+      .NUM_CORES(NC)
+  ) u_dispatch (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ring_desc_valid       ('0),
+      .ring_desc_job         ('0),
+      .disp_ring_pop         (disp_ring_pop),
+      .ring_type             ('0),
+      .ring_accepting        ('1),
+      .ring_aborting         (ring_aborting),
+      .rob_free              ('1),
+      .rob_tail_slot         ('0),
+      .disp_rob_alloc        (disp_rob_alloc),
+      .disp_rob_valid        (disp_rob_valid),
+      .rob_disp_ready        (rob_disp_ready),
+      .disp_rob_index        (disp_rob_index),
+      .disp_rob_rec          (disp_rob_rec),
+      .rob_fill_done         (rob_fill_done),
+      .rob_fill_index        (rob_fill_index),
+      .disp_code_lookup_id   (disp_code_lookup_id),
+      .code_disp_valid       (1'b1),
+      .code_disp_params      (code_params),
+      .disp_code_job_start   (disp_code_job_start),
+      .disp_code_job_id      (disp_code_job_id),
+      .disp_code_job_gen     (disp_code_job_gen),
+      .ingr_disp_req_valid   (ingr_disp_req_valid),
+      .ingr_disp_req_job     (ingr_disp_req_job),
+      .disp_ingr_rsp_valid   (disp_ingr_rsp_valid),
+      .disp_ingr_rsp_status  (disp_ingr_rsp_status),
+      .disp_ingr_rsp_code    (disp_ingr_rsp_code),
+      .disp_ingr_rsp_core    (disp_ingr_rsp_core),
+      .disp_ingr_rsp_buffer  (disp_ingr_rsp_buffer),
+      .ingr_disp_loaded      (ingr_disp_loaded),
+      .ingr_disp_loaded_error(1'b0),
+      .disp_ingr_in_service  (disp_ingr_in_service),
+      .ingr_disp_load_valid  (ingr_disp_load_valid),
+      .disp_ingr_load_ready  (disp_ingr_load_ready),
+      .ingr_disp_load_beat   (ingr_disp_load_beat),
+      .disp_core_load_valid  (disp_core_load_valid),
+      .disp_core_load_beat   (disp_core_load_beat),
+      .copy_core_rd_valid    (copy_core_rd_valid),
+      .copy_core_rd_buffer   (copy_core_rd_buffer),
+      .copy_core_rd_col      (copy_core_rd_col),
+      .core_copy_rd_word     (core_copy_rd_word),
+      .disp_dma_rd_req_valid (disp_dma_rd_req_valid),
+      .dma_disp_rd_req_ready (1'b0),
+      .disp_dma_rd_req       (disp_dma_rd_req),
+      .dma_disp_rd_valid     (1'b0),
+      .disp_dma_rd_ready     (disp_dma_rd_ready),
+      .dma_disp_rd_data      ('0),
+      .disp_core_start_valid (disp_core_start_valid),
+      .core_disp_start_ready (core_disp_start_ready),
+      .disp_core_job         (disp_core_job),
+      .core_disp_done_valid  (core_disp_done_valid),
+      .core_disp_result      (core_disp_result),
+      .core_disp_unld_done   (core_disp_unld_done),
+      .core_disp_unld_fault  ('0),
+      .core_disp_unld_mem    ('{default: MEM_ACC}),
+      .core_disp_unld_addr   ('0),
+      .disp_core_kill        (disp_core_kill),
+      .disp_unld_valid       (disp_unld_valid),
+      .unld_disp_ready       (unld_disp_ready),
+      .disp_unld_job         (disp_unld_job),
+      .disp_unld_kill        (disp_unld_kill),
+      .unld_disp_killed      (1'b0),
+      .regs_disp_core_return (core_return),
+      .regs_disp_core_remove (core_remove),
+      .disp_regs_in_service  (disp_regs_in_service),
+      .disp_regs_busy        (disp_regs_busy),
+      .disp_regs_fault_counts(disp_regs_fault_counts),
+      .disp_regs_core_left   (disp_regs_core_left),
+      .regs_disp_fault_limit (fault_limit),
+      .regs_disp_watchdog    (watchdog),
+      .disp_log_valid        (disp_log_valid),
+      .disp_log_event        (disp_log_event),
+      .log_disp_ready        (1'b1)
+  );
+
+  // Column word of job id and column, so a copy that moves the wrong data shows
+  function automatic logic [31:0] pattern(int id, int col);
+    return {8'hC0, 8'(id), 8'(col), 8'h5A};
+  endfunction
+
+  function automatic int job_of(logic [ROB_ADDR_W-1:0] index);
+    return int'(index[ROB_SLOT_W-1:0]);
+  endfunction
+
+  // Core models: channel store, copy reads, decode with planned faults
+  logic [31:0] chan         [NC][SLOTS][COL_MAX];
+  logic        busy_q       [NC];
+  logic        decoding_q   [NC];
+  int          left_q       [NC];
+  int          job_q        [NC];
+  logic        fault_q      [NC];
+  logic [NC-1:0]            copy_valid_q [2];
+  logic [NC-1:0][31:0]      copy_word_q  [2];
+
+  always_comb begin
+    for (int c = 0; c < NC; c++) begin
+      core_disp_start_ready[c] = !busy_q[c];
+      core_disp_done_valid[c] = decoding_q[c] && left_q[c] == 0;
+      core_disp_result[c] = '0;
+      core_disp_result[c].iterations = ITER_W'(5);
+      core_disp_result[c].converged = 1'b1;
+      core_disp_result[c].fault = fault_q[c];
+      core_disp_result[c].fault_mem = MEM_MSG;
+      core_copy_rd_word[c] = '0;
+      core_copy_rd_word[c].hard[31:0] = copy_word_q[1][c];
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NC; c++) begin
+      copy_valid_q[0][c] <= copy_core_rd_valid[c];
+      copy_word_q[0][c] <= chan[c][copy_core_rd_buffer][copy_core_rd_col];
+      if (disp_core_load_valid[c]) begin
+        chan[c][disp_core_load_beat.buffer][disp_core_load_beat.col] <=
+            disp_core_load_beat.word.hard[31:0];
+      end
+    end
+    copy_valid_q[1] <= copy_valid_q[0];
+    copy_word_q[1] <= copy_word_q[0];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int c = 0; c < NC; c++) begin
+        busy_q[c] <= 1'b0;
+        decoding_q[c] <= 1'b0;
+        left_q[c] <= 0;
+        fault_q[c] <= 1'b0;
+      end
+    end else begin
+      for (int c = 0; c < NC; c++) begin
+        if (disp_core_start_valid[c]) begin
+          int id;
+          id = job_of(disp_core_job[c].rob_index);
+          for (int col = 0; col < n_b; col++) begin
+            if (chan[c][disp_core_job[c].buffer][col] !== pattern(id, col)) begin
+              errors++;
+              $display("[%0t] core %0d buffer %0d column %0d holds %h, job %0d expects %h", $time,
+                       c, disp_core_job[c].buffer, col, chan[c][disp_core_job[c].buffer][col], id,
+                       pattern(id, col));
+              break;
+            end
+          end
+          attempts[id]++;
+          if (attempts[id] == 1) first_core[id] = c;
+          busy_q[c] <= 1'b1;
+          decoding_q[c] <= 1'b1;
+          job_q[c] <= id;
+          left_q[c] <= dec_cycles[id];
+          fault_q[c] <= attempts[id] <= faults_planned[id];
+        end else if (disp_core_kill[c]) begin
+          busy_q[c] <= 1'b0;
+          decoding_q[c] <= 1'b0;
+        end else if (core_disp_done_valid[c]) begin
+          decoding_q[c] <= 1'b0;
+          if (fault_q[c]) busy_q[c] <= 1'b0;
+        end else if (decoding_q[c] && left_q[c] > 0) begin
+          left_q[c] <= left_q[c] - 1;
+        end
+        if (core_disp_unld_done[c]) busy_q[c] <= 1'b0;
+      end
+    end
+  end
+
+  // Copy words arrive two cycles after the read
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dispatch.u_copy.word_valid_q && !copy_valid_q[1][u_dispatch.u_copy.src_core_q]) begin
+        errors++;
+        $display("[%0t] copy word without its read", $time);
+      end
+      if (disp_core_load_valid != '0 && disp_core_load_beat.buffer == CHAN_SPARE) spare_beats++;
+      if (u_dispatch.copy_start) copy_jobs++;
+      if (disp_log_valid) begin
+        log_events++;
+        if (disp_log_event.repeat_fault) log_repeats++;
+      end
+    end
+  end
+
+  // Unload model, one job at a time, record then release
+  logic      unld_busy_q;
+  unld_job_t unld_job_q;
+  int        unld_left_q;
+  logic      unld_rec_valid;
+
+  assign unld_disp_ready = !unld_busy_q;
+  assign unld_rec_valid = unld_busy_q && unld_left_q == 0;
+  assign rob_disp_ready = !unld_rec_valid;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unld_busy_q <= 1'b0;
+      unld_left_q <= 0;
+      core_disp_unld_done <= '0;
+    end else begin
+      core_disp_unld_done <= '0;
+      if (disp_unld_valid && unld_disp_ready) begin
+        unld_busy_q <= 1'b1;
+        unld_job_q  <= disp_unld_job;
+        unld_left_q <= UNLOAD_CYCLES;
+      end else if (unld_busy_q && unld_left_q > 0) begin
+        unld_left_q <= unld_left_q - 1;
+      end else if (unld_rec_valid) begin
+        unld_busy_q <= 1'b0;
+        core_disp_unld_done[unld_job_q.core] <= 1'b1;
+      end
+    end
+  end
+
+  // Reorder buffer model, one record a cycle, the unload first
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rob_fill_done <= 1'b0;
+    end else begin
+      rob_fill_done <= 1'b0;
+      if (unld_rec_valid) begin
+        complete(job_of(unld_job_q.rob_index), ST_OK, unld_job_q.retried, int'(unld_job_q.core));
+        rob_fill_done  <= 1'b1;
+        rob_fill_index <= unld_job_q.rob_index;
+      end else if (disp_rob_valid) begin
+        complete(job_of(disp_rob_index), disp_rob_rec.status, disp_rob_rec.retried, -1);
+        rob_fill_done  <= 1'b1;
+        rob_fill_index <= disp_rob_index;
+      end
+    end
+  end
+
+  function automatic void complete(int id, status_e status, logic retried, int core);
+    done_count[id]++;
+    done_status[id] = status;
+    done_retried[id] = retried;
+    done_core[id] = core;
+    $display("[%0t] %s: job %0d completes %s%s", $time, test_name, id, status.name(),
+             retried ? " retried" : "");
+    if (done_count[id] > 1) begin
+      errors++;
+      $display("job %0d completed %0d times", id, done_count[id]);
+    end
+  endfunction
+
+  // Ingress model: ask for a buffer, then load the frame
+  task automatic send_line(int id, int gap);
+    job_t                  job;
+    status_e               status;
+    logic [    CORE_W-1:0] core;
+    logic [CHAN_SEL_W-1:0] buffer;
+    job = '0;
+    job.kind = JOB_LINE;
+    job.slot = ROB_SLOT_W'(id);
+    job.desc_index = RING_IDX_W'(id);
+    job.desc.tag = 32'(id);
+    job.desc.ctrl.max_iter = ITER_W'(10);
+    job.desc.addr_out = 64'h1000;
+
+    // Inputs change at the falling edge and outputs are sampled there
+    @(negedge clk);
+    ingr_disp_req_job   = job;
+    ingr_disp_req_valid = 1'b1;
+    @(negedge clk);
+    while (!disp_ingr_rsp_valid) @(negedge clk);
+    status = disp_ingr_rsp_status;
+    core   = disp_ingr_rsp_core;
+    buffer = disp_ingr_rsp_buffer;
+    @(negedge clk);
+    ingr_disp_req_valid = 1'b0;
+    if (status != ST_OK) begin
+      complete(id, status, 1'b0, -1);
+      return;
+    end
+
+    // Load the columns in order
+    for (int col = 0; col < n_b; col++) begin
+      ingr_disp_load_beat = '0;
+      ingr_disp_load_beat.core = core;
+      ingr_disp_load_beat.buffer = buffer;
+      ingr_disp_load_beat.col = COL_W'(col);
+      ingr_disp_load_beat.last = col == n_b - 1;
+      ingr_disp_load_beat.word.hard[31:0] = pattern(id, col);
+      ingr_disp_load_valid = 1'b1;
+      while (!disp_ingr_load_ready) @(negedge clk);
+      @(negedge clk);
+      ingr_disp_load_valid = 1'b0;
+      repeat (gap) @(negedge clk);
+    end
+    ingr_disp_loaded = 1'b1;
+    @(negedge clk);
+    ingr_disp_loaded = 1'b0;
+  endtask
+
+  task automatic pulse_remove(logic [NUM_CORES_MAX-1:0] cores);
+    @(negedge clk);
+    core_remove = cores;
+    @(negedge clk);
+    core_remove = '0;
+  endtask
+
+  task automatic pulse_return(logic [NUM_CORES_MAX-1:0] cores);
+    @(negedge clk);
+    core_return = cores;
+    @(negedge clk);
+    core_return = '0;
+  endtask
+
+  // Start each test from reset with default knobs
+  task automatic reset_all();
+    test_start = cycle;
+    $display("[%0t] %s: start", $time, test_name);
+    rst_n <= 1'b0;
+    n_b = 8;
+    fault_limit <= 8'd0;
+    watchdog <= '0;
+    core_remove <= '0;
+    core_return <= '0;
+    abort = 1'b0;
+    ingr_disp_req_valid = 1'b0;
+    ingr_disp_load_valid = 1'b0;
+    ingr_disp_loaded = 1'b0;
+    spare_beats = 0;
+    log_events = 0;
+    log_repeats = 0;
+    copy_jobs = 0;
+    for (int i = 0; i < MAX_JOBS; i++) begin
+      dec_cycles[i] = 100;
+      faults_planned[i] = 0;
+      attempts[i] = 0;
+      done_count[i] = 0;
+      first_core[i] = -1;
+      done_core[i] = -1;
+    end
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+  endtask
+
+  // Wait for jobs to complete under the cycle watchdog
+  task automatic wait_jobs(int count);
+    int cycles;
+    int done;
+    cycles = 0;
+    do begin
+      @(posedge clk);
+      cycles++;
+      done = 0;
+      for (int i = 0; i < count; i++) if (done_count[i] != 0) done++;
+    end while (done < count && cycles < TEST_CYCLES);
+    if (done < count) begin
+      errors++;
+      $display("%s: cycle watchdog, %0d of %0d jobs completed", test_name, done, count);
+    end
+    repeat (20) @(posedge clk);
+    for (int c = 0; c < NC; c++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (u_dispatch.buf_state_q[c][s] != BUF_FREE) begin
+          errors++;
+          $display("%s: core %0d buffer %0d left in state %s", test_name, c, s,
+                   u_dispatch.buf_state_q[c][s].name());
+        end
+      end
+    end
+  endtask
+
+  task automatic expect_job(int id, status_e status, logic retried);
+    if (done_count[id] != 1 || done_status[id] != status || done_retried[id] !== retried) begin
+      errors++;
+      $display("%s: job %0d completed %0d times with %s retried %0d, expected %s retried %0d",
+               test_name, id, done_count[id], done_status[id].name(), done_retried[id],
+               status.name(), retried);
+    end
+  endtask
+
+  function automatic int cores_in_service();
+    int count;
+    count = 0;
+    for (int c = 0; c < NC; c++) if (disp_regs_in_service[c]) count++;
+    return count;
+  endfunction
+
+  // A fault on the first decode is re-decoded on another core
+  task automatic test_fault_first();
+    reset_all();
+    faults_planned[0] = 1;
+    send_line(0, 0);
+    wait_jobs(1);
+    expect_job(0, ST_OK, 1'b1);
+    if (done_core[0] == first_core[0]) begin
+      errors++;
+      $display("%s: re-decode ran on the faulted core %0d", test_name, first_core[0]);
+    end
+    if (disp_regs_fault_counts[8*first_core[0]+:8] != 8'd1) begin
+      errors++;
+      $display("%s: fault counts %h", test_name, disp_regs_fault_counts);
+    end
+  endtask
+
+  // A second fault completes the job with REPEAT_FAULT
+  task automatic test_repeat_fault();
+    reset_all();
+    faults_planned[0] = 2;
+    faults_planned[1] = 1;
+    send_line(0, 0);
+    send_line(1, 0);
+    wait_jobs(2);
+    expect_job(0, ST_REPEAT_FAULT, 1'b0);
+    expect_job(1, ST_OK, 1'b1);
+    if (log_events != 3 || log_repeats != 1) begin
+      errors++;
+      $display("%s: %0d fault events logged, %0d repeats, expected 3 and 1", test_name,
+               log_events, log_repeats);
+    end
+  endtask
+
+  // Every buffer holds a job that faults, the spare buffers take the copies
+  task automatic test_all_faulted();
+    reset_all();
+    for (int i = 0; i < 2 * NC; i++) begin
+      faults_planned[i] = 1;
+      dec_cycles[i] = 150 - 10 * (i % NC);
+    end
+    for (int i = 0; i < 2 * NC; i++) send_line(i, 0);
+    wait_jobs(2 * NC);
+    for (int i = 0; i < 2 * NC; i++) expect_job(i, ST_OK, 1'b1);
+    if (spare_beats == 0) begin
+      errors++;
+      $display("%s: no copy used a spare buffer", test_name);
+    end
+  endtask
+
+  // At the fault limit the loaded job of the other buffer moves to another core
+  task automatic test_fault_limit(int gap);
+    int victim;
+    reset_all();
+    fault_limit <= 8'd1;
+    faults_planned[0] = 1;
+    dec_cycles[0] = 300;
+    for (int i = 0; i < NC; i++) send_line(i, 0);
+    send_line(NC, gap);
+    wait_jobs(NC + 1);
+    victim = first_core[0];
+    expect_job(0, ST_OK, 1'b1);
+    for (int i = 1; i <= NC; i++) expect_job(i, ST_OK, 1'b0);
+    if (cores_in_service() != NC - 1 || disp_regs_in_service[victim]) begin
+      errors++;
+      $display("%s: in service %b after core %0d reached its limit", test_name,
+               disp_regs_in_service, victim);
+    end
+    for (int i = 0; i <= NC; i++) begin
+      if (done_core[i] == victim && i != 0 && first_core[i] != victim) begin
+        errors++;
+        $display("%s: job %0d completed on the removed core", test_name, i);
+      end
+    end
+    if (first_core[NC] == victim) begin
+      errors++;
+      $display("%s: job %0d started on the removed core", test_name, NC);
+    end
+  endtask
+
+  // Three cores out, the last reaches its limit with a loaded job and a waiting frame
+  task automatic test_dr3();
+    reset_all();
+    fault_limit <= 8'd1;
+    pulse_remove(4'b1110);
+    faults_planned[0] = 1;
+    dec_cycles[0] = 400;
+    send_line(0, 0);
+    send_line(1, 0);
+    send_line(2, 0);
+    wait_jobs(3);
+    expect_job(0, ST_NO_CORE, 1'b0);
+    expect_job(1, ST_NO_CORE, 1'b0);
+    expect_job(2, ST_NO_CORE, 1'b0);
+    if (cores_in_service() != 0 || disp_ingr_in_service) begin
+      errors++;
+      $display("%s: in service %b", test_name, disp_regs_in_service);
+    end
+    pulse_return(4'b1111);
+    send_line(3, 0);
+    wait_jobs(4);
+    expect_job(3, ST_OK, 1'b0);
+  endtask
+
+  // A watchdog shorter than every decode ends in REPEAT_FAULT, never a hang
+  task automatic test_watchdog();
+    reset_all();
+    watchdog <= 24'd50;
+    for (int i = 0; i < 6; i++) send_line(i, 0);
+    wait_jobs(6);
+    for (int i = 0; i < 6; i++) expect_job(i, ST_REPEAT_FAULT, 1'b0);
+    watchdog <= '0;
+    send_line(6, 0);
+    wait_jobs(7);
+    expect_job(6, ST_OK, 1'b0);
+  endtask
+
+  // Abort while one job is copied, one waits for the copy engine, one is in its retry
+  task automatic test_abort();
+    reset_all();
+    n_b = 100;
+    faults_planned[0] = 1;
+    faults_planned[1] = 1;
+    faults_planned[2] = 1;
+    dec_cycles[0] = 400;
+    dec_cycles[1] = 292;
+    dec_cycles[2] = 20;
+    send_line(0, 0);
+    send_line(1, 0);
+    while (!u_dispatch.copy_start) @(negedge clk);
+    repeat (20) @(negedge clk);
+    if (u_dispatch.u_copy.busy_q !== 1'b1 || !u_dispatch.copy_pending) begin
+      errors++;
+      $display("%s: expected one copy running and one waiting", test_name);
+    end
+    abort = 1'b1;
+    wait_jobs(2);
+    expect_job(0, ST_ABORTED, 1'b0);
+    expect_job(1, ST_ABORTED, 1'b0);
+    abort = 1'b0;
+
+    // Abort the retry itself
+    send_line(2, 0);
+    while (attempts[2] < 2) @(negedge clk);
+    repeat (5) @(negedge clk);
+    abort = 1'b1;
+    wait_jobs(3);
+    expect_job(2, ST_ABORTED, 1'b0);
+    abort = 1'b0;
+    send_line(3, 0);
+    wait_jobs(4);
+    expect_job(3, ST_OK, 1'b0);
+  endtask
+
+  // Abort while a line frame waits for a buffer behind eight decoding jobs
+  task automatic test_abort_wait();
+    reset_all();
+    for (int i = 0; i < 2 * NC; i++) dec_cycles[i] = 2000;
+    for (int i = 0; i < 2 * NC; i++) send_line(i, 0);
+    fork
+      send_line(2 * NC, 0);
+    join_none
+    repeat (50) @(negedge clk);
+    if (done_count[2*NC] != 0 || !ingr_disp_req_valid) begin
+      errors++;
+      $display("%s: the ninth frame did not wait for a buffer", test_name);
+    end
+    abort = 1'b1;
+    wait_jobs(2 * NC + 1);
+    for (int i = 0; i <= 2 * NC; i++) expect_job(i, ST_ABORTED, 1'b0);
+    abort = 1'b0;
+  endtask
+
+  initial begin
+    string only;
+    errors = 0;
+    cycle = 0;
+    test_start = 0;
+    rst_n = 1'b0;
+    if (!$value$plusargs("test=%s", only)) only = "all";
+    if (only == "all" || only == "fault_first") begin
+      test_name = "fault_first";
+      test_fault_first();
+    end
+    if (only == "all" || only == "repeat_fault") begin
+      test_name = "repeat_fault";
+      test_repeat_fault();
+    end
+    if (only == "all" || only == "all_faulted") begin
+      test_name = "all_faulted";
+      test_all_faulted();
+    end
+    if (only == "all" || only == "fault_limit") begin
+      test_name = "fault_limit";
+      test_fault_limit(0);
+    end
+    if (only == "all" || only == "fault_limit_loading") begin
+      test_name = "fault_limit_loading";
+      test_fault_limit(60);
+    end
+    if (only == "all" || only == "dr3") begin
+      test_name = "dr3";
+      test_dr3();
+    end
+    if (only == "all" || only == "watchdog") begin
+      test_name = "watchdog";
+      test_watchdog();
+    end
+    if (only == "all" || only == "abort") begin
+      test_name = "abort";
+      test_abort();
+    end
+    if (only == "all" || only == "abort_wait") begin
+      test_name = "abort_wait";
+      test_abort_wait();
+    end
+    if (errors == 0) $display("PASS recovery_%s", only);
+    else $display("FAIL recovery_%s (%0d errors)", only, errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,301 @@
+// Core starts, faults and service state
+
+module crn_disp_cores
+  import crn_pkg::*;
+  import crn_disp_pkg::*;
+#(
+    parameter  int NUM_CORES = 4,
+    localparam int SLOTS     = CHAN_BUFS + 1
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [NUM_RINGS-1:0] ring_aborting,
+
+    // Buffer table
+    input buf_state_e   [NUM_CORES-1:0][SLOTS-1:0]                 buf_state_q,
+    input job_t         [NUM_CORES-1:0][SLOTS-1:0]                 buf_job_q,
+    input code_params_t [NUM_CORES-1:0][SLOTS-1:0]                 buf_code_q,
+    input logic         [NUM_CORES-1:0][SLOTS-1:0][ROB_ADDR_W-1:0] buf_rob_index_q,
+    input logic         [NUM_CORES-1:0][SLOTS-1:0]                 buf_retried_q,
+    input logic         [NUM_CORES-1:0][SLOTS-1:0]                 buf_first_q,
+    input logic         [NUM_CORES-1:0]                            core_older_q,
+
+    // Cores
+    output logic         [NUM_CORES-1:0]       disp_core_start_valid,
+    input  logic         [NUM_CORES-1:0]       core_disp_start_ready,
+    output core_job_t    [NUM_CORES-1:0]       disp_core_job,
+    input  logic         [NUM_CORES-1:0]       core_disp_done_valid,
+    input  core_result_t [NUM_CORES-1:0]       core_disp_result,
+    input  logic         [NUM_CORES-1:0]       core_disp_unld_done,
+    input  logic         [NUM_CORES-1:0]       core_disp_unld_fault,
+    input  mem_id_e      [NUM_CORES-1:0]       core_disp_unld_mem,
+    input  logic         [NUM_CORES-1:0][15:0] core_disp_unld_addr,
+    output logic         [NUM_CORES-1:0]       disp_core_kill,
+
+    // Decode ends for the buffer table
+    output logic [NUM_CORES-1:0]                 core_start,
+    output logic [NUM_CORES-1:0][CHAN_SEL_W-1:0] core_start_buffer,
+    output logic [NUM_CORES-1:0]                 core_end,
+    output logic [NUM_CORES-1:0]                 core_end_unload,
+    output logic [NUM_CORES-1:0]                 core_end_fault,
+    output logic [NUM_CORES-1:0]                 core_end_code_ecc,
+    output logic [NUM_CORES-1:0]                 core_end_abort,
+    output logic [NUM_CORES-1:0]                 core_in_service_q,
+
+    // Unload kill
+    output logic                  disp_unld_kill,
+    input  logic                  unld_disp_killed,
+    output logic                  unld_killed,
+    output logic                  unld_killed_fault,
+    output logic [    CORE_W-1:0] unld_killed_core,
+    output logic [CHAN_SEL_W-1:0] unld_killed_buffer,
+
+    // Register side
+    input  logic [NUM_CORES_MAX-1:0] regs_disp_core_return,
+    input  logic [NUM_CORES_MAX-1:0] regs_disp_core_remove,
+    output logic [NUM_CORES_MAX-1:0] disp_regs_in_service,
+    output logic [NUM_CORES_MAX-1:0] disp_regs_busy,
+    output logic [             31:0] disp_regs_fault_counts,
+    output logic                     disp_regs_core_left,
+    input  logic [              7:0] regs_disp_fault_limit,
+    input  logic [             23:0] regs_disp_watchdog,
+
+    // Fault log
+    output logic         disp_log_valid,
+    output fault_event_t disp_log_event,
+    input  logic         log_disp_ready
+);
+
+  logic         [NUM_CORES-1:0][7:0] core_faults_q;
+  logic         [NUM_CORES-1:0]      core_kill_abort;
+  logic         [NUM_CORES-1:0]      core_kill_wdog;
+  logic         [NUM_CORES-1:0]      core_wdog_expired;
+  logic         [NUM_CORES-1:0]      core_fault_event;
+  logic         [NUM_CORES-1:0]      core_unld_fault;
+  logic         [NUM_CORES-1:0]      core_limit_hit;
+  logic         [NUM_CORES-1:0]      log_pending_q;
+  fault_event_t [NUM_CORES-1:0]      log_event_q;
+  logic         [NUM_CORES-1:0]      log_pick;
+  logic [NUM_CORES-1:0][CHAN_SEL_W-1:0] core_running_buf_q;
+
+  // Unload kill in flight
+  logic                  kill_busy_q;
+  logic                  kill_fault_q;
+  logic [    CORE_W-1:0] kill_core_q;
+  logic [CHAN_SEL_W-1:0] kill_buffer_q;
+  logic                  kill_request;
+  logic                  kill_fault;
+  logic [    CORE_W-1:0] kill_core;
+  logic [CHAN_SEL_W-1:0] kill_buffer;
+  logic                  kill_unloading;
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
+    logic [SLOTS-1:0] startable;
+    logic [SLOTS-1:0] first;
+    logic [CHAN_SEL_W-1:0] run;
+
+    // Start a loaded frame on an idle core, copies first, then the older frame
+    for (genvar s = 0; s < SLOTS; s++) begin : g_startable
+      assign startable[s] = buf_state_q[c][s] == BUF_LOADED && core_in_service_q[c] &&
+          !ring_aborting[buf_job_q[c][s].ring];
+      assign first[s] = startable[s] && buf_first_q[c][s];
+    end
+
+    always_comb begin
+      if (first[CHAN_SPARE]) core_start_buffer[c] = CHAN_SPARE;
+      else if (first[0]) core_start_buffer[c] = CHAN_SEL_W'(0);
+      else if (first[1]) core_start_buffer[c] = CHAN_SEL_W'(1);
+      else if (startable[1:0] == 2'b11) core_start_buffer[c] = CHAN_SEL_W'(core_older_q[c]);
+      else if (startable[0]) core_start_buffer[c] = CHAN_SEL_W'(0);
+      else core_start_buffer[c] = CHAN_SEL_W'(1);
+    end
+
+    assign core_start[c] = core_disp_start_ready[c] && startable != '0;
+    assign disp_core_start_valid[c] = core_start[c];
+
+    always_comb begin
+      disp_core_job[c]            = '0;
+      disp_core_job[c].rob_index  = buf_rob_index_q[c][core_start_buffer[c]];
+      disp_core_job[c].buffer     = core_start_buffer[c];
+      disp_core_job[c].max_iter   = buf_job_q[c][core_start_buffer[c]].desc.ctrl.max_iter;
+      disp_core_job[c].early_term = buf_job_q[c][core_start_buffer[c]].desc.ctrl.early_term;
+      disp_core_job[c].code       = buf_code_q[c][core_start_buffer[c]];
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) core_running_buf_q[c] <= '0;
+      else if (core_start[c]) core_running_buf_q[c] <= core_start_buffer[c];
+    end
+
+    // Stop a decode on abort or watchdog expiry, unless it finishes now
+    assign run = core_running_buf_q[c];
+    assign core_kill_abort[c] = buf_state_q[c][run] == BUF_DECODING &&
+        ring_aborting[buf_job_q[c][run].ring] && !core_disp_done_valid[c];
+    assign core_kill_wdog[c] = core_wdog_expired[c] && !core_disp_done_valid[c] &&
+        !core_kill_abort[c];
+    assign disp_core_kill[c] = core_kill_abort[c] || core_kill_wdog[c];
+
+    crn_watchdog u_watchdog (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .disp_wdog_start  (core_start[c]),
+        .disp_wdog_stop   (core_disp_done_valid[c] || core_kill_abort[c]),
+        .regs_wdog_limit  (regs_disp_watchdog),
+        .wdog_disp_expired(core_wdog_expired[c])
+    );
+
+    // Report how the decode ended
+    assign core_end[c] = core_disp_done_valid[c] || disp_core_kill[c];
+    assign core_end_abort[c] = core_kill_abort[c];
+    assign core_end_fault[c] = core_kill_wdog[c] ||
+        (core_disp_done_valid[c] && core_disp_result[c].fault);
+    assign core_end_code_ecc[c] = core_disp_done_valid[c] && core_disp_result[c].fault &&
+        core_disp_result[c].code_ecc;
+    assign core_end_unload[c] = core_disp_done_valid[c] && !core_disp_result[c].fault;
+
+    // Count faults of the core itself
+    assign core_unld_fault[c] = core_disp_unld_done[c] && core_disp_unld_fault[c];
+    assign core_fault_event[c] = core_kill_wdog[c] ||
+        (core_disp_done_valid[c] && core_disp_result[c].fault && !core_disp_result[c].code_ecc) ||
+        core_unld_fault[c];
+    assign core_limit_hit[c] = core_fault_event[c] && regs_disp_fault_limit != '0 &&
+        core_faults_q[c] != 8'hFF && core_faults_q[c] + 1'b1 >= regs_disp_fault_limit;
+  end
+
+  // Service state and fault counts
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      core_in_service_q <= '1;
+      core_faults_q     <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (core_fault_event[c] && core_faults_q[c] != 8'hFF) begin
+          core_faults_q[c] <= core_faults_q[c] + 1'b1;
+        end
+        if (regs_disp_core_remove[c] || core_limit_hit[c]) begin
+          core_in_service_q[c] <= 1'b0;
+        end else if (regs_disp_core_return[c]) begin
+          core_in_service_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    disp_regs_in_service   = '0;
+    disp_regs_busy         = '0;
+    disp_regs_fault_counts = '0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      disp_regs_in_service[c] = core_in_service_q[c];
+      disp_regs_busy[c] = !core_disp_start_ready[c];
+      disp_regs_fault_counts[8*c+:8] = core_faults_q[c];
+    end
+  end
+
+  assign disp_regs_core_left = (core_limit_hit & core_in_service_q) != '0;
+
+  // Kill an unload that faults or whose ring aborts, one at a time
+  always_comb begin
+    kill_request = 1'b0;
+    kill_fault   = 1'b0;
+    kill_core    = '0;
+    kill_buffer  = '0;
+    for (int c = NUM_CORES - 1; c >= 0; c--) begin
+      if (buf_state_q[c][core_running_buf_q[c]] == BUF_UNLOADING &&
+          (core_unld_fault[c] || ring_aborting[buf_job_q[c][core_running_buf_q[c]].ring])) begin
+        kill_request = 1'b1;
+        kill_fault   = core_unld_fault[c];
+        kill_core    = CORE_W'(c);
+        kill_buffer  = core_running_buf_q[c];
+      end
+    end
+  end
+
+  always_comb begin
+    kill_unloading = 1'b0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      for (int s = 0; s < SLOTS; s++) begin
+        if (kill_core_q == CORE_W'(c) && kill_buffer_q == CHAN_SEL_W'(s)) begin
+          kill_unloading = buf_state_q[c][s] == BUF_UNLOADING;
+        end
+      end
+    end
+  end
+
+  assign disp_unld_kill = kill_request && !kill_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill_busy_q <= 1'b0;
+    end else if (disp_unld_kill) begin
+      kill_busy_q <= 1'b1;
+    end else if (kill_busy_q &&
+        (unld_disp_killed || !kill_unloading)) begin
+      kill_busy_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (disp_unld_kill) begin
+      kill_fault_q  <= kill_fault;
+      kill_core_q   <= kill_core;
+      kill_buffer_q <= kill_buffer;
+    end
+  end
+
+  assign unld_killed        = kill_busy_q && unld_disp_killed;
+  assign unld_killed_fault  = kill_fault_q;
+  assign unld_killed_core   = kill_core_q;
+  assign unld_killed_buffer = kill_buffer_q;
+
+  // Log core faults, lower core first
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_pending_q <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        if (core_fault_event[c]) log_pending_q[c] <= 1'b1;
+        else if (log_pick[c] && log_disp_ready) log_pending_q[c] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (core_fault_event[c]) begin
+        log_event_q[c].core       <= CORE_W'(c);
+        log_event_q[c].ring       <= buf_job_q[c][core_running_buf_q[c]].ring;
+        log_event_q[c].desc_index <= buf_job_q[c][core_running_buf_q[c]].desc_index;
+        log_event_q[c].repeat_fault <= buf_retried_q[c][core_running_buf_q[c]];
+        if (core_kill_wdog[c]) begin
+          log_event_q[c].kind   <= FK_WATCHDOG;
+          log_event_q[c].source <= MEM_ACC;
+          log_event_q[c].addr   <= '0;
+        end else if (core_disp_done_valid[c]) begin
+          log_event_q[c].kind   <= FK_PARITY;
+          log_event_q[c].source <= core_disp_result[c].fault_mem;
+          log_event_q[c].addr   <= core_disp_result[c].fault_addr;
+        end else begin
+          log_event_q[c].kind   <= FK_PARITY;
+          log_event_q[c].source <= core_disp_unld_mem[c];
+          log_event_q[c].addr   <= core_disp_unld_addr[c];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    log_pick = '0;
+    for (int c = NUM_CORES - 1; c >= 0; c--) begin
+      if (log_pending_q[c]) log_pick = NUM_CORES'(1) << c;
+    end
+    disp_log_event = '0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (log_pick[c]) disp_log_event = log_event_q[c];
+    end
+  end
+
+  assign disp_log_valid = log_pending_q != '0;
+
+endmodule
