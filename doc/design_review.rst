@@ -34,8 +34,10 @@ list in the README repeats them.
      - high
      - A buffer is released when its job's record enters the reorder buffer.
        Re-decode and move copies take freed buffers before new frames.
-     - Murphi job model (``make model``, ``jobs_*``). The top-level fault test
-       is not yet covered because re-decode is not built.
+     - Murphi job model (``make model``, ``jobs_*``). Recovery unit test
+       ``all_faulted`` (``dv/rx/run_recovery.sh``): eight jobs fill every
+       buffer and each faults once, the copies use the spare buffers and all
+       complete retried. The top-level fault test does not exist yet.
    * - DR-3
      - Cores 1 to 3 out of service, core 0 reaches its fault limit with a job
        loaded in its other buffer and a line frame waiting. The job is never
@@ -44,7 +46,11 @@ list in the README repeats them.
      - NO_CORE completion when no other core is in service. A waiting line
        frame drains and completes NO_CORE. Waiting for a core is an abort safe
        point.
-     - Murphi job model (``jobs_full``). Top-level test not yet covered.
+     - Murphi job model (``jobs_full``). Recovery unit test ``dr3``: cores 1
+       to 3 removed, core 0 faults at a limit of 1 with a job loaded in its
+       other buffer and a line frame waiting, and all three complete NO_CORE.
+       Dispatch proof ``dispatch_start`` (bounded, 16 cycles). The top-level
+       test does not exist yet.
    * - DR-4
      - A soft reset in mid-traffic destroys jobs without completions and cuts
        an egress frame without TLAST.
@@ -133,7 +139,8 @@ list in the README repeats them.
        move copies, and a core runs a re-decode before its other loaded
        frame.
      - Murphi job model: ``jobs_without_spare`` finds the deadlock,
-       ``jobs_no_abort_no_remove`` shows the fix. RTL not yet built.
+       ``jobs_no_abort_no_remove`` shows the fix. Built, with recovery unit
+       test ``all_faulted``.
    * - LR-2
      - A flip in the reorder buffer turns a DECODE_FAIL record into OK, or a
        flip in write staging reaches memory after the CRC check, so wrong
@@ -153,8 +160,10 @@ list in the README repeats them.
      - The load bus is arbitrated per column word. Each source keeps its own
        destination buffer and column index.
      - Top-level test ``paused_line``. The memory frames complete during the
-       pause, but the resumed line frame never completes, so the test fails
-       and is listed as a known issue.
+       pause. The test still fails because its line frame starts before its
+       descriptor is fetched and is dropped at acceptance (ring 0 ends with
+       CONSUMER 0), the cause of ``small_codes``, so the load bus is never
+       reached by it.
    * - LR-4
      - A payload read error in a TX job that has sent beats leaves the egress
        frame without TLAST, or sends it with a matching CRC.
@@ -169,4 +178,5 @@ list in the README repeats them.
      - 32 reorder entries per ring, and a re-decode runs before a core's other
        loaded frame.
      - 32 entries per ring are built and exercised by ``dr1_full_cq``. The
-       re-decode order is not built, so the case itself is not yet covered.
+       re-decode order is built and checked by an assertion of the
+       dispatcher checker. The case itself has no test yet.

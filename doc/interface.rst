@@ -474,7 +474,7 @@ WO (reads return 0).
      - LOG_DATA3
      - RO
      - 0
-     - reserved
+     - [0] the fault hit a re-decode (repeat fault)
    * - 0x0054
      - LOG_POP
      - WO
@@ -968,21 +968,57 @@ Faults and recovery
 -------------------
 
 Every core RAM word carries even parity per 64-bit slice, and every shared RAM
-that holds records, job data or code entries carries SECDED. A parity error in
-a core's accumulators, decisions, messages or layer buffer, and a watchdog
-expiry, are core faults. The job stops without output and is decoded once more
-on another in-service core from its retained channel copy, marked retried. A
-second fault completes it with REPEAT_FAULT. Each fault increments the core's
-fault count, and at FAULT_LIMIT the core leaves service. A channel store parity
-error marks the lanes of its 64-bit slice as erased, is logged, and the decode
-continues. A single error in a code entry or a shared RAM word is corrected,
-written back and logged. A double error in a code entry completes the job with
-CODE_ECC_ERROR, and in a shared RAM with ECC_ERROR.
+that holds records, job data or code entries carries SECDED. A core fault is
+one of these:
 
-A core runs a re-decode before the other frame already loaded in its buffers.
-One spare channel buffer, used only by re-decode and move copies, guarantees
-that a faulted job always has a place to go when every core buffer holds a
-faulted job.
+* a parity error in a core's accumulators, decisions, messages or layer
+  buffer, during the decode, the post-decode message sweep or the unload;
+* a watchdog expiry, when a decode runs WATCHDOG cycles from its start
+  without finishing (a WATCHDOG of 0 disables it).
+
+A core fault stops the job without output. Its channel buffer is kept, and the
+job is decoded once more on another in-service core from that copy. The copy
+moves over the load bus at one column word per cycle into a free buffer of the
+target core, or into that core's spare buffer when it has no free one. A core
+runs such a copy before any other frame already loaded in its buffers. A job
+that completes after a re-decode has bit 21 (retried) set in its completion
+entry. A second fault, on the re-decode, completes the job with REPEAT_FAULT.
+A code entry that cannot be corrected completes the job with CODE_ECC_ERROR
+and is not re-decoded.
+
+Each core fault increments the core's count in CORE_FAULTS. When the count
+reaches a nonzero FAULT_LIMIT, or when software writes CORE_CMD[11:8], the
+core leaves service, and a limit also sets IRQ_STATUS[18]. A decode already
+running on that core finishes normally. A job loaded in another of its
+buffers is moved to an in-service core by the same copy, without the retried
+bit, and a job still loading finishes loading and is then moved. A core
+returns to service only through CORE_CMD[3:0].
+
+A job that needs a re-decode or a move completes with NO_CORE when no other
+core is in service. When no core at all is in service, a line frame waiting
+for a buffer is taken to its TLAST and completes with NO_CORE, and new line
+frames are dropped as described under Receive jobs.
+
+The spare buffer of each core takes only re-decode and move copies, so a
+faulted job always has a place to go, also when every other buffer holds a
+faulted job. A buffer is freed when its job's record enters the reorder
+buffer. Copies take freed buffers before new frames, so no new frame is placed
+while a copy waits for a target.
+
+Abort reaches a job in every recovery state. A job waiting for a copy
+completes with ABORTED at once, a job being copied completes with ABORTED when
+its copy ends, and a re-decode is stopped and completes with ABORTED. Its buffers are freed in each case.
+
+A channel store parity error marks the lanes of its 64-bit slice as erased, is
+logged, and the decode continues. A single error in a code entry or a shared
+RAM word is corrected, written back and logged. A double error in a code entry
+completes the job with CODE_ECC_ERROR, and in a shared RAM with ECC_ERROR.
+
+Every core fault writes one fault log record with the core, the kind
+(parity or watchdog), the memory and word address of a parity error, and the
+ring and descriptor index of the job. LOG_DATA3[0] is set when the fault hit
+a re-decode, so it ended the job with REPEAT_FAULT. Two faults in one cycle
+are logged lower core first.
 
 Meeting requests
 ----------------
@@ -1016,6 +1052,15 @@ The outcome where two requests meet on one resource is fixed as follows.
    * - two core faults in one cycle
      - both are logged, the lower core number first, and each job is handled
        on its own
+   * - a core fault and an abort of the job's ring in one cycle
+     - the job completes ABORTED. A parity fault still counts against the
+       core, a watchdog expiry does not
+   * - a re-decode or move copy and a new frame waiting for the same free
+       buffer
+     - the copy takes the buffer, and the new frame waits
+   * - CORE_CMD takes a core out of service while it decodes
+     - the decode finishes and its job completes normally, and the other jobs
+       loaded on that core are moved
    * - a line frame arriving while its ring is STOPPING
      - dropped and counted. A frame already accepted when the abort is written
        is taken to TLAST and completes ABORTED

@@ -198,11 +198,96 @@ prefetched.
 Load bus
 --------
 
-The load bus carries one ``load_beat_t`` per cycle to one core. Sources are the
-line ingress, memory frames and re-decode copies. Every source owns its
-destination buffer and column index, and the dispatcher arbitrates per beat in
-rotation among sources that have a beat ready, so a source that has no data
-does not hold the bus. The ingress throttles to one column word per cycle.
+The load bus (``crn_load_bus``) carries one ``load_beat_t`` per cycle to one
+core. Its sources are the line ingress, memory frames and recovery copies.
+Every source owns its destination buffer and column index, so the bus
+arbitrates per beat. A copy beat is taken in the cycle it arrives, because the
+copy read port of a core has no backpressure. Line and memory beats rotate in
+the other cycles, so a source that has no data, such as a paused line frame,
+never holds the bus. The granted beat is registered once and steered to its
+core, which writes it in the next cycle.
+
+Dispatcher
+----------
+
+``crn_dispatch`` wires the dispatcher units below around a table of channel
+buffers, three per core (``CHAN_BUFS`` plus the spare ``CHAN_SPARE``). The
+table (``crn_disp_bufs``) holds each buffer's state, job, code snapshot,
+reorder index and retried flag, and every other unit reads it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``crn_disp_admit``
+     - line requests and RX_MEM descriptors, code lookup, choice of core and
+       buffer (idle cores first, then rotation, never the spare)
+   * - ``crn_disp_bufs``
+     - the buffer table and its state machine per buffer
+   * - ``crn_disp_cores``
+     - core starts, kills, watchdogs, fault counts, service state, unload
+       kills and fault log events
+   * - ``crn_disp_copy``
+     - re-decode and move copies from the copy read port of one core to
+       another core over the load bus
+   * - ``crn_disp_records``
+     - records of jobs that end in the dispatcher, and unload requests
+   * - ``crn_mem_src``
+     - memory frame reads for the load bus
+   * - ``crn_load_bus``
+     - load bus arbitration
+
+.. list-table:: Buffer states
+   :header-rows: 1
+
+   * - state
+     - meaning
+   * - ``BUF_FREE``
+     - no job
+   * - ``BUF_LOADING``
+     - a new line or memory frame is being loaded
+   * - ``BUF_COPY_IN``
+     - a copy is being written into the buffer
+   * - ``BUF_LOADED``
+     - loaded, waiting for its core
+   * - ``BUF_DECODING``
+     - the core decodes from this buffer
+   * - ``BUF_UNLOAD_WAIT``, ``BUF_UNLOADING``
+     - waiting for, and in, the unload
+   * - ``BUF_COPY_WAIT``
+     - the job faulted, or its core left service, and waits for a copy
+   * - ``BUF_COPY_OUT``
+     - the buffer is the source of a running copy
+   * - ``BUF_DONE``
+     - the job's record is written or waits for the record port
+
+A buffer returns to ``BUF_FREE`` on the ``rob_fill_done`` pulse of its
+job's reorder index, and a copy source when its copy ends. A copy and its
+source hold the same reorder index while the copy runs.
+
+A core starts a loaded buffer when it is idle and in service, taking copied
+jobs (``buf_first_q``) first, then the older of two loaded frames. The
+watchdog of each core (``crn_watchdog``) counts from the start, and on expiry
+the core is killed and the job faults. A decode that ends with a parity fault,
+or a watchdog kill, puts the buffer in ``BUF_COPY_WAIT`` for its first fault
+and in ``BUF_DONE`` with REPEAT_FAULT for its second.
+
+The copy unit runs one copy at a time. It picks a waiting buffer in rotation,
+then a target on another in-service core: an idle core first, then a free
+normal buffer, then a free spare buffer. With no other core in service it
+ends the job with NO_CORE. It reads column c of the source buffer in cycle t
+(``copy_core_rd_valid``, ``copy_core_rd_buffer``, ``copy_core_rd_col``),
+takes the word in cycle t + 2 (``core_copy_rd_word``) and puts it on the load
+bus. A copy of n_b columns ends n_b + 3 cycles after it starts, and the target
+buffer is ``BUF_LOADED`` one cycle later. While any buffer waits for a copy,
+admission places no new frame.
+
+An unload that reports a parity fault, or whose ring aborts, is ended with a
+one-cycle ``disp_unld_kill``. The unload answers with ``unld_disp_killed``
+once the job has ended without a record, and the dispatcher then re-decodes
+the job or writes its record. Until the unload unit has these ports they are
+tied off, and such a job completes through the unload as before.
 
 DMA clients
 -----------

@@ -11,18 +11,22 @@ are symmetric (scalarsets).
 Job protocol
 ------------
 
-``dv/murphi/jobs.m`` models two rings, two cores with two channel buffers
-each, one spare channel buffer, two reorder entries per ring and two jobs per
-ring. A job is created only with a free reorder entry of its own ring, takes a
-free buffer of an in-service core, decodes, and either succeeds or faults. A
-faulted job is copied to a buffer of another in-service core, or to the spare
-buffer when no such buffer is free, and is decoded once more. A second fault
-completes it with REPEAT_FAULT. A core leaves service at its fault limit or on
-a software command, and a frame loaded in a core that left service is moved by
-the same copy. A job that needs another core while none is in service
-completes with NO_CORE. An abort completes every job at a safe point (waiting
-for a buffer, loaded, faulted or parked) with ABORTED. The head of each ring
-retires in order.
+``dv/murphi/jobs.m`` models two rings, two cores with two channel buffers and
+one spare buffer each, two reorder entries per ring and two jobs per ring. A
+job is created only with a free reorder entry of its own ring, takes a free
+normal buffer of an in-service core, decodes, and either succeeds or faults.
+A faulted job, or a loaded job on a core that left service, waits for a copy
+to a buffer of another in-service core. The copy goes into the spare buffer of
+such a core only when no other in-service core has a free normal buffer. The
+copied job runs before any other loaded frame of its core. A fault sets the
+retried flag on the copy and a move does not, and a second fault completes the
+job with REPEAT_FAULT. A core leaves service at its fault limit or on a
+software command at any time, and a decode already running on it finishes. A
+job that needs a copy while no other core is in service completes with
+NO_CORE, and so does a frame waiting for a buffer when no core is in service.
+An abort completes every job of its ring at a safe point (waiting for a
+buffer, loaded, waiting for a copy, or decoding) with ABORTED. The head of
+each ring retires in order.
 
 The model checks that every job completes exactly once and in ring order, that
 every buffer holds exactly the job that points at it, that a ring never holds
@@ -32,21 +36,26 @@ state with jobs outstanding and no rule enabled).
 These decisions were needed to make it pass, and the specification states
 them:
 
-* A copy frees its source buffer at once, so a faulted job never waits on its
-  own buffer.
-* A spare channel buffer is needed. Without it (``jobs_without_spare``) the
+* A copy frees its source buffer when it ends, so a faulted job never waits on
+  its own buffer.
+* A spare buffer per core is needed. Without it (``jobs_without_spare``) the
   model finds the deadlock where every buffer holds a job that faulted once and
   each waits for a free buffer on another core.
-* Copies take a freed buffer before new frames, and a core runs a re-decode
-  before its other loaded frame.
+* No new frame is placed while a job waits for a copy, and a core runs a
+  copied job before its other loaded frame.
 * NO_CORE is given both to a frame waiting for a buffer and to a copy when no
   other core is in service.
 
-The model leaves out completion-queue backpressure, DMA errors, code
-generations, the difference between line and memory frames, and the watchdog,
-which behaves like a fault. Loading and unloading are single steps, because the
-load bus is arbitrated per column word and never blocks one source behind
-another.
+The rules follow the dispatcher RTL (``crn_disp_bufs``, ``crn_disp_copy``,
+``crn_disp_cores``). The model leaves out completion-queue backpressure, DMA
+errors, code generations, the difference between line and memory frames, the
+watchdog, which behaves like a fault, faults found by the unload, and the
+choice of an idle core before a busy one. Loading, copying and unloading are
+single steps, because the load bus is arbitrated per column word and never
+blocks one source behind another, and because the RTL lets a copy that has
+started finish before an abort ends its job. ``jobs_full`` allows two faults
+in all, so its cores reach the fault limit of three only in the
+configurations without abort. With three faults it ran past five minutes.
 
 Check pipeline
 --------------

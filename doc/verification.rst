@@ -262,3 +262,52 @@ watchdog and reports them as KNOWN instead of failing the run. Among them are
 ``small_codes`` and ``random_traffic``, so the syndrome check of frames marked
 good runs in no passing test of this release, and the CRC check runs only in
 the passing tests that use a code with CRC.
+
+Dispatcher recovery tests
+-------------------------
+
+Fault recovery is tested at the dispatcher level by ``dv/rx/tb_crn_recovery.sv``
+with models of four cores, the unload unit and the reorder buffer around
+``crn_dispatch``. Each core model keeps all three channel buffers, answers copy
+reads two cycles later, checks at every start that the buffer holds the job's
+own column words, and faults on a planned decode. You run every test with
+``dv/rx/run_recovery.sh [BUILD] [SEED]``, or a subset with ``RECOVERY_TESTS``.
+Each test starts from reset, has a cycle watchdog, and ends by checking that
+every job completed exactly once and that every buffer is free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - case
+     - expected
+   * - ``fault_first``
+     - the first decode faults
+     - OK with retried set, on another core, one fault counted
+   * - ``repeat_fault``
+     - the re-decode faults again
+     - REPEAT_FAULT, three fault events of which one is marked repeat
+   * - ``all_faulted``
+     - eight jobs fill every buffer and each faults once
+     - every job OK and retried, copies reach a spare buffer
+   * - ``fault_limit``
+     - limit 1, the faulting core holds a loaded job in its other buffer
+     - the loaded job moves and completes OK without retried, the core is out
+       of service
+   * - ``fault_limit_loading``
+     - as above with the other job still loading at the fault
+     - the job finishes loading, moves and completes OK
+   * - ``dr3``
+     - cores 1 to 3 removed, core 0 faults at limit 1 with a loaded job and a
+       line frame waiting
+     - all three NO_CORE, then a job after CORE_CMD returns the cores is OK
+   * - ``watchdog``
+     - WATCHDOG 50 against decodes of 100 cycles, no fault limit
+     - every job REPEAT_FAULT, then a job with the watchdog off is OK
+   * - ``abort``
+     - abort while one job is copied and another waits for the copy unit,
+       then abort during a re-decode
+     - all ABORTED, then a new job is OK
+   * - ``abort_wait``
+     - abort while a ninth line frame waits for a buffer behind eight decodes
+     - all nine ABORTED

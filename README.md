@@ -58,8 +58,8 @@ specification says for a build without them:
   UNSUPPORTED, `tx_tvalid` stays low, CAPABILITY[16] reads 0);
 - the ARQ combiner (jobs with combine set complete UNSUPPORTED,
   CAPABILITY[17] reads 0);
-- fault recovery: a core fault completes its job with CORE_FAULT instead of a
-  re-decode on another core, and the spare channel buffer does not exist;
+- the spare channel buffer in the decoder core, so the top level builds the
+  dispatcher without its use (`SPARE_BUFFER` 0, see Known issues);
 - the statistics counters (STATS registers read 0). The per-frame
   corrected-bit count in the completion entry is built.
 
@@ -124,19 +124,35 @@ CI; the failing top-level tests are listed with their reasons in
 as KNOWN by `make test`.
 
 - Not built: the encoder, CRC insertion, rate matcher and transmit egress
-  (TX jobs complete UNSUPPORTED), the ARQ combiner, the statistics counters,
-  and fault recovery (re-decode on another core, moves off a core that left
-  service, the spare channel buffer, NO_CORE for a job loaded on a removed
-  core). A core fault completes its job with CORE_FAULT.
+  (TX jobs complete UNSUPPORTED), the ARQ combiner and the statistics
+  counters.
+- Fault recovery is built in the dispatcher, but the decoder core does not
+  build its spare channel buffer yet, so `crn_top` sets the dispatcher's
+  `SPARE_BUFFER` to 0. Until then a re-decode waits for a free normal buffer,
+  and the deadlock of review case LR-1 (every buffer holds a faulted job) can
+  hang the top level. The recovery unit tests (`dv/rx/run_recovery.sh`) use
+  core models with all three buffers.
+- A parity fault found by the unload, or an abort during an unload, still
+  completes the job through the unload (CORE_FAULT, or its normal status),
+  because the unload unit has no kill input yet. The dispatcher drives
+  `disp_unld_kill` and handles `unld_disp_killed`, which are tied off.
+- A line frame loaded with a first-copy read error cannot complete
+  DMA_READ_ERROR yet, because the combiner does not drive
+  `ingr_disp_loaded_error`.
+- Records of jobs that end in the dispatcher after taking a code snapshot
+  (ABORTED, NO_CORE, REPEAT_FAULT, CODE_ECC_ERROR, DMA_READ_ERROR) report the
+  generation and the core, while the specification asks for 0 in a job that
+  was not decoded. The reorder buffer releases the code snapshot by the
+  record's generation, so the field cannot be cleared alone.
 - Top-level tests `small_codes`, `length_errors` and `all_erasure` fail: a
   line frame that arrives before its posted descriptor has been fetched is
   dropped, because the ring manager holds two descriptors per ring and
   fetches the next one only after one is taken. The intended fix is for the
   ingress to wait with `rx_tready` low while its ring has a posted descriptor
   not yet fetched.
-- Top-level test `paused_line` fails: memory frames of another ring load and
-  complete while a line frame is paused mid-frame, so the load bus does not
-  block them, but the paused line frame never completes after it resumes.
+- Top-level test `paused_line` fails for the same cause as `small_codes`: its
+  line frame starts before the descriptor fetch returns, so it is dropped at
+  acceptance (ring 0 ends with CONSUMER 0) and never reaches the load bus.
 - Top-level tests `reset_traffic` and `random_traffic` fail with the same
   pattern (LENGTH_ERROR completions, then the cycle watchdog). The cause is
   not proved.
@@ -144,10 +160,7 @@ as KNOWN by `make test`.
   so a drop shows only through the jobs that follow it.
 - Mutants: M17 (DMA write engine marks a staging ECC error on the wrong
   client) survives, because no test injects a staging error during a write.
-  M26 to M30 (dispatcher lines) survive or time out against the receive-path
-  unit tests, which do not reach those branches, and M29 ends on the
-  wall-clock limit because the receive-path abort test has no cycle watchdog.
-  These need new tests. Mutant runs are outside CI in this release, because
+  Mutant runs are outside CI in this release, because
   the decoder-core share alone takes about 30 minutes; the last results are
   in `dv/mutants/results.tsv` and `doc/mutants.rst`.
 - Coverage (`make coverage`) is not set up, so the 90% line and branch target
@@ -174,8 +187,11 @@ as KNOWN by `make test`.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
   with the team's weight table and are reported DECODE_FAIL (`make
   montecarlo`).
-- `crn_dispatch.sv` (about 800 lines) and `crn_check_pipe.sv` (about 670
-  lines of logic) are past the 600-line split guide.
+- `crn_check_pipe.sv` (about 670 lines of logic) is past the 600-line split
+  guide.
+- The receive-path unit tests `rx_path` and `rx_abort` (`dv/rx/run.sh`) fail
+  with missing completions, because they expect TX completions from the
+  dispatcher, which no longer takes TX descriptors.
 
 ## Repository
 
