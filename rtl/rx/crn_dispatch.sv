@@ -98,6 +98,7 @@ module crn_dispatch
     output logic [NUM_CORES_MAX-1:0] disp_regs_busy,
     output logic [             31:0] disp_regs_fault_counts,
     output logic                     disp_regs_core_left,
+    output logic [    NUM_CORES-1:0] disp_stats_fault,
     input  logic [              7:0] regs_disp_fault_limit,
     input  logic [             23:0] regs_disp_watchdog,
 
@@ -408,6 +409,7 @@ module crn_dispatch
       .disp_regs_busy        (disp_regs_busy),
       .disp_regs_fault_counts(disp_regs_fault_counts),
       .disp_regs_core_left   (disp_regs_core_left),
+      .disp_stats_fault      (disp_stats_fault),
       .regs_disp_fault_limit (regs_disp_fault_limit),
       .regs_disp_watchdog    (regs_disp_watchdog),
       .disp_log_valid        (disp_log_valid),

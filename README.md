@@ -59,9 +59,7 @@ specification says for a build without them:
 - the ARQ combiner (jobs with combine set complete UNSUPPORTED,
   CAPABILITY[17] reads 0);
 - the spare channel buffer in the decoder core, so the top level builds the
-  dispatcher without its use (`SPARE_BUFFER` 0, see Known issues);
-- the statistics counters (STATS registers read 0). The per-frame
-  corrected-bit count in the completion entry is built.
+  dispatcher without its use (`SPARE_BUFFER` 0, see Known issues).
 
 ## Running
 
@@ -72,9 +70,11 @@ bash .ci/run
 ```
 
 It installs the Python packages of `dv/model/requirements.txt`, checks that
-Verilator, slang, Yosys and Python are present, and runs `make ci`, which runs
-`make lint`, `make test` and `make elab` and ends with one line
-`N passed, M failed`. Other targets:
+Verilator, slang, Yosys and Python are present, and runs `make ci`. That runs
+`make lint`, `make test`, `make elab` and the mutants' targeted tests side by
+side, prints one result line per step, and ends with one line
+`N passed, M failed`. The test suites also run side by side, and the
+top-level tests run one per core on a testbench built once. Other targets:
 
 | target | what it runs |
 |---|---|
@@ -83,9 +83,10 @@ Verilator, slang, Yosys and Python are present, and runs `make ci`, which runs
 | `make elab` | Yosys elaboration of each build with checks for latches, loops and driver faults |
 | `make formal` | SymbiYosys proofs under `dv/formal` |
 | `make model` | the Murphi models of `doc/protocol_models.rst` (needs the Debian package rumur) |
-| `make mutants` | the mutant table of `doc/mutants.rst` |
+| `make mutants` | the mutant table of `doc/mutants.rst`, each row against its unit's whole suite |
+| `make mutants-ci` | the rows with a targeted command, as `make ci` runs them |
 | `make montecarlo` | BSC Monte Carlo of the use case 1 code |
-| `make synth`, `make pnr` | the OpenROAD flow of `doc/implementation.rst` |
+| `make synth`, `make pnr` | the OpenROAD flow of `doc/implementation.rst`; `make synth` also counts the cells of each build |
 
 ## Measured results
 
@@ -124,8 +125,7 @@ CI; the failing top-level tests are listed with their reasons in
 as KNOWN by `make test`.
 
 - Not built: the encoder, CRC insertion, rate matcher and transmit egress
-  (TX jobs complete UNSUPPORTED), the ARQ combiner and the statistics
-  counters.
+  (TX jobs complete UNSUPPORTED) and the ARQ combiner.
 - Fault recovery is built in the dispatcher, but the decoder core does not
   build its spare channel buffer yet, so `crn_top` sets the dispatcher's
   `SPARE_BUFFER` to 0. Until then a re-decode waits for a free normal buffer,
@@ -137,8 +137,7 @@ as KNOWN by `make test`.
   because the unload unit has no kill input yet. The dispatcher drives
   `disp_unld_kill` and handles `unld_disp_killed`, which are tied off.
 - A line frame loaded with a first-copy read error cannot complete
-  DMA_READ_ERROR yet, because the combiner does not drive
-  `ingr_disp_loaded_error`.
+  DMA_READ_ERROR yet, because `ingr_disp_loaded_error` is tied off.
 - Records of jobs that end in the dispatcher after taking a code snapshot
   (ABORTED, NO_CORE, REPEAT_FAULT, CODE_ECC_ERROR, DMA_READ_ERROR) report the
   generation and the core, while the specification asks for 0 in a job that
@@ -159,10 +158,10 @@ as KNOWN by `make test`.
 - The top-level testbench stops at its cycle watchdog without reading DROPS,
   so a drop shows only through the jobs that follow it.
 - Mutants: M17 (DMA write engine marks a staging ECC error on the wrong
-  client) survives, because no test injects a staging error during a write.
-  Mutant runs are outside CI in this release, because
-  the decoder-core share alone takes about 30 minutes; the last results are
-  in `dv/mutants/results.tsv` and `doc/mutants.rst`.
+  client) survives against the DMA suite of this release, which injects no
+  staging error during a write. M26 to M30 (dispatcher lines) now name the
+  split dispatcher files and the recovery suite (`dv/rx/run_recovery.sh`),
+  with the new rows M32 to M37. Their results are not yet recorded.
 - Coverage (`make coverage`) is not set up, so the 90% line and branch target
   is not measured.
 - The dispatch progress proof is bounded at depth 16. The unbounded proof did
@@ -182,8 +181,6 @@ as KNOWN by `make test`.
   a kill in the middle of an unload.
 - Each DMA read client has a 64-beat return buffer, so a long memory latency
   limits a frame read to 64 beats per round trip.
-- The ingress gearbox assumes that puncturing does not reach into the
-  information part. The validator enforces that only when S is above 0.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
   with the team's weight table and are reported DECODE_FAIL (`make
   montecarlo`).
