@@ -316,7 +316,7 @@ with models of four cores, the unload unit and the reorder buffer around
 ``crn_dispatch``. Each core model keeps all three channel buffers, answers copy
 reads two cycles later, checks at every start that the buffer holds the job's
 own column words, and faults on a planned decode. You run every test with
-``dv/rx/run_recovery.sh [BUILD] [SEED]``, or a subset with ``RECOVERY_TESTS``.
+``dv/rx/run_recovery.sh [BUILD] [SEED] [TEST...]``.
 Each test starts from reset, has a cycle watchdog, and ends by checking that
 every job completed exactly once and that every buffer is free.
 

@@ -1,8 +1,7 @@
 #!/usr/bin/env bash
 # Build and run the dispatcher fault recovery tests
 #
-# Usage: dv/rx/run_recovery.sh [BUILD] [SEED]
-#        RECOVERY_TESTS="dr3 abort" dv/rx/run_recovery.sh    run a subset
+# Usage: dv/rx/run_recovery.sh [BUILD] [SEED] [TEST...]
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -10,7 +9,8 @@ mkdir -p "${1:-build/recovery}"
 build=$(cd "${1:-build/recovery}" && pwd)
 seed=${2:-1}
 time_limit=${CRN_RX_TIME_LIMIT:-300}
-tests=${RECOVERY_TESTS:-"fault_first repeat_fault all_faulted fault_limit fault_limit_loading dr3 watchdog abort abort_wait"}
+shift 2 2>/dev/null || shift $#
+tests=${*:-"fault_first repeat_fault all_faulted fault_limit fault_limit_loading dr3 watchdog abort abort_wait"}
 cd "$root"
 
 passed=0

@@ -105,6 +105,7 @@ module tb_crn_recovery;
   logic         [NUM_CORES_MAX-1:0]             disp_regs_busy;
   logic         [             31:0]             disp_regs_fault_counts;
   logic                                         disp_regs_core_left;
+  logic         [NC-1:0]                        disp_stats_fault;
   logic                                         disp_log_valid;
   fault_event_t                                 disp_log_event;
   logic                                         unused;
@@ -112,6 +113,7 @@ module tb_crn_recovery;
   assign unused = ^{disp_ring_pop, disp_rob_alloc, disp_code_job_start, disp_code_job_id,
                     disp_code_job_gen, disp_ingr_rsp_code, disp_dma_rd_req_valid,
                     disp_dma_rd_req, disp_dma_rd_ready, disp_regs_busy, disp_regs_core_left,
+                    disp_stats_fault,
                     disp_unld_kill, disp_code_lookup_id, disp_log_event, disp_rob_rec.core};
 
   assign ring_aborting = {{(NUM_RINGS - 1) {1'b0}}, abort};
@@ -196,6 +198,7 @@ module tb_crn_recovery;
       .disp_regs_busy        (disp_regs_busy),
       .disp_regs_fault_counts(disp_regs_fault_counts),
       .disp_regs_core_left   (disp_regs_core_left),
+      .disp_stats_fault      (disp_stats_fault),
       .regs_disp_fault_limit (fault_limit),
       .regs_disp_watchdog    (watchdog),
       .disp_log_valid        (disp_log_valid),

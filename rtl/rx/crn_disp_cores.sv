@@ -58,6 +58,7 @@ module crn_disp_cores
     output logic [NUM_CORES_MAX-1:0] disp_regs_busy,
     output logic [             31:0] disp_regs_fault_counts,
     output logic                     disp_regs_core_left,
+    output logic [    NUM_CORES-1:0] disp_stats_fault,
     input  logic [              7:0] regs_disp_fault_limit,
     input  logic [             23:0] regs_disp_watchdog,
 
@@ -194,6 +195,7 @@ module crn_disp_cores
   end
 
   assign disp_regs_core_left = (core_limit_hit & core_in_service_q) != '0;
+  assign disp_stats_fault = core_fault_event;
 
   // Kill an unload that faults or whose ring aborts, one at a time
   always_comb begin
