@@ -53,9 +53,10 @@ watchdog, which behaves like a fault, faults found by the unload, and the
 choice of an idle core before a busy one. Loading, copying and unloading are
 single steps, because the load bus is arbitrated per column word and never
 blocks one source behind another, and because the RTL lets a copy that has
-started finish before an abort ends its job. ``jobs_full`` allows two faults
-in all, so its cores reach the fault limit of three only in the
-configurations without abort. With three faults it ran past five minutes.
+started finish before an abort ends its job. ``jobs_full`` allows one fault in
+all, so the repeat fault and the fault limit of three are checked only in the
+configurations without abort. With two or three faults it ran past five
+minutes.
 
 Check pipeline
 --------------
@@ -90,18 +91,19 @@ Results
    * - configuration
      - expected
      - result (``make model``)
-   * - ``jobs_full``: abort and core removal, three faults (192 s on 8 cores)
+   * - ``jobs_full``: abort and core removal, one fault (258 s on a loaded
+       8-core machine)
      - no error
-     - no error, 5,095,822 states
-   * - ``jobs_no_abort``: core removal, four faults
+     - no error, 2,134,445 states
+   * - ``jobs_no_abort``: core removal, four faults (111 s)
      - no error
-     - no error, 930,263 states
+     - no error, 2,729,011 states
    * - ``jobs_no_abort_no_remove``: four faults
      - no error
-     - no error, 76,354 states
-   * - ``jobs_without_spare``: as above without the spare buffer
+     - no error, 100,323 states
+   * - ``jobs_without_spare``: as above without the spare buffers
      - deadlock
-     - deadlock found, 20,440 states
+     - deadlock found, 14,917 states
    * - ``pipe``
      - no error
      - no error, 23,265 states
@@ -115,5 +117,5 @@ Results
 Each counterexample has a test. The missing layer tag is the case of the core
 vectors whose weight table changes every iteration, the missing scoreboard is
 the case of the core vectors with the same column in consecutive layers, and
-the deadlock without a spare buffer is a top-level fault-recovery test that
-will exist once re-decode is built.
+the deadlock without a spare buffer is the recovery unit test ``all_faulted``
+(``dv/rx/run_recovery.sh``). Its top-level test does not exist yet.

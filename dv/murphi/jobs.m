@@ -15,11 +15,12 @@ const
 type
   ring_t: scalarset(RINGS);
   core_t: scalarset(CORES);
-  buf_t: 0..BUFS-1;
+  -- buffers 0..BUFS-1 take new frames, buffer BUFS is the spare, used only by copies
+  buf_t: 0..BUFS;
   seq_t: 0..JOBS;
   slot_t: 0..ROB_SLOTS-1;
   -- where a job is
-  phase_t: enum { J_NONE, J_WAIT, J_LOADED, J_DECODE, J_FAULTED, J_SPARE, J_FILLED, J_DONE };
+  phase_t: enum { J_NONE, J_WAIT, J_LOADED, J_DECODE, J_FAULTED, J_FILLED, J_DONE };
   status_t: enum { S_NONE, S_OK, S_ABORTED, S_REPEAT, S_NO_CORE };
 
   job_r: record
@@ -28,6 +29,8 @@ type
     buffer: buf_t;
     from_core: core_t;
     retried: boolean;
+    fault: boolean;
+    first: boolean;
     status: status_t;
   end;
 
@@ -51,9 +54,6 @@ var
   aborting: array [ring_t] of boolean;
   jobs: array [ring_t] of array [0..JOBS-1] of job_r;
   cores: array [core_t] of core_r;
-  spare_used: boolean;
-  spare_ring: ring_t;
-  spare_seq: seq_t;
   faults_left: 0..MAX_FAULTS;
 
 function in_flight(r: ring_t): seq_t;
@@ -77,12 +77,23 @@ begin
   return false;
 end;
 
--- a faulted or spare job waits for a buffer on a core other than the one that faulted
+-- a faulted or moving job waits for a buffer on a core other than its own
 function copy_waiting(): boolean;
 begin
   for r: ring_t do
     for k: 0..JOBS-1 do
-      if jobs[r][k].phase = J_FAULTED | jobs[r][k].phase = J_SPARE then return true; endif;
+      if jobs[r][k].phase = J_FAULTED & !aborting[r] then return true; endif;
+    endfor;
+  endfor;
+  return false;
+end;
+
+-- another in-service core has a free buffer that takes new frames
+function plain_target(c: core_t): boolean;
+begin
+  for d: core_t do
+    for b: buf_t do
+      if d != c & cores[d].in_service & b < BUFS & !cores[d].buffers[b].used then return true; endif;
     endfor;
   endfor;
   return false;
@@ -102,6 +113,8 @@ begin
   assert jobs[r][k].phase != J_FILLED & jobs[r][k].phase != J_DONE "job filled twice";
   jobs[r][k].phase := J_FILLED;
   jobs[r][k].status := s;
+  jobs[r][k].fault := false;
+  jobs[r][k].first := false;
   undefine jobs[r][k].core;
   undefine jobs[r][k].buffer;
   undefine jobs[r][k].from_core;
@@ -121,6 +134,8 @@ begin
     for k: 0..JOBS-1 do
       jobs[r][k].phase := J_NONE;
       jobs[r][k].retried := false;
+      jobs[r][k].fault := false;
+      jobs[r][k].first := false;
       jobs[r][k].status := S_NONE;
       undefine jobs[r][k].core;
       undefine jobs[r][k].buffer;
@@ -138,9 +153,6 @@ begin
       undefine cores[c].buffers[b].seq;
     endfor;
   endfor;
-  spare_used := false;
-  undefine spare_ring;
-  undefine spare_seq;
   faults_left := MAX_FAULTS;
 end;
 
@@ -158,7 +170,8 @@ endruleset;
 -- a new frame takes a free buffer only when no copy waits for one
 ruleset r: ring_t; k: 0..JOBS-1; c: core_t; b: buf_t do
   rule "load new frame"
-    jobs[r][k].phase = J_WAIT & cores[c].in_service & !cores[c].buffers[b].used & !copy_waiting()
+    jobs[r][k].phase = J_WAIT & b < BUFS & cores[c].in_service & !cores[c].buffers[b].used &
+    !copy_waiting()
   ==>
   begin
     cores[c].buffers[b].used := true;
@@ -179,20 +192,22 @@ ruleset r: ring_t; k: 0..JOBS-1 do
   end;
 endruleset;
 
--- a core runs a re-decode before its other loaded frame
+-- a core runs a copied job (re-decode or move) before its other loaded frame
 ruleset c: core_t; b: buf_t do
   rule "start decode"
     cores[c].in_service & !cores[c].running & cores[c].buffers[b].used &
     jobs[cores[c].buffers[b].ring][cores[c].buffers[b].seq].phase = J_LOADED &
-    (jobs[cores[c].buffers[b].ring][cores[c].buffers[b].seq].retried |
+    !aborting[cores[c].buffers[b].ring] &
+    (jobs[cores[c].buffers[b].ring][cores[c].buffers[b].seq].first |
      !exists o: buf_t do o != b & cores[c].buffers[o].used &
         jobs[cores[c].buffers[o].ring][cores[c].buffers[o].seq].phase = J_LOADED &
-        jobs[cores[c].buffers[o].ring][cores[c].buffers[o].seq].retried endexists)
+        jobs[cores[c].buffers[o].ring][cores[c].buffers[o].seq].first endexists)
   ==>
   begin
     cores[c].running := true;
     cores[c].run_buf := b;
     jobs[cores[c].buffers[b].ring][cores[c].buffers[b].seq].phase := J_DECODE;
+    jobs[cores[c].buffers[b].ring][cores[c].buffers[b].seq].first := false;
   end;
 endruleset;
 
@@ -229,16 +244,33 @@ ruleset c: core_t do
       free_buffer(c, b);
     else
       jobs[r][k].phase := J_FAULTED;
+      jobs[r][k].fault := true;
       jobs[r][k].from_core := c;
     endif;
     if cores[c].faults >= FAULT_LIMIT then leave_service(c); endif;
   end;
 
+  -- a decode already running finishes
   rule "software takes a core out of service"
-    ALLOW_REMOVE & cores[c].in_service & !cores[c].running
+    ALLOW_REMOVE & cores[c].in_service
   ==>
   begin
     leave_service(c);
+  end;
+
+  -- abort stops a running decode, the re-decode included
+  rule "abort a decode"
+    cores[c].running & aborting[cores[c].buffers[cores[c].run_buf].ring]
+  ==>
+  var r: ring_t; k: seq_t; b: buf_t;
+  begin
+    b := cores[c].run_buf;
+    r := cores[c].buffers[b].ring;
+    k := cores[c].buffers[b].seq;
+    fill(r, k, S_ABORTED);
+    free_buffer(c, b);
+    cores[c].running := false;
+    undefine cores[c].run_buf;
   end;
 endruleset;
 
@@ -249,15 +281,18 @@ ruleset r: ring_t; k: 0..JOBS-1 do
   ==>
   begin
     jobs[r][k].phase := J_FAULTED;
+    jobs[r][k].fault := false;
     jobs[r][k].from_core := jobs[r][k].core;
   end;
 endruleset;
 
--- copy a faulted job into a free buffer of another in-service core
+-- copy a waiting job to another in-service core, into its spare buffer only when no
+-- other in-service core has a free buffer for new frames
 ruleset r: ring_t; k: 0..JOBS-1; c: core_t; b: buf_t do
   rule "copy to another core"
-    jobs[r][k].phase = J_FAULTED & c != jobs[r][k].from_core &
-    cores[c].in_service & !cores[c].buffers[b].used
+    jobs[r][k].phase = J_FAULTED & !aborting[r] & c != jobs[r][k].from_core &
+    cores[c].in_service & !cores[c].buffers[b].used &
+    (b < BUFS | (SPARE > 0 & !plain_target(jobs[r][k].from_core)))
   ==>
   begin
     free_buffer(jobs[r][k].core, jobs[r][k].buffer);
@@ -267,58 +302,19 @@ ruleset r: ring_t; k: 0..JOBS-1; c: core_t; b: buf_t do
     jobs[r][k].phase := J_LOADED;
     jobs[r][k].core := c;
     jobs[r][k].buffer := b;
-    jobs[r][k].retried := true;
-  end;
-
-  rule "copy from the spare buffer"
-    jobs[r][k].phase = J_SPARE & c != jobs[r][k].from_core &
-    cores[c].in_service & !cores[c].buffers[b].used
-  ==>
-  begin
-    spare_used := false;
-    undefine spare_ring;
-    undefine spare_seq;
-    cores[c].buffers[b].used := true;
-    cores[c].buffers[b].ring := r;
-    cores[c].buffers[b].seq := k;
-    jobs[r][k].phase := J_LOADED;
-    jobs[r][k].core := c;
-    jobs[r][k].buffer := b;
-    jobs[r][k].retried := true;
+    jobs[r][k].retried := jobs[r][k].retried | jobs[r][k].fault;
+    jobs[r][k].fault := false;
+    jobs[r][k].first := true;
+    undefine jobs[r][k].from_core;
   end;
 endruleset;
 
--- the spare takes a faulted job only when no core buffer can
 ruleset r: ring_t; k: 0..JOBS-1 do
-  rule "park in the spare buffer"
-    SPARE > 0 & jobs[r][k].phase = J_FAULTED & !spare_used &
-    any_other_core(jobs[r][k].from_core) &
-    !exists c: core_t do exists b: buf_t do
-       c != jobs[r][k].from_core & cores[c].in_service & !cores[c].buffers[b].used
-    endexists endexists
+  rule "no other core for a copy"
+    jobs[r][k].phase = J_FAULTED & !aborting[r] & !any_other_core(jobs[r][k].from_core)
   ==>
   begin
     free_buffer(jobs[r][k].core, jobs[r][k].buffer);
-    undefine jobs[r][k].core;
-    undefine jobs[r][k].buffer;
-    spare_used := true;
-    spare_ring := r;
-    spare_seq := k;
-    jobs[r][k].phase := J_SPARE;
-  end;
-
-  rule "no other core for a copy"
-    (jobs[r][k].phase = J_FAULTED | jobs[r][k].phase = J_SPARE) &
-    !any_other_core(jobs[r][k].from_core)
-  ==>
-  begin
-    if jobs[r][k].phase = J_FAULTED then
-      free_buffer(jobs[r][k].core, jobs[r][k].buffer);
-    else
-      spare_used := false;
-      undefine spare_ring;
-      undefine spare_seq;
-    endif;
     fill(r, k, S_NO_CORE);
   end;
 endruleset;
@@ -336,15 +332,11 @@ endruleset;
 ruleset r: ring_t; k: 0..JOBS-1 do
   rule "aborted job at a safe point"
     aborting[r] & (jobs[r][k].phase = J_WAIT | jobs[r][k].phase = J_LOADED |
-                   jobs[r][k].phase = J_FAULTED | jobs[r][k].phase = J_SPARE)
+                   jobs[r][k].phase = J_FAULTED)
   ==>
   begin
     if jobs[r][k].phase = J_LOADED | jobs[r][k].phase = J_FAULTED then
       free_buffer(jobs[r][k].core, jobs[r][k].buffer);
-    elsif jobs[r][k].phase = J_SPARE then
-      spare_used := false;
-      undefine spare_ring;
-      undefine spare_seq;
     endif;
     fill(r, k, S_ABORTED);
   end;

@@ -45,7 +45,7 @@ run() {
   fi
 }
 
-run jobs_full jobs.m pass -e 's/^  ALLOW_ABORT: .*/  ALLOW_ABORT: true;/' -e 's/^  MAX_FAULTS: .*/  MAX_FAULTS: 3;/'
+run jobs_full jobs.m pass -e 's/^  ALLOW_ABORT: .*/  ALLOW_ABORT: true;/' -e 's/^  MAX_FAULTS: .*/  MAX_FAULTS: 1;/'
 run jobs_no_abort jobs.m pass -e 's/^  ALLOW_ABORT: .*/  ALLOW_ABORT: false;/'
 run jobs_no_abort_no_remove jobs.m pass -e 's/^  ALLOW_ABORT: .*/  ALLOW_ABORT: false;/' \
   -e 's/^  ALLOW_REMOVE: .*/  ALLOW_REMOVE: false;/'
