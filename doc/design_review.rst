@@ -58,9 +58,8 @@ list in the README repeats them.
      - No soft reset. ``rst_n`` resets everything at once. Rings recover by
        abort, and indices are writable only while a ring is stopped.
      - Top-level tests ``reset_regs`` (an access in the first cycle after
-       reset) and ``abort_restart``. The mid-traffic reset test
-       ``reset_traffic`` fails in this release (see the README's known
-       issues).
+       reset), ``abort_restart`` and ``reset_traffic`` (``rst_n`` in
+       mid-traffic, then a clean run).
    * - DR-5
      - An all-erasure frame without CRC is marked good after one iteration
        with arbitrary data.
@@ -68,8 +67,7 @@ list in the README repeats them.
      - Ternary decision, undecided when erased with V = 0, and a check with an
        undecided position is unsatisfied.
      - Decoder-core vectors with all-erasure and mostly erased frames, and the
-       model self-test. The top-level ``all_erasure`` test fails in this
-       release for a receive-path reason unrelated to the decision rule.
+       model self-test, and the top-level test ``all_erasure``.
    * - DR-6
      - A message flip after a word's last read is never detected, and unused
        message slots fault every frame from power-up contents.
@@ -150,7 +148,9 @@ list in the README repeats them.
        SECDED, corrects on read and logs. A double error gives ECC_ERROR.
      - Built for the reorder buffer and the DMA return and staging buffers.
        The DMA testbench flips return-buffer bits (corrected, and a double
-       error reported). Top-level test ``rob_flip`` flips a bit of a held
+       error reported) and write-staging bits during a write (corrected and
+       logged, and a double error answered with the ECC flag that completes
+       the job ECC_ERROR). Top-level test ``rob_flip`` flips a bit of a held
        DECODE_FAIL record: every completion matches the model and the fault
        log holds the corrected error.
    * - LR-3
@@ -160,10 +160,7 @@ list in the README repeats them.
      - The load bus is arbitrated per column word. Each source keeps its own
        destination buffer and column index.
      - Top-level test ``paused_line``. The memory frames complete during the
-       pause. The test still fails because its line frame starts before its
-       descriptor is fetched and is dropped at acceptance (ring 0 ends with
-       CONSUMER 0), the cause of ``small_codes``, so the load bus is never
-       reached by it.
+       pause, and the resumed line frame completes.
    * - LR-4
      - A payload read error in a TX job that has sent beats leaves the egress
        frame without TLAST, or sends it with a matching CRC.

@@ -100,6 +100,8 @@ module crn_top
   localparam int LOG_DMA_WR = LOG_DMA_RD + 1;
   localparam int LOG_ROB = LOG_DMA_WR + 1;
   localparam int LOG_SOURCES = LOG_ROB + 1;
+  localparam int LOG_LOST_W = 3;
+  localparam int CORE_LOG_DEPTH = 4;
   localparam int ROB_COUNT_W = ROB_SLOT_W + 1;
   localparam int ROB_CREATE_INGR = 0;
   localparam int ROB_CREATE_DISP = 1;
@@ -130,6 +132,7 @@ module crn_top
   ring_type_e    [    NUM_RINGS-1:0]                   ring_type;
   logic          [    NUM_RINGS-1:0]                   ring_accepting;
   logic          [    NUM_RINGS-1:0]                   ring_aborting;
+  logic          [    NUM_RINGS-1:0]                   ring_desc_posted;
   ring_state_e   [    NUM_RINGS-1:0]                   ring_state;
   logic          [    NUM_RINGS-1:0]                   ring_error;
   logic          [    NUM_RINGS-1:0]                   ingr_regs_drop;
@@ -171,6 +174,7 @@ module crn_top
   logic          [   WR_CLIENTS-1:0][  AXI_DATA_W-1:0] cl_dma_wr_data;
   logic          [   WR_CLIENTS-1:0]                   dma_cl_wr_rsp_valid;
   logic          [   WR_CLIENTS-1:0]                   dma_cl_wr_rsp_error;
+  logic          [   WR_CLIENTS-1:0]                   dma_cl_wr_rsp_ecc;
   dma_req_t                                            ctrl_rd_req;
   dma_rd_data_t                                        ctrl_rd_data;
   dma_req_t                                            disp_rd_req;
@@ -178,6 +182,7 @@ module crn_top
   dma_req_t                                            ctrl_wr_req;
   dma_req_t                                            unld_wr_req;
   logic                                                unused_rd_clients;
+  logic                                                dma_wr_log_lost;
 
   // Code memory
   logic          [    CODE_ID_W-1:0]                   regs_code_sel;
@@ -219,7 +224,6 @@ module crn_top
   code_rsp_t                                           code_enc_rsp;
   logic                                                unused_enc_port;
   logic                                                code_log_lost;
-  logic                                                unused_log_lost;
 
   // Register side of the dispatcher
   logic          [NUM_CORES_MAX-1:0]                   regs_disp_core_return;
@@ -235,6 +239,7 @@ module crn_top
   logic          [  LOG_SOURCES-1:0]                   log_src_valid;
   fault_event_t  [  LOG_SOURCES-1:0]                   log_src_event;
   logic          [  LOG_SOURCES-1:0]                   log_src_ready;
+  logic          [  LOG_SOURCES-1:0][  LOG_LOST_W-1:0] log_src_lost;
 
   // Ingress and dispatcher
   logic                                                ingr_disp_req_valid;
@@ -287,8 +292,7 @@ module crn_top
   logic                                                unused_core_outputs;
   logic          [    NUM_CORES-1:0]                   core_log_valid;
   fault_event_t  [    NUM_CORES-1:0]                   core_log_event;
-  logic          [    NUM_CORES-1:0]                   core_log_held_q;
-  fault_event_t  [    NUM_CORES-1:0]                   core_log_event_q;
+  logic          [    NUM_CORES-1:0]                   core_log_lost;
 
   // Statistics
   logic                                                regs_stats_snap;
@@ -306,7 +310,6 @@ module crn_top
   logic                                                disp_unld_kill;
   logic                                                unld_disp_killed;
   logic                                                ingr_disp_loaded_error;
-  logic                                                unused_recovery;
   mem_id_e                                             unld_core_mem               [ NUM_CORES];
 
   // Reset
@@ -323,7 +326,8 @@ module crn_top
       .ENABLE_ENCODER (BUILD_ENCODER),
       .ENABLE_ARQ     (BUILD_ARQ),
       .ENABLE_STATS   (ENABLE_STATS),
-      .NUM_LOG_SOURCES(LOG_SOURCES)
+      .NUM_LOG_SOURCES(LOG_SOURCES),
+      .LOG_LOST_W     (LOG_LOST_W)
   ) u_ctrl (
       .clk                        (clk),
       .rst_n                      (sync_rst_n),
@@ -344,6 +348,7 @@ module crn_top
       .ring_type                  (ring_type),
       .ring_accepting             (ring_accepting),
       .ring_aborting              (ring_aborting),
+      .ring_desc_posted           (ring_desc_posted),
       .ring_state                 (ring_state),
       .rob_ring_empty             (rob_ring_empty),
       .rob_ring_count             (rob_ring_count),
@@ -366,7 +371,7 @@ module crn_top
       .dma_cl_wr_ready            (dma_cl_wr_ready[WR_CPL]),
       .cl_dma_wr_data             (cl_dma_wr_data[WR_CPL]),
       .dma_cl_wr_rsp_valid        (dma_cl_wr_rsp_valid[WR_CPL]),
-      .dma_cl_wr_rsp_error        (dma_cl_wr_rsp_error[WR_CPL]),
+      .dma_cl_wr_rsp_error        (dma_cl_wr_rsp_error[WR_CPL] || dma_cl_wr_rsp_ecc[WR_CPL]),
       .regs_code_sel              (regs_code_sel),
       .regs_code_stage            (regs_code_stage),
       .regs_code_commit           (regs_code_commit),
@@ -398,6 +403,7 @@ module crn_top
       .ingr_regs_drop             (ingr_regs_drop),
       .log_src_valid              (log_src_valid),
       .log_src_event              (log_src_event),
+      .log_src_lost               (log_src_lost),
       .log_src_ready              (log_src_ready),
       .regs_stats_snap            (regs_stats_snap),
       .regs_stats_sel             (regs_stats_sel),
@@ -450,7 +456,8 @@ module crn_top
       .axi_rready         (axi_rready),
       .dma_log_valid      (log_src_valid[LOG_DMA_RD]),
       .dma_log_event      (log_src_event[LOG_DMA_RD]),
-      .log_dma_ready      (log_src_ready[LOG_DMA_RD])
+      .log_dma_ready      (log_src_ready[LOG_DMA_RD]),
+      .dma_log_lost       (log_src_lost[LOG_DMA_RD])
   );
 
   // DMA write clients
@@ -468,6 +475,7 @@ module crn_top
       .cl_dma_wr_data     (cl_dma_wr_data),
       .dma_cl_wr_rsp_valid(dma_cl_wr_rsp_valid),
       .dma_cl_wr_rsp_error(dma_cl_wr_rsp_error),
+      .dma_cl_wr_rsp_ecc  (dma_cl_wr_rsp_ecc),
       .axi_awid           (axi_awid),
       .axi_awaddr         (axi_awaddr),
       .axi_awlen          (axi_awlen),
@@ -488,8 +496,11 @@ module crn_top
       .axi_bready         (axi_bready),
       .dma_log_valid      (log_src_valid[LOG_DMA_WR]),
       .dma_log_event      (log_src_event[LOG_DMA_WR]),
-      .log_dma_ready      (log_src_ready[LOG_DMA_WR])
+      .log_dma_ready      (log_src_ready[LOG_DMA_WR]),
+      .dma_log_lost       (dma_wr_log_lost)
   );
+
+  assign log_src_lost[LOG_DMA_WR] = LOG_LOST_W'(dma_wr_log_lost);
 
   // Code table and pool
   crn_code_table #(
@@ -565,7 +576,6 @@ module crn_top
       .code_log_lost              (code_log_lost)
   );
 
-  assign unused_log_lost = code_log_lost;
   assign unused_enc_port = ^{code_enc_req_ready, code_enc_rsp_valid, code_enc_rsp};
 
   // Line ingress
@@ -584,6 +594,7 @@ module crn_top
       .ring_type           (ring_type),
       .ring_accepting      (ring_accepting),
       .ring_aborting       (ring_aborting),
+      .ring_desc_posted    (ring_desc_posted),
       .ingr_regs_drop      (ingr_regs_drop),
       .rob_free            (rob_free),
       .rob_tail_slot       (rob_tail_slot),
@@ -607,11 +618,9 @@ module crn_top
   );
 
   // Dispatcher
-  // The unload kill and the line read error are not driven yet, and the
-  // cores do not build their spare channel buffer yet
-  assign unld_disp_killed = 1'b0;
+  // The line read error is not driven yet, and the cores do not build their
+  // spare channel buffer yet
   assign ingr_disp_loaded_error = 1'b0;
-  assign unused_recovery = disp_unld_kill;
 
   crn_dispatch #(
       .NUM_CORES   (NUM_CORES),
@@ -740,6 +749,8 @@ module crn_top
       .disp_unld_valid      (disp_unld_valid),
       .unld_disp_ready      (unld_disp_ready),
       .disp_unld_job        (disp_unld_job),
+      .disp_unld_kill       (disp_unld_kill),
+      .unld_disp_killed     (unld_disp_killed),
       .unld_core_start      (unld_core_start),
       .core_unld_valid      (core_unld_valid),
       .unld_core_ready      (unld_core_ready),
@@ -760,6 +771,7 @@ module crn_top
       .unld_dma_wr_data     (cl_dma_wr_data[WR_DATA]),
       .dma_unld_wr_rsp_valid(dma_cl_wr_rsp_valid[WR_DATA]),
       .dma_unld_wr_rsp_error(dma_cl_wr_rsp_error[WR_DATA]),
+      .dma_unld_wr_rsp_ecc  (dma_cl_wr_rsp_ecc[WR_DATA]),
       .unld_rob_valid       (filler_rob_valid[ROB_FILL_UNLD]),
       .unld_rob_index       (filler_rob_index[ROB_FILL_UNLD]),
       .unld_rob_rec         (filler_rob_rec[ROB_FILL_UNLD]),
@@ -819,26 +831,29 @@ module crn_top
     );
   end
 
-  // Hold channel parity events for the log. The core pulses them without a
-  // ready, so an event that meets a held one of the same core is lost.
+  // Hold channel parity events for the log
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_log
-    always_ff @(posedge clk or negedge sync_rst_n) begin
-      if (!sync_rst_n) begin
-        core_log_held_q[c] <= 1'b0;
-      end else if (core_log_valid[c] && !core_log_held_q[c]) begin
-        core_log_held_q[c] <= 1'b1;
-      end else if (log_src_ready[LOG_CORE+c]) begin
-        core_log_held_q[c] <= 1'b0;
-      end
-    end
+    crn_log_hold #(
+        .DEPTH(CORE_LOG_DEPTH)
+    ) u_log_hold (
+        .clk           (clk),
+        .rst_n         (sync_rst_n),
+        .src_hold_valid(core_log_valid[c]),
+        .src_hold_event(core_log_event[c]),
+        .hold_log_valid(log_src_valid[LOG_CORE+c]),
+        .hold_log_event(log_src_event[LOG_CORE+c]),
+        .log_hold_ready(log_src_ready[LOG_CORE+c]),
+        .hold_log_lost (core_log_lost[c])
+    );
 
-    always_ff @(posedge clk) begin
-      if (core_log_valid[c] && !core_log_held_q[c]) core_log_event_q[c] <= core_log_event[c];
-    end
-
-    assign log_src_valid[LOG_CORE+c] = core_log_held_q[c];
-    assign log_src_event[LOG_CORE+c] = core_log_event_q[c];
+    assign log_src_lost[LOG_CORE+c] = LOG_LOST_W'(core_log_lost[c]);
   end
+
+  // The dispatcher holds each event until taken. The reorder buffer has no loss
+  // output, so the events it drops are not counted.
+  assign log_src_lost[LOG_DISP] = '0;
+  assign log_src_lost[LOG_CODE] = LOG_LOST_W'(code_log_lost);
+  assign log_src_lost[LOG_ROB] = '0;
 
   assign unused_core_outputs = ^{core_perf_stall, core_perf_cause, core_perf_distance,
                                  core_copy_rd_valid};

@@ -102,6 +102,7 @@ has completed layout yet.
 | DMA bursts in flight | 32 reads, 16 writes | 32 reads, 16 writes | `make test`, DMA suite |
 | unload of 128 columns at Z = 256 | about 135 cycles | 136 cycles | `make test`, unload suite |
 | decoder core at 256 lanes, slow corner, ideal clock | no negative slack | 358,910 cells; worst slack -476.1 ps as synthesized, +104.3 ps after `repair_design` | `DESIGN=crn_dec_core LANES=256 make synth` |
+| statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 31,938 cells, worst slack +292.8 ps as synthesized | `DESIGN=crn_stats make synth` |
 | protocol models | no error, counterexamples where expected | 7 of 7 configurations as expected | `make model` |
 | proofs | pass | 5 of 5 pass (the dispatch proof is bounded at depth 16) | `make formal` |
 
@@ -132,10 +133,9 @@ as KNOWN by `make test`.
   and the deadlock of review case LR-1 (every buffer holds a faulted job) can
   hang the top level. The recovery unit tests (`dv/rx/run_recovery.sh`) use
   core models with all three buffers.
-- A parity fault found by the unload, or an abort during an unload, still
-  completes the job through the unload (CORE_FAULT, or its normal status),
-  because the unload unit has no kill input yet. The dispatcher drives
-  `disp_unld_kill` and handles `unld_disp_killed`, which are tied off.
+- The unload kill (a parity fault found by the unload, or an abort during an
+  unload) is wired to the unload unit, but no test injects an unload fault,
+  and the recovery unit tests tie `unld_disp_killed` low.
 - A line frame loaded with a first-copy read error cannot complete
   DMA_READ_ERROR yet, because `ingr_disp_loaded_error` is tied off.
 - Records of jobs that end in the dispatcher after taking a code snapshot
@@ -143,25 +143,16 @@ as KNOWN by `make test`.
   generation and the core, while the specification asks for 0 in a job that
   was not decoded. The reorder buffer releases the code snapshot by the
   record's generation, so the field cannot be cleared alone.
-- Top-level tests `small_codes`, `length_errors` and `all_erasure` fail: a
-  line frame that arrives before its posted descriptor has been fetched is
-  dropped, because the ring manager holds two descriptors per ring and
-  fetches the next one only after one is taken. The intended fix is for the
-  ingress to wait with `rx_tready` low while its ring has a posted descriptor
-  not yet fetched.
-- Top-level test `paused_line` fails for the same cause as `small_codes`: its
-  line frame starts before the descriptor fetch returns, so it is dropped at
-  acceptance (ring 0 ends with CONSUMER 0) and never reaches the load bus.
-- Top-level tests `reset_traffic` and `random_traffic` fail with the same
-  pattern (LENGTH_ERROR completions, then the cycle watchdog). The cause is
-  not proved.
+- Top-level test `random_traffic` fails on two of its cover checks (read data
+  and B responses out of order across IDs). Every job completes and matches
+  the model, but the test makes line jobs only, so its reads use one ID.
+- The bound on a line frame's wait for its descriptor (2L + 80 cycles) is
+  derived from the fetch path and is not measured by a test.
 - The top-level testbench stops at its cycle watchdog without reading DROPS,
   so a drop shows only through the jobs that follow it.
-- Mutants: M17 (DMA write engine marks a staging ECC error on the wrong
-  client) survives against the DMA suite of this release, which injects no
-  staging error during a write. M26 to M30 (dispatcher lines) now name the
-  split dispatcher files and the recovery suite (`dv/rx/run_recovery.sh`),
-  with the new rows M32 to M37. Their results are not yet recorded.
+- Mutants: M26 to M30 (dispatcher lines) now name the split dispatcher files
+  and the recovery suite (`dv/rx/run_recovery.sh`), with the new rows M32 to
+  M37. Their results are not yet recorded.
 - Coverage (`make coverage`) is not set up, so the 90% line and branch target
   is not measured.
 - The dispatch progress proof is bounded at depth 16. The unbounded proof did
@@ -170,15 +161,16 @@ as KNOWN by `make test`.
   through the first-phase hazard checks to the channel RAM enables, has 19 to
   20 logic levels and -476 ps slack as synthesized (+104 ps after
   `repair_design`, before any wire delay). `make synth` of the full
-  `crn_top` (about 1.5 million cells) has not been run, `make pnr` of the
+  `crn_top` (about 1.5 million cells) did not finish on the shared 24 GB
+  machine (ended by the out-of-memory killer in Yosys, then starved of CPU),
+  so the full design and the per-build cell counts are not measured, `make pnr` of the
   32-lane core stopped in detailed routing at its time limit, no shared unit
   has been laid out, and the gate-level test of a synthesized netlist has not
   been run. One 256-lane core synthesizes to 358,910 cells, well above the
   architecture's estimate of 110,000 to 150,000.
-- A core's fault log output has no ready, so the top holds one event per
-  core, and a second event that arrives while one is held is lost.
-- The unload unit waits for the core's unload-done pulse and does not handle
-  a kill in the middle of an unload.
+- The reorder buffer drops a fault event that meets a pending one and has no
+  loss output, so LOG_STATUS[31:16] does not count it. The code store counts
+  one loss per pool word it cannot queue, not per entry.
 - Each DMA read client has a 64-beat return buffer, so a long memory latency
   limits a frame read to 64 beats per round trip.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
