@@ -30,7 +30,8 @@ the table only if its mutant does not build or its line no longer exists, and
 the reason is given here. The specification's target is 30 rows across the
 units. Rows M01 to M15 cover the decoder core and the code memory, M16 to M25
 the DMA engine, the unload unit and the control block, M26 to M30 the receive
-path, and M31 replaces M20. M01 and M02 have left the table because their
+path, M31 replaces M20, and M32 to M37 cover the dispatcher's fault
+recovery. M01 and M02 have left the table because their
 lines are gone: the channel buffer selects of ``crn_dec_core`` were widened to
 ``CHAN_SEL_W`` bits for the spare buffer.
 
@@ -259,10 +260,10 @@ tests (``dv/dma/run.sh``, ``dv/dma/run_unload.sh``, ``dv/ctrl/run.sh`` and
      - ring manager checker assertions and register read checks of the
        control testbench
    * - M26, M27, M28, M30
-     - survived
+     - survived (first run)
      - see below
    * - M29
-     - time-out
+     - time-out (first run)
      - see below
    * - M31
      - killed
@@ -278,10 +279,78 @@ beat staged for client 1 while client 0 writes alongside (phase 5,
 
 M26 to M30 are dispatcher lines: two answers to the ingress, the watchdog
 fault event, the kill on abort or watchdog, and the fault-limit compare. The
-receive-path unit tests do not reach these branches, and the abort test has
-no cycle watchdog, so M29 ends on the wall-clock limit, which is no kill. New
-directed tests for the dispatcher's fault, watchdog and abort paths are
-needed.
+receive-path unit tests did not reach these branches. When ``crn_dispatch.sv``
+was split, each of these lines moved unchanged into ``crn_disp_admit.sv`` or
+``crn_disp_cores.sv``, so the rows stay with their new file and line, and
+their test is now the recovery suite ``dv/rx/run_recovery.sh``. Rows M32 to
+M37 were drawn for the recovery lines of ``crn_disp_bufs.sv``,
+``crn_disp_copy.sv``, ``crn_disp_cores.sv`` and ``crn_load_bus.sv`` (three
+control, three data):
+
+.. code-block:: bash
+
+   python3 scripts/mutants.py --unit recovery --test dv/rx/run_recovery.sh \
+       --count 6 rtl/rx/crn_disp_bufs.sv rtl/rx/crn_disp_copy.sv \
+       rtl/rx/crn_disp_cores.sv rtl/rx/crn_load_bus.sv
+
+They were run with
+``MUTANT_IDS="M26 M27 M28 M29 M30 M32 M33 M34 M35 M36 M37" MUTANT_TIMEOUT=900
+scripts/mutants.sh build/mutants``, whose baseline (the recovery suite on the
+unmutated tree) passed all nine tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - result
+     - first failing check
+   * - M26
+     - killed
+     - ``dr3``, the waiting line frame never gets its NO_CORE answer
+   * - M27
+     - survived
+     - see below
+   * - M28
+     - killed
+     - ``fault_first``, fault count of the faulted core
+   * - M29
+     - killed
+     - ``watchdog``, jobs complete OK instead of REPEAT_FAULT
+   * - M30
+     - killed
+     - ``fault_limit``, the core stays in service
+   * - M32
+     - killed
+     - assertion: two buffers hold the same job
+   * - M33
+     - killed
+     - assertion: core 0 decodes two buffers
+   * - M34
+     - killed
+     - ``repeat_fault``, a job completes twice
+   * - M35
+     - survived
+     - see below
+   * - M36
+     - killed
+     - assertion: two buffers hold the same job
+   * - M37
+     - killed
+     - ``fault_first``, cycle watchdog (the loaded job never starts)
+
+M27 removes the ABORTED answer to a line frame that waits for a buffer when
+its ring aborts. Admission then returns to idle, takes the same request again,
+which the ingress holds until it is answered, and answers ABORTED from the
+code lookup three cycles later. The outcome is the same and only its latency
+differs, which the specification does not bound, so no test can fail on it
+without asserting an unspecified delay. It has not been proved equivalent and
+counts as one of the two waivers.
+
+M35 turns ``core_end_unload = done && !fault`` into ``done || !fault``. The
+buffer state machine reads it only after the abort, code-ECC and fault
+branches, which cover every way a decode can end without ``done`` (an abort
+or watchdog kill), so the mutant is equivalent by that reading. It has not
+been proved with ``eqy`` and counts as the second waiver.
 
 A survivor is handled in one of two ways. Either a new test is added in the unit's test folder that fails on the
 mutant and passes on the product, or the mutant is proved equivalent to the

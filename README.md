@@ -150,9 +150,10 @@ as KNOWN by `make test`.
   derived from the fetch path and is not measured by a test.
 - The top-level testbench stops at its cycle watchdog without reading DROPS,
   so a drop shows only through the jobs that follow it.
-- Mutants: M26 to M30 (dispatcher lines) now name the split dispatcher files
-  and the recovery suite (`dv/rx/run_recovery.sh`), with the new rows M32 to
-  M37. Their results are not yet recorded.
+- Mutants: M27 (ABORTED answer to a waiting line frame) survives because
+  admission answers the held request again from the code lookup a few cycles
+  later, and M35 survives as an equivalent mutant by reading, not proved with
+  eqy. Both are the two waivers (`doc/mutants.rst`).
 - Coverage (`make coverage`) is not set up, so the 90% line and branch target
   is not measured.
 - The dispatch progress proof is bounded at depth 16. The unbounded proof did
