@@ -137,8 +137,9 @@ list in the README repeats them.
        move copies, and a core runs a re-decode before its other loaded
        frame.
      - Murphi job model: ``jobs_without_spare`` finds the deadlock,
-       ``jobs_no_abort_no_remove`` shows the fix. Built, with recovery unit
-       test ``all_faulted``.
+       ``jobs_no_abort_no_remove`` shows the fix. Decoder-core run
+       ``spare`` covers the core's third buffer, and recovery unit test
+       ``all_faulted`` its use by the dispatcher.
    * - LR-2
      - A flip in the reorder buffer turns a DECODE_FAIL record into OK, or a
        flip in write staging reaches memory after the CRC check, so wrong

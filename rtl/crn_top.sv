@@ -618,14 +618,12 @@ module crn_top
   );
 
   // Dispatcher
-  // The line read error is not driven yet, and the cores do not build their
-  // spare channel buffer yet
+  // The line read error is not driven yet
   assign ingr_disp_loaded_error = 1'b0;
 
   crn_dispatch #(
-      .NUM_CORES   (NUM_CORES),
-      .ARQ_PRESENT (1'b0),
-      .SPARE_BUFFER(1'b0)
+      .NUM_CORES  (NUM_CORES),
+      .ARQ_PRESENT(1'b0)
   ) u_dispatch (
       .clk                   (clk),
       .rst_n                 (sync_rst_n),
