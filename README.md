@@ -191,10 +191,10 @@ as KNOWN by `make test`.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
   with the team's weight table and are reported DECODE_FAIL (`make
   montecarlo`).
-- No top-level test of TX jobs is in the suite yet, so the encoder's
-  intake, table build, CRC insertion, rate matcher, egress and its abort
-  and read-error cuts are checked only by their bound checkers in the
-  top-level build, and the core alone by its unit testbench.
+- No top-level test of TX jobs is in the suite yet, so no committed test
+  runs the encoder's intake, table build, CRC insertion, rate matcher and
+  egress, or its abort and read-error cuts. Only the encoder core has a
+  testbench of its own.
 - The encoder runs one job at a time: the next descriptor is taken only after
   the previous job's last information column has entered the core, so back
   to back TX frames are separated by the payload read latency, and the core
