@@ -30,7 +30,7 @@ the table only if its mutant does not build or its line no longer exists, and
 the reason is given here. The specification's target is 30 rows across the
 units. Rows M01 to M15 cover the decoder core and the code memory, M16 to M25
 the DMA engine, the unload unit and the control block, M26 to M30 the receive
-path, M31 replaces M20, and M32 to M37 cover the dispatcher's fault
+path, M31 replaces M20, and M36 to M41 cover the dispatcher's fault
 recovery.
 
 Running the mutants
@@ -294,6 +294,41 @@ tests (``dv/dma/run.sh``, ``dv/dma/run_unload.sh``, ``dv/ctrl/run.sh`` and
      - killed
      - unload case 3 output differs from the model
 
+Rows M32 to M35 were drawn from ``rtl/tx/crn_enc_core.sv`` and run with
+``MUTANT_TIMEOUT=1200`` against the encoder core testbench
+(``dv/enc/run.sh BUILD SEED``), whose baseline passed. Each run simulates
+every team code in well under a second after a Verilator build of about a
+minute on an idle machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - kind
+     - fault
+     - result
+     - first failing check
+   * - M32
+     - control
+     - output valid while the queue is empty
+     - killed
+     - assertion ``a_queue_bound`` in the encoder core checker
+   * - M33
+     - control
+     - a column is taken when either valid or ready is high
+     - killed
+     - assertion ``a_queue_no_overflow``
+   * - M34
+     - data
+     - p_0 borrows rotators 1 to 7 instead of rotator 0
+     - killed
+     - parity columns differ from the model
+   * - M35
+     - data
+     - job geometry latched on every column but the first
+     - killed
+     - assertion ``a_parity_lanes``
+
 Survivors
 ---------
 
@@ -307,8 +342,8 @@ fault event, the kill on abort or watchdog, and the fault-limit compare. The
 receive-path unit tests did not reach these branches. When ``crn_dispatch.sv``
 was split, each of these lines moved unchanged into ``crn_disp_admit.sv`` or
 ``crn_disp_cores.sv``, so the rows stay with their new file and line, and
-their test is now the recovery suite ``dv/rx/run_recovery.sh``. Rows M32 to
-M37 were drawn for the recovery lines of ``crn_disp_bufs.sv``,
+their test is now the recovery suite ``dv/rx/run_recovery.sh``. Rows M36 to
+M41 were drawn for the recovery lines of ``crn_disp_bufs.sv``,
 ``crn_disp_copy.sv``, ``crn_disp_cores.sv`` and ``crn_load_bus.sv`` (three
 control, three data):
 
@@ -319,7 +354,7 @@ control, three data):
        rtl/rx/crn_disp_cores.sv rtl/rx/crn_load_bus.sv
 
 They were run with
-``MUTANT_IDS="M26 M27 M28 M29 M30 M32 M33 M34 M35 M36 M37" MUTANT_TIMEOUT=900
+``MUTANT_IDS="M26 M27 M28 M29 M30 M36 M37 M38 M39 M40 M41" MUTANT_TIMEOUT=900
 scripts/mutants.sh build/mutants``, whose baseline (the recovery suite on the
 unmutated tree) passed all nine tests.
 
@@ -344,22 +379,22 @@ unmutated tree) passed all nine tests.
    * - M30
      - killed
      - ``fault_limit``, the core stays in service
-   * - M32
-     - killed
-     - assertion: two buffers hold the same job
-   * - M33
-     - killed
-     - assertion: core 0 decodes two buffers
-   * - M34
-     - killed
-     - ``repeat_fault``, a job completes twice
-   * - M35
-     - survived
-     - see below
    * - M36
      - killed
      - assertion: two buffers hold the same job
    * - M37
+     - killed
+     - assertion: core 0 decodes two buffers
+   * - M38
+     - killed
+     - ``repeat_fault``, a job completes twice
+   * - M39
+     - survived
+     - see below
+   * - M40
+     - killed
+     - assertion: two buffers hold the same job
+   * - M41
      - killed
      - ``fault_first``, cycle watchdog (the loaded job never starts)
 
@@ -371,7 +406,7 @@ differs, which the specification does not bound, so no test can fail on it
 without asserting an unspecified delay. It has not been proved equivalent and
 counts as one of the two waivers.
 
-M35 turns ``core_end_unload = done && !fault`` into ``done || !fault``. The
+M39 turns ``core_end_unload = done && !fault`` into ``done || !fault``. The
 buffer state machine reads it only after the abort, code-ECC and fault
 branches, which cover every way a decode can end without ``done`` (an abort
 or watchdog kill), so the mutant is equivalent by that reading. It has not
