@@ -86,6 +86,8 @@ low run_suite unload dv/dma/run_unload.sh "$build/unload" "$seed" &
 pids+=($!)
 low run_suite rx dv/rx/run.sh "$build/rx" "$seed" &
 pids+=($!)
+low run_suite recovery dv/rx/run_recovery.sh "$build/recovery" "$seed" &
+pids+=($!)
 low run_suite arq dv/rx/run_arq.sh "$build/arq" "$seed" &
 pids+=($!)
 low run_suite enc dv/enc/run.sh "$build/enc" "$seed" &
@@ -95,7 +97,7 @@ for pid in "${pids[@]}"; do
 done
 
 # A suite that wrote no result file failed
-for name in top vectors core model ram secded_code regs_header ctrl stats crc dma unload rx arq enc; do
+for name in top vectors core model ram secded_code regs_header ctrl stats crc dma unload rx recovery arq enc; do
   if [ ! -s "$build/results/test_$name.txt" ]; then
     echo "FAIL $name: no result file"
     echo "0 passed, 1 failed" >"$build/results/test_$name.txt"

@@ -9,3 +9,5 @@ lint_off -rule UNUSEDSIGNAL -file "*dv/rx/tb_crn_rx.sv"
 lint_off -rule BLKSEQ -file "*dv/rx/tb_crn_recovery.sv"
 // Its models read only the fields they check
 lint_off -rule UNUSEDSIGNAL -file "*dv/rx/tb_crn_recovery.sv"
+// The encoder package is compiled with the whole file list, but no encoder unit is in these testbenches
+lint_off -rule UNUSEDPARAM -file "*rtl/tx/crn_enc_pkg.sv"
