@@ -475,7 +475,7 @@ WO (reads return 0).
      - LOG_DATA3
      - RO
      - 0
-     - reserved
+     - [0] the fault hit a re-decode (repeat fault)
    * - 0x0054
      - LOG_POP
      - WO
@@ -854,8 +854,8 @@ Completion entries
      -
      - reserved, zero
 
-A job that is not decoded (every status from 3 to 14 except DMA_WRITE_ERROR
-and ECC_ERROR after a decode) reports 0 in iterations, generation, converged,
+A receive job that is not decoded (every status from 3 to 14 except
+DMA_WRITE_ERROR and ECC_ERROR after a decode) reports 0 in iterations, generation, converged,
 both CRC bits, core, retried, unsatisfied checks, corrected bits, erasures and
 bytes written.
 
@@ -973,24 +973,119 @@ CRC), appends the CRC when the code has one, encodes, and sends the E
 transmitted positions on the egress as ceil(E/64) beats with TLAST on the last
 and zero bits past E. The completion entry is written after the last beat.
 ``tx_tdest`` carries the descriptor's egress TDEST. The egress can idle inside
-a frame when Z is below 64. When an aborted TX job or a read error ends a
-frame that has sent at least one beat, the frame is ended at once with a beat
-that has TLAST and ``tx_tuser`` set, before the completion is written.
+a frame when Z is below 64.
+
+The payload occupies ceil((K - S - 32c)/256) 32-byte beats at ``addr_in``,
+where c is 1 with CRC and 0 without. Information bit b is bit b mod 8 of byte
+b div 8, and the bits of the last beat past the payload are ignored. When the
+payload is empty (S = K without CRC) nothing is read. Codeword positions go
+out in position order, so TDATA bit i of beat j carries the (64j + i)-th
+transmitted position.
+
+Every TX ring shares one encoder, which runs one job at a time and takes the
+next job from the TX rings in rotation. A TX descriptor is consumed only when
+the encoder is free to start its job, so jobs of one ring are encoded and sent
+in descriptor order. Frames on the egress never interleave.
+
+A TX completion entry holds the fields below. Every other field is 0.
+
+.. list-table:: TX completion fields
+   :header-rows: 1
+
+   * - field
+     - value
+   * - status
+     - OK when the frame was sent whole, otherwise as listed below
+   * - code id
+     - from the descriptor
+   * - generation
+     - the generation of the code used, also for CODE_ECC_ERROR,
+       DMA_READ_ERROR and ABORTED. It is 0 for BAD_DESCRIPTOR and
+       CODE_INVALID, because no code was taken
+   * - tag, descriptor index, ring
+     - as for every job
+
+.. list-table:: TX status
+   :header-rows: 1
+
+   * - status
+     - given when
+     - egress
+   * - BAD_DESCRIPTOR
+     - a reserved bit is set, or ``addr_in`` has bits [4:0] or [63:48] set
+     - nothing sent
+   * - CODE_INVALID
+     - the code id names no valid code
+     - nothing sent
+   * - CODE_ECC_ERROR
+     - an uncorrectable code entry was read while the encoder copied the code
+     - nothing sent
+   * - DMA_READ_ERROR
+     - a payload read returned SLVERR or DECERR
+     - the frame is cut
+   * - ABORTED
+     - the ring was aborted before the last beat was queued
+     - the frame is cut
+
+A cut frame that has sent at least one beat is ended at once with one more
+beat that has TLAST and ``tx_tuser`` set and TDATA zero, before the completion
+is written. This discard beat is never a data beat, so a cut frame has from 2
+to ceil(E/64) beats. A frame cut before its first beat sends nothing. A frame
+whose last beat has been offered on the egress (``tx_tvalid`` with TLAST and
+without ``tx_tuser``) completes OK even if its ring is aborted before the
+record enters the reorder buffer. This is an exception to the abort row of
+the table under Meeting requests.
 
 Faults and recovery
 -------------------
 
 Every core RAM word carries even parity per 64-bit slice, and every shared RAM
-that holds records, job data or code entries carries SECDED. A parity error in
-a core's accumulators, decisions, messages or layer buffer, and a watchdog
-expiry, are core faults. The job stops without output and is decoded once more
-on another in-service core from its retained channel copy, marked retried. A
-second fault completes it with REPEAT_FAULT. Each fault increments the core's
-fault count, and at FAULT_LIMIT the core leaves service. A channel store parity
-error marks the lanes of its 64-bit slice as erased, is logged, and the decode
-continues. A single error in a code entry or a shared RAM word is corrected,
-written back and logged. A double error in a code entry completes the job with
-CODE_ECC_ERROR, and in a shared RAM with ECC_ERROR.
+that holds records, job data or code entries carries SECDED. A core fault is
+one of these:
+
+* a parity error in a core's accumulators, decisions, messages or layer
+  buffer, during the decode, the post-decode message sweep or the unload;
+* a watchdog expiry, when a decode runs WATCHDOG cycles from its start
+  without finishing (a WATCHDOG of 0 disables it).
+
+A core fault stops the job without output. Its channel buffer is kept, and the
+job is decoded once more on another in-service core from that copy. The copy
+moves over the load bus at one column word per cycle into a free buffer of the
+target core, or into that core's spare buffer when it has no free one. A core
+runs such a copy before any other frame already loaded in its buffers. A job
+that completes after a re-decode has bit 21 (retried) set in its completion
+entry. A second fault, on the re-decode, completes the job with REPEAT_FAULT.
+A code entry that cannot be corrected completes the job with CODE_ECC_ERROR
+and is not re-decoded.
+
+Each core fault increments the core's count in CORE_FAULTS. When the count
+reaches a nonzero FAULT_LIMIT, or when software writes CORE_CMD[11:8], the
+core leaves service, and a limit also sets IRQ_STATUS[18]. A decode already
+running on that core finishes normally. A job loaded in another of its
+buffers is moved to an in-service core by the same copy, without the retried
+bit, and a job still loading finishes loading and is then moved. A core
+returns to service only through CORE_CMD[3:0].
+
+A job that needs a re-decode or a move completes with NO_CORE when no other
+core is in service. When no core at all is in service, a line frame waiting
+for a buffer is taken to its TLAST and completes with NO_CORE, and new line
+frames are dropped as described under Receive jobs.
+
+The spare buffer of each core takes only re-decode and move copies, so a
+faulted job always has a place to go, also when every other buffer holds a
+faulted job. A buffer is freed when its job's record enters the reorder
+buffer. Copies take freed buffers before new frames, so no new frame is placed
+while a copy waits for a target.
+
+Abort reaches a job in every recovery state. A job waiting for a copy
+completes with ABORTED at once, a job being copied completes with ABORTED when
+its copy ends, and a re-decode is stopped and completes with ABORTED. Its
+buffers are freed in each case.
+
+A channel store parity error marks the lanes of its 64-bit slice as erased, is
+logged, and the decode continues. A single error in a code entry or a shared
+RAM word is corrected, written back and logged. A double error in a code entry
+completes the job with CODE_ECC_ERROR, and in a shared RAM with ECC_ERROR.
 
 Every fault event goes to the fault log, which holds 16 records and takes one
 event per cycle. Events waiting in the same cycle are taken in this source
@@ -1008,10 +1103,11 @@ it cannot queue, although such a word can report up to eight entries. Events
 that the reorder buffer drops while one of its events is pending are not
 counted.
 
-A core runs a re-decode before the other frame already loaded in its buffers.
-One spare channel buffer, used only by re-decode and move copies, guarantees
-that a faulted job always has a place to go when every core buffer holds a
-faulted job.
+Every core fault writes one fault log record with the core, the kind
+(parity or watchdog), the memory and word address of a parity error, and the
+ring and descriptor index of the job. LOG_DATA3[0] is set when the fault hit
+a re-decode, so it ended the job with REPEAT_FAULT. Two faults in one cycle
+are logged lower core first.
 
 Meeting requests
 ----------------
@@ -1045,6 +1141,15 @@ The outcome where two requests meet on one resource is fixed as follows.
    * - two core faults in one cycle
      - both are logged, the lower core number first, and each job is handled
        on its own
+   * - a core fault and an abort of the job's ring in one cycle
+     - the job completes ABORTED. A parity fault still counts against the
+       core, a watchdog expiry does not
+   * - a re-decode or move copy and a new frame waiting for the same free
+       buffer
+     - the copy takes the buffer, and the new frame waits
+   * - CORE_CMD takes a core out of service while it decodes
+     - the decode finishes and its job completes normally, and the other jobs
+       loaded on that core are moved
    * - a line frame arriving while its ring is STOPPING
      - dropped and counted. A frame already accepted when the abort is written
        is taken to TLAST and completes ABORTED

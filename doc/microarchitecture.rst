@@ -36,6 +36,9 @@ Unit ownership
    * - core support and shared wrappers
      - ``crn_shift``, ``crn_layer_seq``, ``crn_ram_1p``, ``crn_ram_1r1w``,
        ``crn_rst_sync``
+   * - encoder
+     - ``crn_encoder``, ``crn_enc_in``, ``crn_enc_table``, ``crn_enc_core``,
+       ``crn_enc_out``, ``crn_tx_reject``
 
 Shared wrappers
 ---------------
@@ -239,11 +242,96 @@ prefetched.
 Load bus
 --------
 
-The load bus carries one ``load_beat_t`` per cycle to one core. Sources are the
-line ingress, memory frames and re-decode copies. Every source owns its
-destination buffer and column index, and the dispatcher arbitrates per beat in
-rotation among sources that have a beat ready, so a source that has no data
-does not hold the bus. The ingress throttles to one column word per cycle.
+The load bus (``crn_load_bus``) carries one ``load_beat_t`` per cycle to one
+core. Its sources are the line ingress, memory frames and recovery copies.
+Every source owns its destination buffer and column index, so the bus
+arbitrates per beat. A copy beat is taken in the cycle it arrives, because the
+copy read port of a core has no backpressure. Line and memory beats rotate in
+the other cycles, so a source that has no data, such as a paused line frame,
+never holds the bus. The granted beat is registered once and steered to its
+core, which writes it in the next cycle.
+
+Dispatcher
+----------
+
+``crn_dispatch`` wires the dispatcher units below around a table of channel
+buffers, three per core (``CHAN_BUFS`` plus the spare ``CHAN_SPARE``). The
+table (``crn_disp_bufs``) holds each buffer's state, job, code snapshot,
+reorder index and retried flag, and every other unit reads it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - job
+   * - ``crn_disp_admit``
+     - line requests and RX_MEM descriptors, code lookup, choice of core and
+       buffer (idle cores first, then rotation, never the spare)
+   * - ``crn_disp_bufs``
+     - the buffer table and its state machine per buffer
+   * - ``crn_disp_cores``
+     - core starts, kills, watchdogs, fault counts, service state, unload
+       kills and fault log events
+   * - ``crn_disp_copy``
+     - re-decode and move copies from the copy read port of one core to
+       another core over the load bus
+   * - ``crn_disp_records``
+     - records of jobs that end in the dispatcher, and unload requests
+   * - ``crn_mem_src``
+     - memory frame reads for the load bus
+   * - ``crn_load_bus``
+     - load bus arbitration
+
+.. list-table:: Buffer states
+   :header-rows: 1
+
+   * - state
+     - meaning
+   * - ``BUF_FREE``
+     - no job
+   * - ``BUF_LOADING``
+     - a new line or memory frame is being loaded
+   * - ``BUF_COPY_IN``
+     - a copy is being written into the buffer
+   * - ``BUF_LOADED``
+     - loaded, waiting for its core
+   * - ``BUF_DECODING``
+     - the core decodes from this buffer
+   * - ``BUF_UNLOAD_WAIT``, ``BUF_UNLOADING``
+     - waiting for, and in, the unload
+   * - ``BUF_COPY_WAIT``
+     - the job faulted, or its core left service, and waits for a copy
+   * - ``BUF_COPY_OUT``
+     - the buffer is the source of a running copy
+   * - ``BUF_DONE``
+     - the job's record is written or waits for the record port
+
+A buffer returns to ``BUF_FREE`` on the ``rob_fill_done`` pulse of its
+job's reorder index, and a copy source when its copy ends. A copy and its
+source hold the same reorder index while the copy runs.
+
+A core starts a loaded buffer when it is idle and in service, taking copied
+jobs (``buf_first_q``) first, then the older of two loaded frames. The
+watchdog of each core (``crn_watchdog``) counts from the start, and on expiry
+the core is killed and the job faults. A decode that ends with a parity fault,
+or a watchdog kill, puts the buffer in ``BUF_COPY_WAIT`` for its first fault
+and in ``BUF_DONE`` with REPEAT_FAULT for its second.
+
+The copy unit runs one copy at a time. It picks a waiting buffer in rotation,
+then a target on another in-service core: an idle core first, then a free
+normal buffer, then a free spare buffer. With no other core in service it
+ends the job with NO_CORE. It reads column c of the source buffer in cycle t
+(``copy_core_rd_valid``, ``copy_core_rd_buffer``, ``copy_core_rd_col``),
+takes the word in cycle t + 2 (``core_copy_rd_word``) and puts it on the load
+bus. A copy of n_b columns ends n_b + 3 cycles after it starts, and the target
+buffer is ``BUF_LOADED`` one cycle later. While any buffer waits for a copy,
+admission places no new frame.
+
+An unload that reports a parity fault, or whose ring aborts, is ended with a
+one-cycle ``disp_unld_kill``. The unload answers with ``unld_disp_killed``
+once the job has ended without a record, and the dispatcher then re-decodes
+the job or writes its record. Until the unload unit has these ports they are
+tied off, and such a job completes through the unload as before.
 
 DMA clients
 -----------
@@ -374,6 +462,13 @@ a job takes the snapshot, and the reorder buffer pulses ``rob_code_job_done``
 with the same when the job retires. The table keeps a count of jobs in flight
 for the current and the previous generation of each code.
 
+The encoder has a second, identical port (``enc_code_lookup_id``,
+``code_enc_valid``, ``code_enc_params``, ``enc_code_job_start``,
+``enc_code_job_id``, ``enc_code_job_gen``). Both start pulses can come in the
+same cycle and both are counted. The reorder buffer releases the generation of
+every record whose generation field is not zero, so a TX record carries the
+generation exactly when its job pulsed ``enc_code_job_start``.
+
 Register side
 -------------
 
@@ -485,3 +580,125 @@ reaches the register read multiplexer.
 
 With ``ENABLE_STATS`` = 0 the top leaves ``crn_stats`` out and ties
 ``stats_regs_value`` to 0.
+
+Encoder
+-------
+
+``crn_encoder`` holds the transmit path and is present when the build sets
+``ENABLE_ENCODER`` to 1. Otherwise ``crn_tx_reject`` takes the same ring and
+reorder buffer ports and completes every TX job BAD_DESCRIPTOR or UNSUPPORTED,
+the code store port and the ``RD_PAYLOAD`` client are tied off, and the egress
+stays idle.
+
+.. list-table:: Encoder units
+   :header-rows: 1
+
+   * - module
+     - work
+   * - ``crn_enc_in``
+     - picks TX rings in rotation, pops the descriptor and allocates its
+       reorder entry, looks up the code, starts a table build when needed,
+       reads the payload through ``RD_PAYLOAD`` in one request, runs CRC-32
+       on it with ``crn_crc32``, and cuts Z-bit information columns
+   * - ``crn_enc_table``
+     - column-ordered copy of the active code, eight 128-entry slot RAMs
+       (``crn_ram_1r1w``) and a fill count per column
+   * - ``crn_enc_core``
+     - row sums, eight rotators and the parity chain
+   * - ``crn_enc_out``
+     - rate matcher, 64-bit gearbox, egress queue, abort and error cuts, and
+       the completion record
+
+.. list-table:: ``crn_enc_core`` ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``in_core_valid``, ``core_in_ready``
+     - in, out
+     - logic
+     - one information column per transfer, columns 0 to k_b - 1 of a job
+       in order
+   * - ``in_core_geom``
+     - in
+     - ``enc_geom_t``
+     - Z, k_b, m_b, r and x of the job, held for every column of the job
+   * - ``in_core_col``, ``in_core_error``
+     - in
+     - ``[LANES-1:0]``, logic
+     - the column, lanes at or above Z zero, and a payload read error
+   * - ``core_tbl_rd_en``, ``core_tbl_rd_col``
+     - out
+     - logic, ``[COL_W-1:0]``
+     - table read, issued with every accepted column
+   * - ``tbl_core_slots``
+     - in
+     - ``enc_slot_t [8]``
+     - the column's circulants (valid, block row, shift), one cycle after
+       the read
+   * - ``core_out_valid``, ``out_core_ready``
+     - out, in
+     - logic
+     - one codeword column per transfer, n_b columns per job
+   * - ``core_out_col``, ``core_out_last``, ``core_out_error``
+     - out
+     - ``[LANES-1:0]``, logic, logic
+     - the column, last column of the job, and the error flag, which is set
+       from the first column with ``in_core_error`` to the end of the job
+
+Information columns go to the output queue as they are accepted. In the same
+cycle the table read is issued, and one cycle later the column enters rotator
+k for each valid slot k with that slot's shift. The rotators are ``crn_shift``
+instances with two register stages. Their outputs are added into the 32 row
+sums and into a running sum of all rows, which is p_0. The row sums are flops
+because up to eight of them change in one cycle. The first column of a job
+replaces the sums instead of adding to them.
+
+Four cycles after the last information column is taken, p_0 is queued and sent
+through rotator 0 with shift x. Two cycles later P^x p_0 is known and the
+chain queues p_1 = lambda_0 + P^x p_0 and then p_(i+1) = lambda_i + p_i, plus
+p_0 when i = r, one column per cycle. The bound checker asserts that the last
+row closes, lambda_(m_b-1) + P^x p_0 + p_(m_b-1) = 0, on every job, and that
+parity lanes at or above Z are zero. The output queue holds four columns, and
+a column is accepted or a parity column produced only when the queue has room,
+so the pipeline itself never stalls. A job costs k_b + m_b + 5 core cycles,
+and the next job's first column is accepted after the last parity column is
+queued.
+
+The table is rebuilt when a job's code id or generation differs from the
+cached copy. The build clears the fill counts, requests the code's pool words
+through the encoder port of the code store, keeping at most two words
+requested or queued, and places one entry per cycle. An entry of layer l in
+column j below k_b is written into slot RAM fill(j) at address j as (l, s),
+and fill(j) is incremented. A build takes one cycle per entry plus the pool
+latency. An uncorrectable entry completes the job CODE_ECC_ERROR and leaves
+the cache invalid. Builds run only between jobs, after the previous job's last
+information column has been read, so a job never sees two generations.
+
+The intake reads the whole payload with one ``RD_PAYLOAD`` request, and the
+DMA engine keeps bursts in flight as far as the client's 64-beat return
+buffer allows. Payload beats are masked past the payload length, fed to
+``crn_crc32`` with their byte counts, and queued as 256-bit information beats.
+The beat that holds the CRC position waits for the CRC result, about ten
+cycles after the last payload beat, and the shortened zeros follow. Columns
+are cut from a window of two queued beats with a bit offset that advances by
+Z per column.
+
+The egress stage keeps the first min(K - S, N - P) positions of the
+information columns and the first N - P of the parity columns, as a kept
+prefix of each column. It packs the kept lanes into a 320-bit buffer behind
+the bits it holds and sends a 64-bit beat whenever 64 bits are ready or the
+job's last bits are in. TLAST goes on beat ceil(E/64) - 1, counted from 0, and
+bits past E are zero because the buffer is zero past its fill. Two beats are
+queued in front of the port, so ``tx_tready`` reaches only the queue. An abort
+of the job's ring, or a column flagged with a read error, cuts the frame: held
+bits are dropped, the discard beat is queued if a beat was already sent, the
+job's remaining columns are drained from the core, and the record is filled
+once the egress queue is empty. Records of jobs that were not encoded go to
+the reorder buffer in job order through the same stage.
+
+At Z = 256 a column is 256 bits, four egress beats, so the egress port and
+not the core sets the rate of a frame. Below Z = 64 a column is less than a
+beat and the egress can idle inside a frame.

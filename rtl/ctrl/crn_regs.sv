@@ -343,7 +343,8 @@ module crn_regs
           rdata = {log_regs_stamp[STAMP_W-1:32], log_regs_fault.addr};
         end
         REG_LOG_DATA3: begin
-          hit = 1'b1;
+          hit      = 1'b1;
+          rdata[0] = log_regs_fault.repeat_fault;
         end
         REG_STATS_SEL: begin
           hit   = 1'b1;

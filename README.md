@@ -43,6 +43,12 @@ register block. The RTL is SystemVerilog for one 600 MHz clock on ASAP7.
   ring, written only after the job's data writes have their responses.
 - Parity on every core RAM word with a post-decode sweep, SECDED on shared
   RAMs, per-core watchdog, fault log and core service control.
+- Encoder for TX jobs: payload read from memory, zlib CRC-32 insertion,
+  dual-diagonal parity with eight rotators into 32 row-sum registers at one
+  block column per cycle (256 bits per cycle at Z = 256), a column-ordered
+  copy of the active code rebuilt on a code or generation change, rate
+  matching and a 64-bit egress with TLAST, TDEST and a discard beat on abort
+  or read error.
 
 The interface specification is `doc/interface.rst`. The units and their
 interfaces are in `doc/microarchitecture.rst`, and the C register header is
@@ -50,18 +56,13 @@ interfaces are in `doc/microarchitecture.rst`, and the C register header is
 
 ## Status
 
-This release decodes line and memory frames on the decoder cores with the
-receive path, DMA, control and code memory around them. These parts of the
+This release decodes line and memory frames on the decoder cores and encodes
+TX jobs, with the receive path, DMA, control and code memory around them. These parts of the
 specification are not built yet, and their jobs complete as the
 specification says for a build without them:
 
-- the encoder, rate matcher and transmit egress (TX jobs complete
-  UNSUPPORTED, `tx_tvalid` stays low, CAPABILITY[16] reads 0);
 - the ARQ combiner (jobs with combine set complete UNSUPPORTED,
-  CAPABILITY[17] reads 0);
-- fault recovery: a core fault completes its job with CORE_FAULT instead of a
-  re-decode on another core, and the dispatcher does not yet use the spare
-  channel buffer that each core has.
+  CAPABILITY[17] reads 0).
 
 ## Running
 
@@ -101,6 +102,7 @@ has completed layout yet.
 | use case 1: information throughput, rate-13/16 code, N = 32,768, Z = 256, 480 circulants, ten iterations, back-to-back line frames, four cores | at least 10 Gb/s | 12.75 Gb/s (12 frames, 319,488 bits in 15,039 cycles) | `make test`, top-level test `uc1_throughput` |
 | use case 2: last input beat to last output beat, ten iterations, idle core | at most 7,500 cycles | 4,989 cycles | `make test`, top-level test `uc2_latency` |
 | one decode of the use case 1 code, ten iterations, start to unload done | at most 6,389 cycles | 5,025 cycles, no stall of any cause | `make test`, decoder-core suite (`uc1_fixed10_0`) |
+| encoder core, use case 1 code (Z = 256), information columns without backpressure | one block column (256 bits) per cycle | 104 columns in 104 cycles, 256 bits per cycle | `make test`, encoder core suite |
 | DMA bursts in flight | 32 reads, 16 writes | 32 reads, 16 writes | `make test`, DMA suite |
 | unload of 128 columns at Z = 256 | about 135 cycles | 136 cycles | `make test`, unload suite |
 | decoder core at 256 lanes, slow corner, ideal clock | no negative slack | 357,958 cells; worst slack -528.6 ps as synthesized (40 failing endpoints), +480.8 ps after `repair_design`; the earlier commit 9813e01 had -151.2 ps and +323.1 ps | `DESIGN=crn_dec_core LANES=256 make synth` |
@@ -129,10 +131,20 @@ CI; the failing top-level tests are listed with their reasons in
 `dv/top/known_failures.txt`, run with a shorter cycle watchdog, and reported
 as KNOWN by `make test`.
 
-- Not built: the encoder, CRC insertion, rate matcher and transmit egress
-  (TX jobs complete UNSUPPORTED), the ARQ combiner, and fault recovery (re-decode on another core, moves off a core that left
-  service, use of each core's spare channel buffer, NO_CORE for a job loaded
-  on a removed core). A core fault completes its job with CORE_FAULT.
+- Not built: the ARQ combiner.
+- The unload kill (a parity fault found by the unload, or an abort during an
+  unload) is wired to the unload unit, but no test injects an unload fault,
+  and the recovery unit tests tie `unld_disp_killed` low.
+- A line frame loaded with a first-copy read error cannot complete
+  DMA_READ_ERROR yet, because `ingr_disp_loaded_error` is tied off.
+- Records of jobs that end in the dispatcher after taking a code snapshot
+  (ABORTED, NO_CORE, REPEAT_FAULT, CODE_ECC_ERROR, DMA_READ_ERROR) report the
+  generation and the core, while the specification asks for 0 in a job that
+  was not decoded. The reorder buffer releases the code snapshot by the
+  record's generation, so the field cannot be cleared alone.
+- No top-level test injects a core fault yet, so re-decode, moves and the
+  spare buffers run only in the recovery unit tests (`dv/rx/run_recovery.sh`)
+  with core models, and use case 3 is not measured.
 - Top-level test `random_traffic` fails on two of its cover checks (read data
   and B responses out of order across IDs). Every job completes and matches
   the model, but the test makes line jobs only, so its reads use one ID.
@@ -143,13 +155,10 @@ as KNOWN by `make test`.
   frame waits.
 - The top-level testbench stops at its cycle watchdog without reading DROPS,
   so a drop shows only through the jobs that follow it.
-- Mutants: M26 to M30 (dispatcher lines) survive or time out against the
-  receive-path unit tests, which do not reach those branches, and M29 ends on
-  the wall-clock limit because the receive-path abort test has no cycle
-  watchdog. These need new tests. M26 to M30 have no targeted command and stay
-  out of the CI mutant run, because the receive-path suite (`dv/rx/run.sh`)
-  fails its `rx_path` and `rx_abort` tests on this release ("missing
-  completions").
+- Mutants: M27 (ABORTED answer to a waiting line frame) survives because
+  admission answers the held request again from the code lookup a few cycles
+  later, and M39 survives as an equivalent mutant by reading, not proved with
+  eqy. Both are the two waivers (`doc/mutants.rst`).
 - The ten-minute aim of `make ci` is not shown. The one run of `bash .ci/run`
   (clean clone, empty HOME) shared the 8-core machine with other builds at a
   load average of 53 to 67. Its test step took 1,609 s: the top-level
@@ -178,15 +187,26 @@ as KNOWN by `make test`.
 - The reorder buffer drops a fault event that meets a pending one and has no
   loss output, so LOG_STATUS[31:16] does not count it. The code store counts
   one loss per pool word it cannot queue, not per entry.
-- The dispatcher does not drive the unload unit's kill yet (`disp_unld_kill`
-  is tied low), so an abort or watchdog expiry during an unload waits for the
-  unload to end.
 - Each DMA read client has a 64-beat return buffer, so a long memory latency
   limits a frame read to 64 beats per round trip.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
   with the team's weight table and are reported DECODE_FAIL (`make
   montecarlo`).
-- `crn_dispatch.sv` (about 800 lines) is past the 600-line split guide.
+- No top-level test of TX jobs is in the suite yet, so no committed test
+  runs the encoder's intake, table build, CRC insertion, rate matcher and
+  egress, or its abort and read-error cuts. Only the encoder core has a
+  testbench of its own.
+- The encoder runs one job at a time: the next descriptor is taken only after
+  the previous job's last information column has entered the core, so back
+  to back TX frames are separated by the payload read latency, and the core
+  adds five cycles plus m_b parity cycles per job before it takes the
+  next job's first column.
+- A table build places one code entry per cycle (up to 640 cycles) whenever
+  a TX job's code or generation differs from the last one, so alternating
+  codes on TX rings pay that time on every job.
+- The encoder has not been synthesized. Its row-sum update (eight 256-bit
+  inputs into 32 rows) and the 512-to-256 column cut are the paths to time
+  first.
 - A core's copy reads log a channel parity event through a one-deep holding
   register behind the decode and unload events, so a second copy event that
   arrives while one waits is not logged. The copied slice is still erased.
