@@ -34,8 +34,10 @@ list in the README repeats them.
      - high
      - A buffer is released when its job's record enters the reorder buffer.
        Re-decode and move copies take freed buffers before new frames.
-     - Murphi job model (``make model``, ``jobs_*``). The top-level fault test
-       is not yet covered because re-decode is not built.
+     - Murphi job model (``make model``, ``jobs_*``). Recovery unit test
+       ``all_faulted`` (``dv/rx/run_recovery.sh``): eight jobs fill every
+       buffer and each faults once, the copies use the spare buffers and all
+       complete retried. The top-level fault test does not exist yet.
    * - DR-3
      - Cores 1 to 3 out of service, core 0 reaches its fault limit with a job
        loaded in its other buffer and a line frame waiting. The job is never
@@ -44,7 +46,11 @@ list in the README repeats them.
      - NO_CORE completion when no other core is in service. A waiting line
        frame drains and completes NO_CORE. Waiting for a core is an abort safe
        point.
-     - Murphi job model (``jobs_full``). Top-level test not yet covered.
+     - Murphi job model (``jobs_full``). Recovery unit test ``dr3``: cores 1
+       to 3 removed, core 0 faults at a limit of 1 with a job loaded in its
+       other buffer and a line frame waiting, and all three complete NO_CORE.
+       Dispatch proof ``dispatch_start`` (bounded, 16 cycles). The top-level
+       test does not exist yet.
    * - DR-4
      - A soft reset in mid-traffic destroys jobs without completions and cuts
        an egress frame without TLAST.
@@ -137,8 +143,8 @@ list in the README repeats them.
        frame.
      - Murphi job model: ``jobs_without_spare`` finds the deadlock,
        ``jobs_no_abort_no_remove`` shows the fix. Decoder-core run
-       ``spare`` covers the core's third buffer. Its use by the dispatcher is
-       not yet built.
+       ``spare`` covers the core's third buffer, and recovery unit test
+       ``all_faulted`` its use by the dispatcher.
    * - LR-2
      - A flip in the reorder buffer turns a DECODE_FAIL record into OK, or a
        flip in write staging reaches memory after the CRC check, so wrong
@@ -175,4 +181,5 @@ list in the README repeats them.
      - 32 reorder entries per ring, and a re-decode runs before a core's other
        loaded frame.
      - 32 entries per ring are built and exercised by ``dr1_full_cq``. The
-       re-decode order is not built, so the case itself is not yet covered.
+       re-decode order is built and checked by an assertion of the
+       dispatcher checker. The case itself has no test yet.
