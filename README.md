@@ -161,11 +161,15 @@ as KNOWN by `make test`.
   because the memory model answers the writes before the next reads start.
   The other four reset points are reached and every run after them matches
   the model.
-- The fault recovery tests (`uc3_flips`, `repeat_fault`, `watchdog_expiry`,
-  `dr3_no_core`, `dr2_oldest_fault`, `core_remove`, `abort_redecode`,
-  `fault_log_multi`) failed before fault recovery was merged, with CORE_FAULT completions and
-  hangs of the line ring. They have not been run against the merged recovery,
+- Of the fault recovery tests, `dr2_oldest_fault`, `abort_redecode` and
+  `fault_log_multi` pass. `repeat_fault` and `watchdog_expiry` fail on the
+  generation field of REPEAT_FAULT completions, `dr3_no_core` on a loaded job
+  that is decoded instead of completing NO_CORE, and `core_remove` on
+  IRQ_STATUS[18]. `uc3_flips` has not been run against the merged recovery,
   so the use case 3 figure is not measured.
+- Top-level test `abort_unload` stops on a decoder core assertion
+  (`core_unload_stable`) after an RX_MEM ring is aborted during a save and
+  restarted.
 - Fault injection reaches only the RAM macros, one bit of one macro per clock
   edge. The RAM wrappers' flop arrays have no flip facility, and two faults
   from different sources meet in one cycle only by chance.
