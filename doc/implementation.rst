@@ -272,7 +272,7 @@ enables (-476.1 ps), is gone in both.
      - -151.2
      - 129
      - +323.1
-   * - commit ``e29e8d7`` (this release's core RTL)
+   * - commit ``e29e8d7``
      - 357,958
      - -528.6
      - 40
@@ -375,8 +375,10 @@ synthesized, from the summary's per-unit list (the 20,000 worst endpoints).
 The remaining negative paths start at the first phase's stage 5, where the
 end of a layer adds the layer's entry count (place plus one) to the second
 phase's ready count. The sum is tested for zero to issue a layer buffer read,
-so two adders sit in front of the read enable, which fans out to every layer
-buffer macro, and in front of the count register. The intended fix tests for
-zero without the sum (the count register is nonzero, or a layer ends in this
-cycle) and registers the layer buffer read. It has not been made or timed in
-this release.
+so two adders sat in front of the read enable, which fans out to every layer
+buffer macro, and in front of the count register. The last core commit of
+this release tests for zero without the sum (the count register is nonzero,
+or a layer ends in this cycle). It passes the decoder-core suite with the same
+cycle counts, but it has not been synthesized, so the figures above are those
+of ``e29e8d7``. Registering the layer buffer read, the rest of the fix, is not
+made.

@@ -483,6 +483,7 @@ module crn_check_pipe
       .pipe_upd_z            (core_pipe_z),
       .pipe_upd_lane_valid   (lane_valid),
       .pipe_upd_ready_add    (ready_add_p5),
+      .pipe_upd_layer_end    (valid_p5 && ctl_p5.eol),
       .pipe_upd_rs_push      (rs_push),
       .pipe_upd_rs_zero_count(zero_count_next),
       .pipe_upd_rs_sign      (sign_next),

@@ -24,6 +24,7 @@ module crn_check_update
 
     // Finished layers from the first phase
     input logic [ READY_W-1:0]      pipe_upd_ready_add,
+    input logic                     pipe_upd_layer_end,
     input logic                     pipe_upd_rs_push,
     input logic [   LANES-1:0][1:0] pipe_upd_rs_zero_count,
     input logic [   LANES-1:0]      pipe_upd_rs_sign,
@@ -129,7 +130,9 @@ module crn_check_update
   logic wrq_full_q3;
 
   assign entries_ready_avail = entries_ready_q + pipe_upd_ready_add;
-  assign issue_q0 = pipe_upd_run && p2_advance && entries_ready_avail != '0;
+  // A layer that ends in this cycle adds at least one entry, so the read is
+  // decided without waiting for the sum
+  assign issue_q0 = pipe_upd_run && p2_advance && (entries_ready_q != '0 || pipe_upd_layer_end);
 
   assign upd_lbuf_rd_en = issue_q0;
   assign upd_lbuf_rd_addr = lbuf_rd_ptr_q;

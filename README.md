@@ -175,8 +175,9 @@ as KNOWN by `make test`.
   (+480.8 ps after `repair_design`, before any wire delay), after two
   attempts. The worst paths run from the first phase's end-of-layer stage
   through the second phase's ready count (two adders and a zero test) to the
-  ready count and the layer buffer read enables (18 and 14 logic levels). The
-  fix is described in `doc/implementation.rst` and is not made. `make synth` of the full
+  ready count and the layer buffer read enables (18 and 14 logic levels). A
+  shorter zero test is in the RTL but not timed, and registering the layer
+  buffer read is not made (`doc/implementation.rst`). `make synth` of the full
   `crn_top` (about 1.5 million cells) did not finish on the shared 24 GB
   machine (ended by the out-of-memory killer in Yosys, then starved of CPU),
   so the full design and the per-build cell counts are not measured, `make pnr` of the
