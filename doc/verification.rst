@@ -36,6 +36,10 @@ tasks and classes, built with Verilator.
      - the tests
    * - ``gen_top_vectors.py``
      - vector generator, imports the reference model
+   * - ``crn_tb_tests_tx.svh``, ``gen_tx_vectors.py``
+     - transmit, ARQ, statistics and code reload tests and their vectors
+   * - ``check_tx_frames.py``
+     - galois and zlib check of the egress frames a test recorded
    * - ``run.sh``
      - build and run script
 
@@ -221,6 +225,142 @@ Tests
        corrected-error record of the reorder buffer.
      - LR-2
 
+Transmit, ARQ and statistics tests
+----------------------------------
+
+TX jobs have their own checks on top of the common ones. The sink collects
+every egress frame with its ``tx_tdest`` and the cycles of its first and last
+beats, and each TX completion claims the next frame of its ring. A job that
+completes OK must have sent exactly its model beats, ceil(E/64) of them with
+``TLAST`` on the last, zero bits past E, the descriptor's TDEST and no
+``tx_tuser``, and its completion entry must be written after the last beat. A
+job that ends ABORTED or DMA_READ_ERROR has either sent nothing or a cut frame
+whose beats before the ending one match the model, ended by a beat with
+``TLAST`` and ``tx_tuser``. At the end no frame may be left unclaimed, and
+every complete frame goes through ``dv/top/check_tx_frames.py``, which checks
+it against H over GF(2) with galois (a rank test where positions are
+punctured) and its CRC-32 field with zlib. The TX expected entry has zero
+iterations, converged, CRC bits and counts, and the generation of the code
+used.
+
+In a loopback test the testbench takes each egress frame, applies the bit
+flips and erasures that the vector file gives for it, and sends it on the line
+ingress of an RX_LINE ring, whose job the model expects to decode to the
+original payload.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and checks
+     - design review
+   * - ``tx_codes``
+     - three TX jobs on every team code (one on ``uc1``), CRC on and off,
+       Z = 16, Z = 20 with shift 19, shortening and puncturing at their
+       limits, random TDEST and maximum iteration field, random bits past the
+       payload in its buffer, 70% ``tx_tready``
+     - DR-8
+   * - ``tx_uc1_cycles``
+     - three use case 1 TX jobs one after another with ``tx_tready`` always
+       high. Prints the cycles from the PRODUCER write to the last egress beat
+       of each frame and the worst as the figure.
+     - DR-9
+   * - ``tx_loopback``
+     - TX jobs on ring 4 on five codes, each egress frame sent back on RX_LINE
+       ring 0 with flips and erasures, decoded output equal to the payload
+     -
+   * - ``tx_rx_rate``
+     - two TX rings with separate TDEST sets, loopback frames, a line ring and
+       an RX_MEM ring all running at once, eight-entry rings and queues,
+       harsh memory timing, 60% ``tx_tready``
+     -
+   * - ``tx_abort``
+     - eight TX jobs with 10% ``tx_tready``, the ring aborted at a random beat
+       of the second frame. Every consumed job completes once, a cut frame
+       ends with ``TLAST`` and ``tx_tuser``, jobs not started send no beat,
+       and the restarted ring runs eight more jobs.
+     - DR-4
+   * - ``tx_read_errors``
+     - SLVERR and DECERR on the first payload burst (no beat sent) and on the
+       last bursts of a use case 1 payload answered 3,000 cycles late (frame
+       cut), each followed by a clean job
+     -
+   * - ``tx_reload``
+     - TX jobs on code 0, then code 0 recommitted with the content of another
+       code and more TX jobs on it, which the encoder must encode with the new
+       code
+     -
+   * - ``arq_uc4``
+     - use case 4 through ARQ: first copies that exhaust their iterations are
+       delivered DECODE_FAIL with their unsatisfied-check count and CRC result
+       and saved, then their retransmissions with fresh errors are combined
+       with the saved copies that the design wrote and decode OK, while a
+       second line ring keeps running
+     -
+   * - ``arq_merge``
+     - combined frames on ``z20_shift19``, ``z32_limits``, ``z64_crc`` and
+       ``mb32_e640`` with every one of the 16 merge cases (erasure and hard
+       bit of both copies) at 5%, 20% and 100% of the positions, random
+       values at shortened and punctured positions of the first copy, save on
+       failure at random
+     -
+   * - ``arq_abort``
+     - combined frames with first-copy reads taking 300 to 900 cycles, the
+       ring aborted at a random line beat of the first frame. The job
+       completes once, the ring reaches STOPPED, later frames are dropped and
+       counted, and after PRODUCER is set back the ring runs four more
+       combined frames.
+     -
+   * - ``arq_read_errors``
+     - first copies in SLVERR and DECERR ranges complete DMA_READ_ERROR, their
+       line frames are taken to ``TLAST``, and the next frames decode
+     -
+   * - ``stats_mixed``
+     - 40 random jobs (good, failed, erased, CRC error, RX_MEM, TX) on four
+       rings and drops on two disabled rings. A snapshot taken after eight
+       completions must equal the model's sums over exactly the first F
+       completions of each ring, F being its frame counter, and the final
+       snapshot every ring counter. The core frame counters must add up to the
+       decoded jobs and the fault counters stay 0.
+     -
+   * - ``code_reload``
+     - line and TX jobs on code 0 while it is recommitted with new information
+       shifts and weights, with ``tx_tready`` held low so that an old TX job
+       stays in flight. Each job is checked against the model under the
+       generation it reports, generations never go back within a ring, jobs
+       posted after the commit report the new one, window writes into the
+       draining region get ``PSLVERR`` and leave the pool unchanged, a second
+       commit is refused with result 11, and CODE_INFO's job counts return to
+       0.
+     -
+   * - ``scrub_flip``
+     - bit 0 of word 0 of every code pool macro is flipped after the codes are
+       committed. POOL_STATUS must count the corrections and the fault log
+       must hold a corrected code ECC record before any job runs, and frames
+       on the code then match the model.
+     -
+
+These tests need a reduced build and are run on it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - build
+     - stimulus and checks
+   * - ``tx_unsupported``
+     - ``ENABLE_ENCODER = 0``
+     - TX jobs complete UNSUPPORTED between line and RX_MEM jobs that decode,
+       CAPABILITY[16] reads 0 and ``tx_tvalid`` never rises
+   * - ``arq_unsupported``
+     - ``ENABLE_ARQ = 0``
+     - combine requests complete UNSUPPORTED with their line frames drained,
+       other jobs decode, CAPABILITY[17] reads 0
+   * - ``stats_absent``
+     - ``ENABLE_STATS = 0``
+     - every STATS counter reads 0 after traffic, the corrected-bit field of
+       every completion is 0, CAPABILITY[18] reads 0
+
 Cover points
 ------------
 
@@ -250,9 +390,8 @@ seen.
 Known limits
 ------------
 
-The testbench does not yet cover TX jobs and the egress, ARQ combining, fault
-injection (use case 3), code reload under traffic, core removal, coalescing,
-the fault log or the statistics counters. The specification now gives 0 for the generation
+The testbench does not yet cover fault injection (use case 3), core
+removal, coalescing or the fault log beyond the scrubber record. The specification now gives 0 for the generation
 and received erasure count of a job that is not decoded, but the checker does
 not yet compare those two fields for LENGTH_ERROR jobs.
 

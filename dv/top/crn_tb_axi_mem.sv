@@ -95,6 +95,8 @@ module crn_tb_axi_mem
   int unsigned wr_lat_min = 2;
   int unsigned wr_lat_max = 40;
   err_range_t  err_ranges[$];
+  err_range_t  delay_ranges[$];
+  int unsigned delay_cycles[$];
 
   // Counters
   int unsigned error_count = 0;
@@ -158,6 +160,26 @@ module crn_tb_axi_mem
     range.resp = resp;
     range.write = write;
     err_ranges.push_back(range);
+  endfunction
+
+  // Read bursts touching a range are answered late by a fixed number of cycles
+  function automatic void add_read_delay(input logic [AXI_ADDR_W-1:0] lo,
+                                         input logic [AXI_ADDR_W-1:0] hi, input int unsigned delay);
+    err_range_t range;
+    range.lo = lo;
+    range.hi = hi;
+    range.resp = AXI_RESP_OKAY;
+    range.write = 1'b0;
+    delay_ranges.push_back(range);
+    delay_cycles.push_back(delay);
+  endfunction
+
+  function automatic int unsigned read_delay(input logic [AXI_ADDR_W-1:0] addr, input int beats);
+    logic [AXI_ADDR_W-1:0] last = addr + AXI_ADDR_W'(beats * BEAT_BYTES - 1);
+    foreach (delay_ranges[i]) begin
+      if (addr <= delay_ranges[i].hi && last >= delay_ranges[i].lo) return delay_cycles[i];
+    end
+    return 0;
   endfunction
 
   function automatic void fail(input string text);
@@ -298,7 +320,8 @@ module crn_tb_axi_mem
         burst.addr = axi_araddr;
         burst.beats = int'(axi_arlen) + 1;
         burst.beat = 0;
-        burst.due = cycle + 64'(pick(rd_lat_min, rd_lat_max));
+        burst.due = cycle + 64'(pick(rd_lat_min, rd_lat_max))
+            + 64'(read_delay(axi_araddr, burst.beats));
         burst.resp = burst_resp(axi_araddr, burst.beats, 1'b0);
         burst.order = order_count++;
         if (burst.resp != AXI_RESP_OKAY) error_responses++;

@@ -231,8 +231,12 @@ task automatic load_vectors(input string path);
       got = $fscanf(fd, "%h %h", addr, word);
       u_mem.poke(addr, word);
     end else begin
-      fail($sformatf("%s: unknown record '%s'", path, key));
-      break;
+      bit handled;
+      load_record_tx(key, fd, handled);
+      if (!handled) begin
+        fail($sformatf("%s: unknown record '%s'", path, key));
+        break;
+      end
     end
   end
   $fclose(fd);
@@ -576,7 +580,9 @@ task automatic service_ring(input int ring);
       continue;
     end
     job = ring_pending[ring].pop_front();
+    choose_expectation(ring, job, entry);
     check_entry(ring, job, entry, entry_cycle, phase);
+    if (job.kind == int'(RING_TX)) check_tx_completion(ring, job, entry, entry_cycle);
     cq_entry_cycle[ring][int'(cq_head[ring])] = entry_cycle;
     if (status_count.exists(int'(entry[7:0]))) status_count[int'(entry[7:0])]++;
     else status_count[int'(entry[7:0])] = 1;
@@ -592,7 +598,7 @@ task automatic service_ring(input int ring);
     if (entry[7:0] == ST_OK && job.save_addr != 0 && u_mem.written(job.save_addr)) begin
       fail($sformatf("job %0d: saved copy written for a good frame", job.id));
     end
-    if (entry[7:0] == ST_OK) check_good(job);
+    if (entry[7:0] == ST_OK && job.kind != int'(RING_TX)) check_good(job);
     job.done = 1'b1;
     ring_completed[ring]++;
     cq_head[ring]++;

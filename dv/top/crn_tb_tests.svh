@@ -9,7 +9,7 @@ function automatic logic [63:0] default_cycle_limit(input string name);
     "random_traffic", "dr1_full_cq", "abort_restart", "reset_traffic": return 64'd2000000;
     "uc1_throughput": return 64'd1500000;
     "paused_line", "rob_flip": return 64'd300000;
-    default: return 64'd600000;
+    default: return tx_cycle_limit(name);
   endcase
 endfunction
 

@@ -1,9 +1,901 @@
 // Transmit, ARQ and statistics tests
 
+// Lint sees partly read register words as unused
+/* verilator lint_off UNUSEDSIGNAL */
+
+// Records are classes inside an include file
+/* verilator lint_off DECLFILENAME */
+
+localparam int TX_KIND = int'(RING_TX);
+localparam int TX_RING = 4;
+localparam int SCRUB_WAIT_CYCLES = 40000;
+localparam int STATS_RINGS = 8;
+localparam int STATS_CORES = 4;
+localparam int RING_COUNTERS = 8;
+localparam logic [47:0] SPARE_POOL_BASE = 48'd8192;
+
+class tb_tx_frame;
+  logic [RING_W-1:0] dest;
+  int                record;
+  logic [63:0]       beats[$];
+endclass
+
+class tb_loopback;
+  int          rx_job;
+  int          ring;
+  logic [63:0] flip[$];
+  logic [63:0] erase[$];
+endclass
+
+// Vector records of this group
+tb_tx_frame  tx_expect[int];
+tb_tx_frame  tx_expect_alt[int];
+tb_loopback  tx_loop[int];
+logic [255:0] alt_entry[int];
+logic [255:0] alt_mask[int];
+logic [255:0] alt_out[int][$];
+int          code_alias[int];
+string       tx_checker = "";
+int          dest_ring[NUM_RINGS];
+bit          dest_ring_set = 1'b0;
+
+// Code reload state
+logic [7:0]  reload_old_gen = '0;
+logic [7:0]  reload_new_gen = '0;
+int          reload_code_id = -1;
+bit          reload_committed = 1'b0;
+bit          ring_saw_new_gen[NUM_RINGS];
+
+// Results and cover counts
+string       tx_result_lines[$];
+int unsigned tx_frames_checked = 0;
+int unsigned tx_cut_frames = 0;
+int unsigned tx_silent_ends = 0;
+int unsigned tx_error_cut = 0;
+int unsigned tx_error_silent = 0;
+int unsigned tx_complete_aborted = 0;
+int unsigned loop_frames = 0;
+int unsigned reload_old_seen = 0;
+int unsigned reload_new_seen = 0;
+
+// Vector records: egress frames, loopback channels, alternatives and settings
+task automatic load_record_tx(input string key, input int fd, output bit handled);
+  int got;
+  int job;
+  int count;
+  string tag;
+  logic [63:0] data;
+  logic [63:0] user;
+  logic [47:0] lo;
+  logic [47:0] hi;
+  logic [255:0] word;
+  int values[4];
+  handled = 1'b1;
+  case (key)
+    "t", "talt": begin
+      tb_tx_frame frame = new();
+      got = $fscanf(fd, "%d %d %d %d", job, values[0], count, frame.record);
+      frame.dest = RING_W'(values[0]);
+      for (int i = 0; i < count; i++) begin
+        got = $fscanf(fd, "%s %h %h", tag, data, user);
+        frame.beats.push_back(data);
+      end
+      if (key == "t") tx_expect[job] = frame;
+      else tx_expect_alt[job] = frame;
+    end
+    "l": begin
+      tb_loopback loop = new();
+      got = $fscanf(fd, "%d %d %d %d", job, loop.rx_job, loop.ring, count);
+      for (int i = 0; i < count; i++) begin
+        got = $fscanf(fd, "%s %h %h", tag, data, user);
+        loop.flip.push_back(data);
+        loop.erase.push_back(user);
+      end
+      tx_loop[job] = loop;
+    end
+    "alt": begin
+      got = $fscanf(fd, "%d", job);
+      got = $fscanf(fd, "%s %h %h", tag, alt_entry[job], alt_mask[job]);
+      got = $fscanf(fd, "%s %h %d", tag, lo, count);
+      alt_out[job] = {};
+      for (int i = 0; i < count / 32; i++) begin
+        got = $fscanf(fd, "%s %h", tag, word);
+        alt_out[job].push_back(word);
+      end
+    end
+    "rdelay": begin
+      got = $fscanf(fd, "%h %h %d", lo, hi, values[0]);
+      u_mem.add_read_delay(lo, hi, values[0]);
+    end
+    "txcheck": got = $fscanf(fd, "%s", tx_checker);
+    "alias": begin
+      got = $fscanf(fd, "%d %d", values[0], values[1]);
+      code_alias[values[0]] = values[1];
+    end
+    "stats", "reload": ;
+    default: handled = 1'b0;
+  endcase
+endtask
+
+// Ring of each egress TDEST, from the TX jobs of the vectors
+function automatic void map_dest_rings();
+  foreach (dest_ring[d]) dest_ring[d] = -1;
+  foreach (jobs[i]) begin
+    if (jobs[i].kind == TX_KIND) begin
+      int dest = int'(jobs[i].desc[18:16]);
+      if (dest_ring[dest] >= 0 && dest_ring[dest] != jobs[i].ring) begin
+        fail($sformatf("vectors: TDEST %0d used by TX rings %0d and %0d", dest, dest_ring[dest],
+                       jobs[i].ring));
+      end
+      dest_ring[dest] = jobs[i].ring;
+    end
+  end
+  dest_ring_set = 1'b1;
+endfunction
+
+// Codes committed under their own id; aliased records wait for their test
+task automatic program_codes_tx();
+  foreach (codes[id]) if (!code_alias.exists(id)) program_code(codes[id]);
+endtask
+
+task automatic program_alias(input int record);
+  tb_code copy = new();
+  copy.id = code_alias[record];
+  copy.z = codes[record].z;
+  copy.nb = codes[record].nb;
+  copy.mb = codes[record].mb;
+  copy.base = codes[record].base;
+  copy.count = codes[record].count;
+  copy.shorten = codes[record].shorten;
+  copy.puncture = codes[record].puncture;
+  copy.crc = codes[record].crc;
+  copy.weights = codes[record].weights;
+  copy.entries = codes[record].entries;
+  program_code(copy);
+endtask
+
+task automatic bring_up_tx();
+  apply_reset();
+  program_codes_tx();
+  map_dest_rings();
+endtask
+
+// Pick the expectation of the code version that the completion reports
+function automatic void choose_expectation(input int ring, input tb_job job,
+                                           input logic [255:0] entry);
+  logic [7:0] generation = entry[27:20];
+  if (!alt_entry.exists(job.id) && !tx_expect_alt.exists(job.id)) return;
+  if (reload_committed && generation == reload_new_gen) begin
+    if (alt_entry.exists(job.id)) begin
+      job.expect_entry = alt_entry[job.id];
+      job.expect_mask = alt_mask[job.id];
+      job.out_data = alt_out[job.id];
+    end
+    if (tx_expect_alt.exists(job.id)) tx_expect[job.id] = tx_expect_alt[job.id];
+    job.generation = reload_new_gen;
+    ring_saw_new_gen[ring] = 1'b1;
+    reload_new_seen++;
+  end else begin
+    job.generation = reload_old_gen;
+    if (ring_saw_new_gen[ring]) begin
+      fail($sformatf("ring %0d job %0d: generation %0d reported after a job of the new generation %0d",
+                     ring, job.id, generation, reload_new_gen));
+    end
+    reload_old_seen++;
+  end
+endfunction
+
+// First unclaimed egress frame of a ring
+function automatic int next_frame(input int ring);
+  foreach (u_tx.frames[i]) begin
+    if (!u_tx.frames[i].claimed && dest_ring[u_tx.frames[i].dest] == ring) return i;
+  end
+  return -1;
+endfunction
+
+function automatic bit beats_match(input int index, input tb_tx_frame expected, input int count);
+  for (int b = 0; b < count; b++) begin
+    if (u_tx.frames[index].data[b] !== expected.beats[b]) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+function automatic void record_frame(input int job, input int index, input int record);
+  tx_result_lines.push_back($sformatf("frame %0d %0d %0d %0d", job, record,
+                                      u_tx.frames[index].cut, u_tx.frames[index].data.size()));
+  foreach (u_tx.frames[index].data[b]) begin
+    tx_result_lines.push_back($sformatf("b %016h", u_tx.frames[index].data[b]));
+  end
+endfunction
+
+// Egress frame of a completed TX job
+//
+// The completion follows the frame's last beat, so the frame, if the job sent
+// one, is already in the sink. A job that ends without OK may have sent
+// nothing, and then the next frame of the ring belongs to a later job.
+task automatic check_tx_completion(input int ring, input tb_job job, input logic [255:0] entry,
+                                   input logic [63:0] entry_cycle);
+  tb_tx_frame expected;
+  int index;
+  int size;
+  logic [7:0] status = entry[7:0];
+  if (!tx_expect.exists(job.id)) begin
+    if (status == ST_OK) fail($sformatf("TX job %0d: no expected frame in the vectors", job.id));
+    return;
+  end
+  expected = tx_expect[job.id];
+  index = next_frame(ring);
+  size = index >= 0 ? u_tx.frames[index].data.size() : 0;
+
+  if (status == ST_OK) begin
+    if (index < 0) begin
+      fail($sformatf("TX job %0d completed OK with no egress frame", job.id));
+      return;
+    end
+    u_tx.frames[index].claimed = 1'b1;
+    if (u_tx.frames[index].cut) fail($sformatf("TX job %0d completed OK but its frame has TUSER", job.id));
+    if (u_tx.frames[index].dest != expected.dest) begin
+      fail($sformatf("TX job %0d: TDEST %0d, expected %0d", job.id, u_tx.frames[index].dest,
+                     expected.dest));
+    end
+    if (size != expected.beats.size()) begin
+      fail($sformatf("TX job %0d: %0d beats with TLAST on the last, expected %0d", job.id, size,
+                     expected.beats.size()));
+    end else if (!beats_match(index, expected, size)) begin
+      foreach (expected.beats[b]) begin
+        if (u_tx.frames[index].data[b] !== expected.beats[b]) begin
+          fail($sformatf("TX job %0d beat %0d of %0d differs", job.id, b, size));
+          $display("    seen     %016h", u_tx.frames[index].data[b]);
+          $display("    expected %016h", expected.beats[b]);
+          break;
+        end
+      end
+    end
+    if (u_tx.frames[index].last_cycle >= entry_cycle) begin
+      fail($sformatf("TX job %0d: completion written at cycle %0d, last beat at %0d", job.id,
+                     entry_cycle, u_tx.frames[index].last_cycle));
+    end
+    record_frame(job.id, index, expected.record);
+    tx_frames_checked++;
+    if (tx_loop.exists(job.id)) send_loopback(job, index);
+    return;
+  end
+
+  // Cut frame: every beat before the ending one is the expected prefix
+  if (index >= 0 && u_tx.frames[index].cut && size >= 2 && size <= expected.beats.size()
+      && beats_match(index, expected, size - 1)) begin
+    u_tx.frames[index].claimed = 1'b1;
+    if (u_tx.frames[index].last_cycle >= entry_cycle) begin
+      fail($sformatf("TX job %0d: %s written at cycle %0d before the cut frame ended at %0d",
+                     job.id, status_name(status), entry_cycle, u_tx.frames[index].last_cycle));
+    end
+    tx_cut_frames++;
+    if (status == ST_DMA_READ_ERROR) tx_error_cut++;
+    $display("[%0d] %s: TX job %0d %s, frame cut after %0d of %0d beats", cycle, test_name,
+             job.id, status_name(status), size, expected.beats.size());
+  end else if (index >= 0 && !u_tx.frames[index].cut && size == expected.beats.size()
+               && beats_match(index, expected, size)) begin
+    // The whole frame left before the abort reached the job
+    u_tx.frames[index].claimed = 1'b1;
+    tx_complete_aborted++;
+    record_frame(job.id, index, expected.record);
+    $display("[%0d] %s: TX job %0d %s after its whole frame was sent", cycle, test_name, job.id,
+             status_name(status));
+  end else begin
+    tx_silent_ends++;
+    if (status == ST_DMA_READ_ERROR) tx_error_silent++;
+  end
+endtask
+
+// Egress frame back on the line with the channel of the vectors
+task automatic send_loopback(input tb_job job, input int index);
+  tb_loopback loop = tx_loop[job.id];
+  logic [63:0] data[$];
+  logic [63:0] user[$];
+  foreach (u_tx.frames[index].data[b]) begin
+    data.push_back(u_tx.frames[index].data[b] ^ loop.flip[b]);
+    user.push_back(loop.erase[b]);
+  end
+  u_rx.push_frame(RING_W'(loop.ring), data, user);
+  loop_frames++;
+endtask
+
+// Nothing left in the sink, then the galois and zlib check of every frame
+task automatic finish_tx_checks();
+  string vec_path;
+  string result_path;
+  int fd;
+  int status;
+  int unclaimed = 0;
+  foreach (u_tx.frames[i]) if (!u_tx.frames[i].claimed) unclaimed++;
+  if (unclaimed > 0) fail($sformatf("%0d egress frames belong to no completed TX job", unclaimed));
+  if (u_tx.in_frame()) fail("egress frame without TLAST at the end of the test");
+  $display("[%0d] %s: %0d egress frames checked, %0d cut, %0d jobs ended without a beat, %0d loopback frames",
+           cycle, test_name, tx_frames_checked, tx_cut_frames, tx_silent_ends, loop_frames);
+  if (tx_checker == "") return;
+  if (!$value$plusargs("vec=%s", vec_path)) begin
+    fail("no vector file path for the egress frame check");
+    return;
+  end
+  result_path = {vec_path, ".frames"};
+  fd = $fopen(result_path, "w");
+  foreach (tx_result_lines[i]) $fdisplay(fd, "%s", tx_result_lines[i]);
+  $fclose(fd);
+  status = $system($sformatf("python3 %s %s %s", tx_checker, vec_path, result_path));
+  if (status != 0) fail($sformatf("egress frame check against H and CRC failed (status %0d)", status));
+endtask
+
+// Jobs and frames of a group on rings already running
+task automatic run_more(input int group);
+  tb_job job_list[$];
+  tb_frame frame_list[$];
+  select_group(group, job_list, frame_list);
+  fork
+    post_jobs(job_list);
+    begin
+      wait_cycles(64);
+      send_frames(frame_list);
+    end
+  join
+  wait_jobs(job_list);
+  while (!u_rx.idle()) wait_cycles(8);
+endtask
+
+task automatic end_checks();
+  wait_cycles(200);
+  stop_service();
+  for (int r = 0; r < NUM_RINGS; r++) if (ring_on[r]) check_ring_counts(r);
+  finish_tx_checks();
+endtask
+
+// Abort a ring, check that it stopped with every consumed job completed, restart it
+task automatic abort_and_restart(input int ring, input int frames_offered);
+  logic [31:0] data;
+  int consumed;
+  u_apb.write(ring_reg(ring, RING_CONTROL), 32'h2);
+  $display("[%0d] %s: ring %0d aborted", cycle, test_name, ring);
+  wait_ring_state(ring, RING_STOPPED);
+  while (!u_rx.idle()) wait_cycles(8);
+  wait_cycles(500);
+  u_apb.read(ring_reg(ring, RING_CONSUMER), data);
+  consumed = int'(data[15:0]);
+  if (ring_completed[ring] != consumed) begin
+    fail($sformatf("ring %0d: %0d descriptors consumed but %0d completed after abort", ring,
+                   consumed, ring_completed[ring]));
+  end
+  if (frames_offered > 0) ring_drops_expected[ring] += frames_offered - consumed;
+  while (ring_pending[ring].size() > 0) void'(ring_pending[ring].pop_back());
+  ring_prod[ring] = consumed;
+  u_apb.write(ring_reg(ring, RING_PRODUCER), 32'(consumed));
+  u_apb.expect_read(ring_reg(ring, RING_DROPS), 32'(ring_drops_expected[ring]));
+  $display("[%0d] %s: ring %0d stopped after %0d jobs, restarting", cycle, test_name, ring,
+           consumed);
+  enable_ring(ring);
+endtask
+
+// Transmit tests
+
+task automatic test_tx_traffic(input int ready_pct);
+  bring_up_tx();
+  u_tx.ready_pct = ready_pct;
+  run_group(0);
+  finish_tx_checks();
+  require_count("TX frame checked", tx_frames_checked);
+endtask
+
+task automatic test_tx_uc1_cycles();
+  tb_job job_list[$];
+  tb_frame frame_list[$];
+  logic [63:0] start;
+  logic [63:0] worst = '0;
+  bring_up_tx();
+  axi_fast();
+  u_tx.ready_pct = 100;
+  select_group(0, job_list, frame_list);
+  setup_rings_for(job_list, 4, 4);
+  start_service();
+  foreach (job_list[i]) begin
+    tb_job single[$];
+    int frames_before = u_tx.frames.size();
+    single.push_back(job_list[i]);
+    start = cycle;
+    post_jobs(single);
+    while (u_tx.frames.size() == frames_before && cycle < start + 64'd100000) wait_cycles(1);
+    if (u_tx.frames.size() == frames_before) begin
+      fail($sformatf("TX job %0d sent no frame in 100000 cycles", job_list[i].id));
+      break;
+    end
+    $display("[%0d] %s: use case 1 TX frame %0d took %0d cycles from the PRODUCER write to the last egress beat",
+             cycle, test_name, i, u_tx.frames[frames_before].last_cycle - start);
+    if (u_tx.frames[frames_before].last_cycle - start > worst) begin
+      worst = u_tx.frames[frames_before].last_cycle - start;
+    end
+    wait_jobs(single);
+  end
+  $display("[%0d] %s: figure: %0d cycles per use case 1 frame from descriptor to last egress beat (worst of %0d)",
+           cycle, test_name, worst, job_list.size());
+  end_checks();
+  require_count("TX frame checked", tx_frames_checked);
+endtask
+
+task automatic test_tx_rx_rate();
+  bring_up_tx();
+  axi_harsh();
+  u_tx.ready_pct = 60;
+  run_group(0, 3, 3);
+  finish_tx_checks();
+  require_count("TX frame checked", tx_frames_checked);
+  require_count("loopback frame", loop_frames);
+endtask
+
+task automatic test_tx_abort();
+  tb_job job_list[$];
+  tb_frame frame_list[$];
+  int cut_beat;
+  bring_up_tx();
+  u_tx.ready_pct = 10;
+  select_group(0, job_list, frame_list);
+  setup_rings_for(job_list, 4, 4);
+  start_service();
+  post_jobs(job_list);
+
+  // Abort at a random beat of the second frame
+  cut_beat = $urandom_range(20, 1);
+  while (u_tx.frames.size() < 1 && cycle < 64'd400000) wait_cycles(1);
+  while (!(u_tx.in_frame() && u_tx.current.data.size() >= cut_beat) && cycle < 64'd400000) begin
+    wait_cycles(1);
+  end
+  $display("[%0d] %s: aborting TX ring at beat %0d of the current frame", cycle, test_name,
+           u_tx.current.data.size());
+  u_tx.ready_pct = 70;
+  abort_and_restart(TX_RING, 0);
+  require_status(ST_ABORTED);
+  require_count("frame cut by abort", tx_cut_frames);
+  require_count("aborted job with no beat sent", tx_silent_ends);
+
+  // The restarted ring runs the second group to completion
+  run_more(1);
+  end_checks();
+endtask
+
+task automatic test_tx_read_errors();
+  bring_up_tx();
+  axi_fast();
+  u_tx.ready_pct = 100;
+  run_group(0);
+  finish_tx_checks();
+  require_status(ST_DMA_READ_ERROR);
+  require_count("read error before the first beat", tx_error_silent);
+  require_count("read error after the first beat (frame cut)", tx_error_cut);
+endtask
+
+task automatic test_tx_reload();
+  bring_up_tx();
+  u_tx.ready_pct = 80;
+  run_group(0);
+  foreach (code_alias[record]) begin
+    $display("[%0d] %s: recommitting code %0d with the content of record %0d", cycle, test_name,
+             code_alias[record], record);
+    program_alias(record);
+  end
+  start_service();
+  run_more(1);
+  end_checks();
+  require_count("TX frame checked", tx_frames_checked);
+endtask
+
+// ARQ tests
+
+task automatic test_arq_uc4();
+  bring_up_tx();
+  setup_ring(0, int'(RING_RX_LINE), 5, 5);
+  setup_ring(1, int'(RING_RX_LINE), 5, 5);
+  start_service();
+  run_more(0);
+  $display("[%0d] %s: first copies done, sending the retransmissions", cycle, test_name);
+  run_more(1);
+  end_checks();
+  require_status(ST_DECODE_FAIL);
+  require_status(ST_OK);
+endtask
+
+task automatic test_arq_abort();
+  tb_job job_list[$];
+  tb_frame frame_list[$];
+  int abort_beat;
+  bring_up_tx();
+  u_mem.rd_lat_min = 300;
+  u_mem.rd_lat_max = 900;
+  u_rx.gap_pct = 60;
+  select_group(0, job_list, frame_list);
+  setup_ring(0, int'(RING_RX_LINE), 4, 4);
+  start_service();
+  post_jobs(job_list);
+  send_frames(frame_list);
+
+  // Abort at a random beat of the first combined frame
+  abort_beat = $urandom_range(frame_list[0].data.size() - 2, 1);
+  while (u_rx.beats_sent < abort_beat) wait_cycles(1);
+  $display("[%0d] %s: abort after %0d line beats, %0d read bursts issued", cycle, test_name,
+           u_rx.beats_sent, u_mem.read_bursts);
+  abort_and_restart(0, frame_list.size());
+  require_status(ST_ABORTED);
+  u_mem.rd_lat_min = 4;
+  u_mem.rd_lat_max = 60;
+  u_rx.gap_pct = 20;
+  run_more(1);
+  end_checks();
+endtask
+
+// Statistics
+
+// Jobs of each ring in descriptor order
+tb_job ring_jobs[NUM_RINGS][$];
+
+function automatic logic [47:0] field_sum(input tb_job list[$], input int count, input int lsb,
+                                          input int width);
+  logic [47:0] total = '0;
+  for (int i = 0; i < count && i < list.size(); i++) begin
+    total += 48'((list[i].expect_entry >> lsb) & ((256'(1) << width) - 1));
+  end
+  return total;
+endfunction
+
+function automatic int status_total(input tb_job list[$], input int count,
+                                    input logic [7:0] status);
+  int total = 0;
+  for (int i = 0; i < count && i < list.size(); i++) begin
+    if (list[i].expect_entry[7:0] == status) total++;
+  end
+  return total;
+endfunction
+
+task automatic read_counter(input int unit, input int counter, output logic [47:0] value);
+  logic [31:0] low;
+  logic [31:0] high;
+  u_apb.write(REG_STATS_SEL, 32'(counter) | 32'(unit) << 4);
+  u_apb.read(REG_STATS_LO, low);
+  u_apb.read(REG_STATS_HI, high);
+  value = {high[15:0], low};
+endtask
+
+// Expected ring counters from the model's entries of the first count jobs
+function automatic logic [47:0] ring_expect(input tb_job list[$], input int count,
+                                            input int counter, input int drops);
+  case (counter)
+    0: return 48'(count);
+    1: return 48'(status_total(list, count, ST_OK));
+    2: return 48'(status_total(list, count, ST_DECODE_FAIL));
+    3: return 48'(status_total(list, count, ST_CRC_ERROR));
+    4: return 48'(drops);
+    5: return field_sum(list, count, 8, 8);
+    6: return field_sum(list, count, 128, 32);
+    default: return field_sum(list, count, 160, 32);
+  endcase
+endfunction
+
+task automatic check_stats(input bit final_check);
+  logic [47:0] value;
+  logic [47:0] completed;
+  logic [47:0] decoded = '0;
+  logic [47:0] core_total = '0;
+  int unsigned seen[NUM_RINGS];
+  for (int r = 0; r < NUM_RINGS; r++) seen[r] = ring_completed[r];
+  u_apb.write(REG_STATS_SNAP, 32'h1);
+  for (int r = 0; r < STATS_RINGS; r++) begin
+    int count;
+    read_counter(r, 0, completed);
+    count = int'(completed);
+    if (final_check && count != ring_jobs[r].size()) begin
+      fail($sformatf("stats ring %0d frames %0d, expected %0d", r, count, ring_jobs[r].size()));
+    end
+    if (!final_check && (count < int'(seen[r]) || count > ring_jobs[r].size())) begin
+      fail($sformatf("stats snapshot ring %0d frames %0d outside %0d to %0d", r, count, seen[r],
+                     ring_jobs[r].size()));
+    end
+    for (int counter = 1; counter < RING_COUNTERS; counter++) begin
+      logic [47:0] expected = ring_expect(ring_jobs[r], count, counter,
+                                          counter == 4 ? int'(ring_drops_expected[r]) : 0);
+      read_counter(r, counter, value);
+      if (counter == 4 && !final_check) continue;
+      if (value != expected) begin
+        fail($sformatf("stats %s ring %0d counter %0d is %0d, expected %0d over its first %0d completions",
+                       final_check ? "final" : "snapshot", r, counter, value, expected, count));
+      end
+    end
+    for (int i = 0; i < count && i < ring_jobs[r].size(); i++) begin
+      if (ring_jobs[r][i].expect_entry[7:0] <= ST_CRC_ERROR && ring_jobs[r][i].kind != TX_KIND)
+        decoded++;
+    end
+  end
+  for (int c = 0; c < STATS_CORES; c++) begin
+    read_counter(8 + c, 0, value);
+    core_total += value;
+    read_counter(8 + c, 1, value);
+    if (value != 0) fail($sformatf("stats core %0d faults %0d, expected 0", c, value));
+  end
+  if (final_check && core_total != decoded) begin
+    fail($sformatf("stats core frames sum to %0d, expected %0d decoded frames", core_total,
+                   decoded));
+  end
+  $display("[%0d] %s: %s statistics checked, %0d frames decoded on the cores", cycle, test_name,
+           final_check ? "final" : "mid-traffic", core_total);
+endtask
+
+task automatic test_stats_mixed();
+  tb_job job_list[$];
+  tb_frame frame_list[$];
+  bring_up_tx();
+  select_group(0, job_list, frame_list);
+  foreach (job_list[i]) ring_jobs[job_list[i].ring].push_back(job_list[i]);
+  setup_rings_for(job_list, 4, 4);
+  start_service();
+  fork
+    begin
+      post_jobs(job_list);
+      send_frames(frame_list);
+    end
+    begin
+      while (ring_completed[0] + ring_completed[1] < 8) wait_cycles(16);
+      check_stats(1'b0);
+    end
+  join
+  wait_jobs(job_list);
+  while (!u_rx.idle()) wait_cycles(8);
+  end_checks();
+  check_stats(1'b1);
+  require_status(ST_OK);
+  require_status(ST_DECODE_FAIL);
+  require_status(ST_CRC_ERROR);
+endtask
+
+// Code reload under traffic
+
+task automatic commit_staged(input tb_code code, input int id, input logic [47:0] base,
+                             output logic [3:0] result);
+  logic [31:0] data;
+  u_apb.write(REG_CODE_SEL, 32'(id));
+  u_apb.write(REG_CODE_GEOM, 32'(code.z) | 32'(code.nb) << 16 | 32'(code.mb) << 24);
+  u_apb.write(REG_CODE_REGION, 32'(base) | 32'(code.count) << 16);
+  u_apb.write(REG_CODE_SHORTEN, 32'(code.shorten));
+  u_apb.write(REG_CODE_PUNCTURE, 32'(code.puncture));
+  u_apb.write(REG_CODE_FLAGS, 32'(code.crc));
+  u_apb.write(REG_CODE_WEIGHTS, code.weights);
+  u_apb.write(REG_CODE_COMMIT, 32'h1);
+  do u_apb.read(REG_CODE_STATUS, data); while (data[0]);
+  result = data[7:4];
+endtask
+
+task automatic test_code_reload();
+  tb_job first[$];
+  tb_job middle[$];
+  tb_job last[$];
+  tb_frame first_frames[$];
+  tb_frame middle_frames[$];
+  tb_frame last_frames[$];
+  tb_job all_jobs[$];
+  int record = -1;
+  logic [31:0] info;
+  logic [31:0] data;
+  logic [3:0] result;
+  bring_up_tx();
+  foreach (code_alias[r]) record = r;
+  reload_code_id = code_alias[record];
+  reload_old_gen = code_gen[reload_code_id];
+  select_group(0, first, first_frames);
+  select_group(1, middle, middle_frames);
+  select_group(2, last, last_frames);
+  foreach (first[i]) all_jobs.push_back(first[i]);
+  foreach (middle[i]) all_jobs.push_back(middle[i]);
+  foreach (last[i]) all_jobs.push_back(last[i]);
+  setup_rings_for(all_jobs, 6, 6);
+  u_tx.ready_pct = 30;
+  start_service();
+
+  // Old generation in flight everywhere
+  fork
+    post_jobs(first);
+    send_frames(first_frames);
+  join
+  while (ring_completed[0] + ring_completed[TX_RING] < 3) wait_cycles(8);
+  fork
+    post_jobs(middle);
+    send_frames(middle_frames);
+  join_none
+  wait_cycles($urandom_range(3000, 200));
+
+  // Hold the egress so that an old TX job cannot finish, then recommit
+  u_tx.ready_pct = 0;
+  wait_cycles(50);
+  u_apb.write(REG_CODE_SEL, 32'(reload_code_id));
+  u_apb.read(REG_CODE_INFO, info);
+  $display("[%0d] %s: before the commit, generation %0d has %0d jobs in flight", cycle,
+           test_name, info[7:0], info[15:8]);
+  program_alias(record);
+  reload_new_gen = code_gen[reload_code_id];
+  reload_committed = 1'b1;
+  u_apb.write(REG_CODE_SEL, 32'(reload_code_id));
+  u_apb.read(REG_CODE_INFO, info);
+  $display("[%0d] %s: committed generation %0d, %0d current and %0d old jobs in flight", cycle,
+           test_name, info[7:0], info[15:8], info[23:16]);
+  if (info[7:0] != reload_new_gen) fail("CODE_INFO generation differs from the commit");
+
+  // A second commit while the old generation drains is refused busy
+  if (info[23:16] == 0) begin
+    fail("no job of the old generation in flight with the egress held, so the busy refusal cannot be checked");
+  end else begin
+    // Window writes into the draining region are refused
+    u_apb.write(REG_POOL_ADDR, 32'h8000_0000 | 32'(codes[reload_code_id].base));
+    repeat (4) u_apb.write(REG_POOL_DATA, 32'h0, 1);
+    u_apb.write(REG_POOL_ADDR, 32'h8000_0000 | 32'(codes[reload_code_id].base));
+    foreach (codes[reload_code_id].entries[i]) begin
+      u_apb.expect_read(REG_POOL_DATA, 32'(codes[reload_code_id].entries[i]), 32'h03FF_FFFF);
+    end
+    u_apb.write(REG_POOL_ADDR, 32'h8000_0000 | 32'(SPARE_POOL_BASE));
+    foreach (codes[reload_code_id].entries[i]) begin
+      u_apb.write(REG_POOL_DATA, 32'(codes[reload_code_id].entries[i]));
+    end
+    commit_staged(codes[reload_code_id], reload_code_id, SPARE_POOL_BASE, result);
+    if (result != CHK_BUSY) fail($sformatf("commit while draining: result %0d, expected 11", result));
+    u_apb.read(REG_CODE_INFO, data);
+    if (data[7:0] != reload_new_gen) fail("refused commit changed the generation");
+    $display("[%0d] %s: commit while draining refused with result %0d", cycle, test_name, result);
+  end
+
+  // Release the egress and let both generations drain
+  u_tx.ready_pct = 40;
+  wait_jobs(first);
+  wait_jobs(middle);
+  u_apb.read(REG_CODE_INFO, info);
+  if (info[15:8] != 0 || info[23:16] != 0) begin
+    fail($sformatf("CODE_INFO jobs in flight %0d and %0d after every job completed", info[15:8],
+                   info[23:16]));
+  end
+
+  // New jobs take the new generation
+  fork
+    post_jobs(last);
+    send_frames(last_frames);
+  join
+  wait_jobs(last);
+  foreach (last[i]) begin
+    if (last[i].generation != reload_new_gen) begin
+      fail($sformatf("job %0d posted after the commit reported generation %0d, expected %0d",
+                     last[i].id, last[i].generation, reload_new_gen));
+    end
+  end
+  while (!u_rx.idle()) wait_cycles(8);
+  end_checks();
+  $display("[%0d] %s: %0d completions on the old generation, %0d on the new", cycle, test_name,
+           reload_old_seen, reload_new_seen);
+  require_count("old-generation completion", reload_old_seen);
+  require_count("new-generation completion", reload_new_seen);
+endtask
+
+// Background scrubber: a flip in a resident code is corrected before use
+task automatic test_scrub_flip();
+  int ids[$];
+  logic [31:0] data;
+  logic [31:0] kind;
+  int waited = 0;
+  bit found = 1'b0;
+  bring_up_tx();
+  crn_macro_pkg::find_macros("pool", ids);
+  if (ids.size() == 0) crn_macro_pkg::find_macros("code_store", ids);
+  if (ids.size() == 0) begin
+    fail("no RAM macro of the code pool in the macro registry");
+    foreach (crn_macro_pkg::macros[i]) $display("    macro %s", crn_macro_pkg::macros[i].path);
+    return;
+  end
+
+  // Flip bit 0 of word 0 of every pool macro, which holds the first entries of code 0
+  foreach (ids[i]) begin
+    $display("[%0d] %s: flipping bit 0 of word 0 of %s", cycle, test_name,
+             crn_macro_pkg::macros[ids[i]].path);
+    @(negedge clk);
+    crn_macro_pkg::flip_id = ids[i];
+    crn_macro_pkg::flip_addr = 0;
+    crn_macro_pkg::flip_bit_index = 0;
+    @(negedge clk);
+    crn_macro_pkg::flip_id = -1;
+  end
+
+  // The scrubber corrects it without any job running
+  do begin
+    wait_cycles(256);
+    waited += 256;
+    u_apb.read(REG_POOL_STATUS, data);
+  end while (data[15:0] == 0 && waited < SCRUB_WAIT_CYCLES);
+  $display("[%0d] %s: POOL_STATUS %08h after %0d cycles", cycle, test_name, data, waited);
+  if (data[15:0] == 0) fail("the scrubber corrected no pool entry");
+  if (int'(data[15:0]) > ids.size()) fail($sformatf("%0d corrections for %0d flips", data[15:0], ids.size()));
+  u_apb.read(REG_LOG_STATUS, data);
+  for (int i = 0; i < int'(data[4:0]); i++) begin
+    u_apb.read(REG_LOG_DATA1, kind);
+    if (kind[3:0] == FK_CODE_CORRECTED && kind[6:4] == MEM_CODE) found = 1'b1;
+    u_apb.write(REG_LOG_POP, 32'h1);
+  end
+  if (!found) fail("no corrected code ECC record in the fault log");
+
+  // Frames on the scrubbed code decode as the model says
+  run_group(0);
+  finish_tx_checks();
+  require_status(ST_OK);
+endtask
+
+// Reduced builds
+
+task automatic test_tx_unsupported();
+  bring_up_tx();
+  u_apb.expect_read(REG_CAPABILITY, CAPABILITY_VALUE);
+  if (TB_ENABLE_ENCODER) fail("this build has the encoder, the test needs ENABLE_ENCODER = 0");
+  run_group(0);
+  if (u_tx.valid_cycles != 0) fail($sformatf("tx_tvalid high for %0d cycles", u_tx.valid_cycles));
+  require_status(ST_UNSUPPORTED);
+  require_status(ST_OK);
+endtask
+
+task automatic test_arq_unsupported();
+  bring_up_tx();
+  u_apb.expect_read(REG_CAPABILITY, CAPABILITY_VALUE);
+  if (TB_ENABLE_ARQ) fail("this build has the combiner, the test needs ENABLE_ARQ = 0");
+  run_group(0);
+  require_status(ST_UNSUPPORTED);
+  require_status(ST_OK);
+endtask
+
+task automatic test_stats_absent();
+  tb_job job_list[$];
+  tb_frame frame_list[$];
+  logic [47:0] value;
+  bring_up_tx();
+  u_apb.expect_read(REG_CAPABILITY, CAPABILITY_VALUE);
+  if (TB_ENABLE_STATS) fail("this build has the statistics, the test needs ENABLE_STATS = 0");
+  run_group(0);
+  u_apb.write(REG_STATS_SNAP, 32'h1);
+  for (int unit = 0; unit < STATS_RINGS + STATS_CORES; unit++) begin
+    for (int counter = 0; counter < RING_COUNTERS; counter++) begin
+      read_counter(unit, counter, value);
+      if (value != 0) fail($sformatf("STATS unit %0d counter %0d reads %0d", unit, counter, value));
+    end
+  end
+  require_status(ST_OK);
+endtask
+
+// Cycle limits of this group
+function automatic logic [63:0] tx_cycle_limit(input string name);
+  case (name)
+    "tx_rx_rate", "code_reload", "stats_mixed": return 64'd1500000;
+    "tx_codes", "tx_read_errors", "tx_abort", "arq_abort": return 64'd800000;
+    default: return 64'd600000;
+  endcase
+endfunction
+
 // Run one test of this group if the name is one of its tests
 task automatic run_test_tx(input string name, output bit found);
   found = 1'b1;
   case (name)
+    "tx_codes": test_tx_traffic(70);
+    "tx_loopback": test_tx_traffic(80);
+    "tx_uc1_cycles": test_tx_uc1_cycles();
+    "tx_rx_rate": test_tx_rx_rate();
+    "tx_abort": test_tx_abort();
+    "tx_read_errors": test_tx_read_errors();
+    "tx_reload": test_tx_reload();
+    "arq_uc4": test_arq_uc4();
+    "arq_abort": test_arq_abort();
+    "arq_merge", "arq_read_errors": begin
+      bring_up_tx();
+      run_group(0);
+      require_status(ST_OK);
+      if (name == "arq_read_errors") require_status(ST_DMA_READ_ERROR);
+    end
+    "stats_mixed": test_stats_mixed();
+    "code_reload": test_code_reload();
+    "scrub_flip": test_scrub_flip();
+    "tx_unsupported": test_tx_unsupported();
+    "arq_unsupported": test_arq_unsupported();
+    "stats_absent": test_stats_absent();
     default: found = 1'b0;
   endcase
 endtask

@@ -15,8 +15,38 @@ module crn_tb_top;
   import crn_pkg::*;
 
   localparam int NUM_CORES = 4;
-  // Encoder and combiner are not in this release, so their bits read 0
-  localparam logic [31:0] CAPABILITY_VALUE = 32'h0004_1004;
+
+  // Build options, as the build file passes them to crn_top
+`ifdef CRN_ENABLE_ENCODER
+  localparam bit TB_ENABLE_ENCODER = `CRN_ENABLE_ENCODER;
+`else
+  localparam bit TB_ENABLE_ENCODER = 1'b1;
+`endif
+`ifdef CRN_ENABLE_ARQ
+  localparam bit TB_ENABLE_ARQ = `CRN_ENABLE_ARQ;
+`else
+  localparam bit TB_ENABLE_ARQ = 1'b1;
+`endif
+`ifdef CRN_ENABLE_STATS
+  localparam bit TB_ENABLE_STATS = `CRN_ENABLE_STATS;
+`else
+  localparam bit TB_ENABLE_STATS = 1'b1;
+`endif
+
+  // The encoder and the combiner are not in this release, so their bits read 0
+  // in every build until they land
+  localparam bit ENCODER_IN_RELEASE = 1'b0;
+  localparam bit ARQ_IN_RELEASE = 1'b0;
+  localparam logic [31:0] CAPABILITY_VALUE = {
+    13'd0,
+    TB_ENABLE_STATS,
+    TB_ENABLE_ARQ & ARQ_IN_RELEASE,
+    TB_ENABLE_ENCODER & ENCODER_IN_RELEASE,
+    3'd0,
+    9'(LANES_MAX),
+    1'b0,
+    3'(NUM_CORES)
+  };
 
   // Clock and cycle count
   logic        clk = 1'b0;
@@ -219,6 +249,7 @@ module crn_tb_top;
   crn_tb_tx_sink u_tx (
     .clk      (clk),
     .rst_n    (rst_n),
+    .cycle    (cycle),
     .tx_tvalid(tx_tvalid),
     .tx_tlast (tx_tlast),
     .tx_tdata (tx_tdata),

@@ -13,6 +13,7 @@ module crn_tb_tx_sink
 (
   input  logic                clk,
   input  logic                rst_n,
+  input  logic [63:0]         cycle,
   input  logic                tx_tvalid,
   input  logic                tx_tlast,
   input  logic [STREAM_W-1:0] tx_tdata,
@@ -24,6 +25,9 @@ module crn_tb_tx_sink
   typedef struct {
     logic [RING_W-1:0]   dest;
     bit                  cut;
+    bit                  claimed;
+    logic [63:0]         first_cycle;
+    logic [63:0]         last_cycle;
     logic [STREAM_W-1:0] data[$];
   } frame_t;
 
@@ -35,8 +39,13 @@ module crn_tb_tx_sink
   frame_t      current;
   int unsigned error_count = 0;
   int unsigned beats_seen = 0;
+  int unsigned valid_cycles = 0;
   bit          held = 1'b0;
   logic [STREAM_W+RING_W+1:0] held_payload;
+
+  function automatic bit in_frame();
+    return current.data.size() > 0;
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -50,6 +59,7 @@ module crn_tb_tx_sink
       end
       held = tx_tvalid && !tx_tready;
       held_payload = {tx_tdata, tx_tdest, tx_tlast, tx_tuser};
+      if (tx_tvalid) valid_cycles++;
       if (tx_tvalid && tx_tready) begin
         beats_seen++;
         if (current.data.size() > 0 && tx_tdest != current.dest) begin
@@ -60,10 +70,13 @@ module crn_tb_tx_sink
           error_count++;
           $display("[%0t] ERROR tx: TUSER without TLAST", $time);
         end
+        if (current.data.size() == 0) current.first_cycle = cycle;
         current.dest = tx_tdest;
         current.data.push_back(tx_tdata);
         if (tx_tlast) begin
           current.cut = tx_tuser;
+          current.claimed = 1'b0;
+          current.last_cycle = cycle;
           frames.push_back(current);
           current.data.delete();
         end
