@@ -41,6 +41,10 @@ Package contents
      - base matrix construction used by the code generator
    * - ``vectors``
      - the decoder-core vector writer
+   * - ``transmit``
+     - TX payload buffers, the galois and zlib check of an egress frame, ARQ
+       merge case counts, statistics counter sums and code variants for
+       reload tests
 
 The decoder processes each layer as one step. It gathers V, the stored
 decision bit and the channel value of every entry at lane (i + s) mod Z, so
@@ -278,6 +282,22 @@ is the padded output length.
 RX_MEM frame, and ``txn.expected_encode`` gives the TDATA words of a TX job
 from the bytes of its payload buffer. The validator takes the build's
 ``LANES`` as an argument (256 by default) for reduced builds.
+
+Transmit and statistics functions
+---------------------------------
+
+``transmit.payload_image`` lays out a TX payload buffer with random bits past
+the payload, so a test shows that the encoder reads only K - S bits
+(K - S - 32 with CRC). ``transmit.galois_check`` takes the TDATA words of an
+egress frame and checks them against H over GF(2) with galois. Shortened
+positions are known zeros, and where positions are punctured it checks that
+some completion of them satisfies H, by comparing the rank of H over the
+punctured columns with and without the syndrome of the known ones. It checks
+the CRC-32 field with zlib when the field and the payload are transmitted.
+``transmit.variant_code`` keeps a code's geometry and parity part and draws
+new information shifts and weights, so two versions of one code id decode
+and encode differently. ``transmit.ring_counters`` sums the ring counters of
+the statistics block from completion entries.
 
 Self-test
 ---------
