@@ -850,9 +850,11 @@ task automatic test_stats_absent();
   logic [47:0] value;
   bring_up_tx();
   u_apb.expect_read(REG_CAPABILITY, CAPABILITY_VALUE);
-  if (TB_ENABLE_STATS) fail("this build has the statistics, the test needs ENABLE_STATS = 0");
+  if (STATS_BUILT) fail("this build has the statistics, the test needs ENABLE_STATS = 0");
   run_group(0);
   u_apb.write(REG_STATS_SNAP, 32'h1);
+  u_apb.write(REG_STATS_SEL, 32'h0000_0025);
+  u_apb.expect_read(REG_STATS_SEL, 32'h0);
   for (int unit = 0; unit < STATS_RINGS + STATS_CORES; unit++) begin
     for (int counter = 0; counter < RING_COUNTERS; counter++) begin
       read_counter(unit, counter, value);

@@ -11,12 +11,14 @@
 
 // The reset mirror flops on rst_n, and the checks sample it
 /* verilator lint_off SYNCASYNCNET */
-module crn_tb_top;
+module crn_tb_top
   import crn_pkg::*;
+#(
+    parameter int NUM_CORES = 4,
+    parameter int LANES = 256
+);
 
-  localparam int NUM_CORES = 4;
-
-  // Build options, as the build file passes them to crn_top
+  // Reduced builds switch options off by define, as the build files do
 `ifdef CRN_ENABLE_ENCODER
   localparam bit TB_ENABLE_ENCODER = `CRN_ENABLE_ENCODER;
 `else
@@ -28,9 +30,9 @@ module crn_tb_top;
   localparam bit TB_ENABLE_ARQ = 1'b1;
 `endif
 `ifdef CRN_ENABLE_STATS
-  localparam bit TB_ENABLE_STATS = `CRN_ENABLE_STATS;
+  localparam bit STATS_BUILT = `CRN_ENABLE_STATS;
 `else
-  localparam bit TB_ENABLE_STATS = 1'b1;
+  localparam bit STATS_BUILT = 1'b1;
 `endif
 
   // The encoder and the combiner are not in this release, so their bits read 0
@@ -39,11 +41,11 @@ module crn_tb_top;
   localparam bit ARQ_IN_RELEASE = 1'b0;
   localparam logic [31:0] CAPABILITY_VALUE = {
     13'd0,
-    TB_ENABLE_STATS,
+    STATS_BUILT,
     TB_ENABLE_ARQ & ARQ_IN_RELEASE,
     TB_ENABLE_ENCODER & ENCODER_IN_RELEASE,
     3'd0,
-    9'(LANES_MAX),
+    9'(LANES),
     1'b0,
     3'(NUM_CORES)
   };
@@ -117,7 +119,8 @@ module crn_tb_top;
 
   // Design under test
   crn_top #(
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES(NUM_CORES),
+      .LANES    (LANES)
   ) u_dut (
     .clk        (clk),
     .rst_n      (rst_n),
