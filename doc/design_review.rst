@@ -90,14 +90,18 @@ list in the README repeats them.
      - The exact recurrence is specified, with P^x p_0 from an idle rotator
        and an assertion on the last row.
      - Model self-test checks the encoder output against H with galois. The
-       RTL encoder is not yet built.
+       top-level test ``tx_codes`` checks every egress frame against H with
+       galois, Z = 16 and m_b = 3 included, and fails until the encoder is
+       connected at the top.
    * - DR-9
      - At Z = 32 the encoder's one column per cycle gives 32 bits per cycle,
        not 256, and the egress idles inside frames.
      - medium
      - The 256-bit figure applies at Z = 256. The specification allows egress
        gaps when Z is below 64.
-     - Not yet covered (encoder not built).
+     - ``tx_codes`` runs Z = 16 to 64 through the egress sink, which accepts
+       gaps inside a frame, and ``tx_uc1_cycles`` prints the use case 1
+       frame time. Both fail until the encoder is connected at the top.
    * - DR-10
      - The encoder at about 95,000 cells cannot be routed on these machines.
      - medium-high

@@ -504,13 +504,17 @@ task automatic test_arq_abort();
   tb_frame frame_list[$];
   int abort_beat;
   bring_up_tx();
-  u_mem.rd_lat_min = 300;
-  u_mem.rd_lat_max = 900;
-  u_rx.gap_pct = 60;
   select_group(0, job_list, frame_list);
   setup_ring(0, int'(RING_RX_LINE), 4, 4);
   start_service();
+
+  // Slow first-copy reads only once the descriptors are fetched, because a
+  // frame that overtakes its descriptor fetch is dropped
   post_jobs(job_list);
+  wait_cycles(400);
+  u_mem.rd_lat_min = 300;
+  u_mem.rd_lat_max = 900;
+  u_rx.gap_pct = 60;
   send_frames(frame_list);
 
   // Abort at a random beat of the first combined frame

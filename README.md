@@ -140,6 +140,19 @@ as KNOWN by `make test`.
 - Top-level tests `reset_traffic` and `random_traffic` fail with the same
   pattern (LENGTH_ERROR completions, then the cycle watchdog). The cause is
   not proved.
+- Top-level tests `tx_codes`, `tx_uc1_cycles`, `tx_loopback`, `tx_rx_rate`,
+  `tx_abort`, `tx_read_errors` and `tx_reload` fail because TX jobs complete
+  UNSUPPORTED in the default build. The use case 1 TX frame time that
+  `tx_uc1_cycles` prints is therefore not measured.
+- Top-level tests `arq_uc4`, `arq_merge`, `arq_abort` and `arq_read_errors`
+  fail because combine requests complete UNSUPPORTED in the default build.
+- The specification does not give the converged, CRC and count fields of a
+  TX completion with status OK (the TX tests expect 0), nor the outcome of an
+  abort that reaches a TX job after its whole frame has left (the tests accept
+  ABORTED and count it).
+- `scrub_flip` finds the code pool RAM by the words "pool" or "code_store" in
+  the macro paths and flips word 0 of every such macro, so it relies on the
+  pool's first word sitting at address 0 of one of them.
 - The top-level testbench stops at its cycle watchdog without reading DROPS,
   so a drop shows only through the jobs that follow it.
 - Mutants: M17 (DMA write engine marks a staging ECC error on the wrong
