@@ -19,9 +19,11 @@ Unit ownership
    * - unit
      - modules
    * - control
-     - ``crn_regs``, ``crn_ring_mgr``, ``crn_cq``, ``crn_irq``, ``crn_fault_log``
+     - ``crn_regs``, ``crn_ring_mgr``, ``crn_cq``, ``crn_irq``, ``crn_fault_log``,
+       ``crn_log_hold``
    * - DMA engine and unload
-     - ``crn_dma_rd``, ``crn_dma_wr``, ``crn_unload``, ``crn_crc32``
+     - ``crn_dma_rd``, ``crn_dma_wr``, ``crn_unload``, ``crn_unload_pack``,
+       ``crn_crc32``
    * - code memory
      - ``crn_code_store``, ``crn_code_table``, ``crn_code_check``,
        ``crn_secded_enc``, ``crn_secded_dec``
@@ -34,6 +36,9 @@ Unit ownership
    * - core support and shared wrappers
      - ``crn_shift``, ``crn_layer_seq``, ``crn_ram_1p``, ``crn_ram_1r1w``,
        ``crn_rst_sync``
+   * - encoder
+     - ``crn_encoder``, ``crn_enc_in``, ``crn_enc_table``, ``crn_enc_core``,
+       ``crn_enc_out``, ``crn_tx_reject``
 
 Shared wrappers
 ---------------
@@ -67,7 +72,10 @@ Decoder core
 ------------
 
 ``crn_dec_core #(LANES, CORE_ID)`` decodes one frame at a time from one of its
-two channel buffers.
+three channel buffers. Buffers 0 and 1 take new frames, and buffer 2
+(``CHAN_SPARE``) is the spare that only re-decode and move copies fill. The
+core loads, decodes and serves copy reads from any of the three in the same
+way.
 
 .. list-table:: Decoder core ports
    :header-rows: 1
@@ -90,12 +98,13 @@ two channel buffers.
      - read one column word of a channel buffer for a re-decode copy
    * - ``copy_core_rd_buffer``, ``copy_core_rd_col``
      - in
-     - logic, ``[COL_W-1:0]``
-     - buffer and column to read
+     - ``[CHAN_SEL_W-1:0]``, ``[COL_W-1:0]``
+     - buffer (0, 1 or 2) and column to read
    * - ``core_copy_rd_valid``, ``core_copy_rd_word``
      - out
      - logic, ``col_word_t``
-     - the word, exactly two cycles after the request
+     - the word, two cycles after the request, lanes of a slice with a
+       parity error erased
    * - ``disp_core_start_valid``, ``core_disp_start_ready``
      - in, out
      - logic
@@ -160,7 +169,8 @@ two channel buffers.
    * - ``core_log_valid``, ``core_log_event``
      - out
      - logic, ``fault_event_t``
-     - channel parity events for the fault log
+     - channel parity events of decode, unload and copy reads for the fault
+       log
    * - ``core_perf_stall``
      - out
      - logic
@@ -182,8 +192,42 @@ columns and sweeps every message word of the code for parity, then pulses
 ``core_disp_unld_done``. A further ``unld_core_start`` before
 ``unld_core_release`` streams the columns again without a sweep (the unload
 unit uses it to write a saved copy). The core becomes idle on
-``unld_core_release``. A load into the buffer being decoded
-is a dispatcher error and is asserted against.
+``unld_core_release``.
+
+Copy reads can go to any buffer while the core decodes or unloads another
+one, and they never wait. A load into the buffer being decoded, a copy read
+of the buffer that the core is decoding or unloading, and a load and a copy
+read of the same buffer in one cycle are dispatcher errors and are asserted
+against. A copy read of a word with a channel parity error returns the lanes
+of each bad 64-bit slice (32 lanes) as erased and logs a channel parity event
+with the buffer and column in its address. The log takes decode and unload
+events first. A copy event waits in a one-deep register, and a second copy
+event that arrives while one waits is dropped.
+
+``disp_core_kill`` ends whatever the core is doing: a decode, the wait for the
+unload, the column stream and the message parity sweep. No done, unload-done
+or fault pulse follows the kill, and ``core_disp_start_ready`` is high in the
+cycle after the kill pulse, so a new job can start at once. Stale code store
+responses of the killed decode are dropped by the layer sequencer.
+
+Check pipeline timing
+---------------------
+
+The layer sequencer hands each entry to an issue register in
+``crn_check_pipe``. While the entry waits there, its column hazard is looked
+up in the column scoreboard a cycle ahead, with the scoreboard set and clear
+of that cycle applied, and kept in a flop. The issue decision therefore starts
+from flops, and the accumulator, channel and message reads of an issued entry
+leave from the next stage's registers, one cycle after the issue. The unload
+reads leave from registers too, and a sweep read is enabled by a compare of
+the sweep's own address register.
+
+Without other stalls, a column at place a of one layer and place b of the
+next costs no stall when b >= a + 10. This is the architecture's
+column-order rule with T = 10, so a code ordered by the reference model's
+column-order tool runs without column stalls. A message write that
+finds the two-word write queue full while the port is busy with a first-phase
+read holds the second phase for one cycle.
 
 Code store request port
 -----------------------
@@ -250,6 +294,48 @@ of its last burst, with ``error`` set if any burst had SLVERR or DECERR.
      - out, out
      - one pulse per request
 
+Unload unit
+-----------
+
+``crn_unload`` takes one ``unld_job_t`` at a time from the dispatcher, starts
+the core's column stream, packs the output beats and writes them through
+``WR_DATA``, optionally writes a saved copy in a second pass, and writes the
+completion record into the reorder buffer. It then releases the core with
+``unld_core_release`` and pulses ``unld_disp_done``. The six-stage pipeline
+that clips, shifts and counts each column is placed in ``crn_unload_pack``.
+An empty output (every information bit shortened, no CRC, information only)
+is not requested from the write client.
+
+The dispatcher can end the job being unloaded with a kill, for example on an
+abort or a watchdog expiry during the unload.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``disp_unld_kill``
+     - in
+     - pulse, end the job being unloaded
+   * - ``unld_disp_killed``
+     - out
+     - pulse, the killed job has ended and the unit is idle
+
+A kill takes effect from the cycle the job is accepted until the cycle before
+its record is taken. A kill in the cycle the record is taken, or while the
+unit is idle, is ignored, and the job ends with ``unld_disp_done`` as usual.
+From the kill cycle on, ``unld_core_ready`` is low, so no further column is
+taken. Columns already in the packing pipeline drain into the output queue.
+Every write request already issued, including one still waiting for
+``dma_unld_wr_req_ready``, gets exactly its beats, the missing ones as zero
+beats, and the unit waits for every write response. It then releases the core
+and pulses ``unld_disp_killed`` in the same cycle, writes no record, and is
+ready for the next job in the following cycle. A write error seen after a
+kill is discarded. The time from the kill to ``unld_disp_killed`` is bounded by
+the write path, at most the beats still owed (up to 2 n_b plus the output
+beats) plus the write response latency.
+
 Control and rings
 -----------------
 
@@ -258,7 +344,22 @@ per ring. It offers the oldest as ``ring_desc_valid[r]`` with
 ``ring_desc_job[r]`` (a ``job_t`` whose ``slot`` is not yet filled) and pops it
 on ``desc_ring_pop[r]``. Popping consumes the descriptor and moves the
 consumer index. It also drives ``ring_type[r]``, ``ring_accepting[r]`` (running
-and not aborting) and ``ring_aborting[r]``.
+and not aborting) and ``ring_aborting[r]``. ``ring_desc_posted[r]`` is high
+while the ring runs and PRODUCER differs from CONSUMER. A line frame that
+finds ``ring_desc_posted`` high and ``ring_desc_valid`` low waits in the
+ingress state ``IN_FETCH`` with ``rx_tready`` low, and is judged again once
+the descriptor arrives or the ring stops accepting.
+
+A fetch is granted in rotation among running rings that have a posted
+descriptor not yet fetched and room in their two-entry buffer. The request is
+formed over three cycles, and up to eight fetches can be outstanding. An empty
+buffer fetches two descriptors in one burst when they are contiguous in the
+ring. After a pop the ring refills one descriptor, so a
+line stream whose frames are at least L + 40 beats long, for an AXI read
+latency of L cycles, never waits on a fetch. Use case 1 frames are about 500
+beats long. The ingress checker prints the number of frames that waited and
+the longest wait at the end of every top-level test, and ``uc1_throughput``
+reports none.
 
 The reorder buffer offers retirements to the completion queues as
 ``rob_cq_valid`` with ``rob_cq_ring``, ``rob_cq_rec`` and ``rob_cq_discard``
@@ -275,6 +376,13 @@ cycle later. It pulses ``disp_code_job_start`` with the id and generation when
 a job takes the snapshot, and the reorder buffer pulses ``rob_code_job_done``
 with the same when the job retires. The table keeps a count of jobs in flight
 for the current and the previous generation of each code.
+
+The encoder has a second, identical port (``enc_code_lookup_id``,
+``code_enc_valid``, ``code_enc_params``, ``enc_code_job_start``,
+``enc_code_job_id``, ``enc_code_job_gen``). Both start pulses can come in the
+same cycle and both are counted. The reorder buffer releases the generation of
+every record whose generation field is not zero, so a TX record carries the
+generation exactly when its job pulsed ``enc_code_job_start``.
 
 Register side
 -------------
@@ -342,8 +450,14 @@ frees the job's channel buffer. The fault log sources are, in order, the
 dispatcher, one per core, the code store, the DMA read engine, the DMA write
 engine and the reorder buffer.
 
-A core's ``core_log_valid`` has no ready, so the top holds one event per core
-until the fault log takes it.
+A core's ``core_log_valid`` has no ready. The top places a ``crn_log_hold``
+queue of four events in front of each core's log source, and the queue
+reports an event it cannot hold on ``hold_log_lost``. Each log source also has
+a ``log_src_lost`` count (3 bits) of events it dropped in the cycle. The fault
+log adds these counts, one cycle later, into the 16-bit saturating count read
+in LOG_STATUS[31:16]. The DMA read engine reports the buffer errors of other
+clients that meet a logged one, and the DMA write engine reports a staging
+error that meets a pending one.
 
 Statistics
 ----------
@@ -381,3 +495,125 @@ reaches the register read multiplexer.
 
 With ``ENABLE_STATS`` = 0 the top leaves ``crn_stats`` out and ties
 ``stats_regs_value`` to 0.
+
+Encoder
+-------
+
+``crn_encoder`` holds the transmit path and is present when the build sets
+``ENABLE_ENCODER`` to 1. Otherwise ``crn_tx_reject`` takes the same ring and
+reorder buffer ports and completes every TX job BAD_DESCRIPTOR or UNSUPPORTED,
+the code store port and the ``RD_PAYLOAD`` client are tied off, and the egress
+stays idle.
+
+.. list-table:: Encoder units
+   :header-rows: 1
+
+   * - module
+     - work
+   * - ``crn_enc_in``
+     - picks TX rings in rotation, pops the descriptor and allocates its
+       reorder entry, looks up the code, starts a table build when needed,
+       reads the payload through ``RD_PAYLOAD`` in one request, runs CRC-32
+       on it with ``crn_crc32``, and cuts Z-bit information columns
+   * - ``crn_enc_table``
+     - column-ordered copy of the active code, eight 128-entry slot RAMs
+       (``crn_ram_1r1w``) and a fill count per column
+   * - ``crn_enc_core``
+     - row sums, eight rotators and the parity chain
+   * - ``crn_enc_out``
+     - rate matcher, 64-bit gearbox, egress queue, abort and error cuts, and
+       the completion record
+
+.. list-table:: ``crn_enc_core`` ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``in_core_valid``, ``core_in_ready``
+     - in, out
+     - logic
+     - one information column per transfer, columns 0 to k_b - 1 of a job
+       in order
+   * - ``in_core_geom``
+     - in
+     - ``enc_geom_t``
+     - Z, k_b, m_b, r and x of the job, held for every column of the job
+   * - ``in_core_col``, ``in_core_error``
+     - in
+     - ``[LANES-1:0]``, logic
+     - the column, lanes at or above Z zero, and a payload read error
+   * - ``core_tbl_rd_en``, ``core_tbl_rd_col``
+     - out
+     - logic, ``[COL_W-1:0]``
+     - table read, issued with every accepted column
+   * - ``tbl_core_slots``
+     - in
+     - ``enc_slot_t [8]``
+     - the column's circulants (valid, block row, shift), one cycle after
+       the read
+   * - ``core_out_valid``, ``out_core_ready``
+     - out, in
+     - logic
+     - one codeword column per transfer, n_b columns per job
+   * - ``core_out_col``, ``core_out_last``, ``core_out_error``
+     - out
+     - ``[LANES-1:0]``, logic, logic
+     - the column, last column of the job, and the error flag, which is set
+       from the first column with ``in_core_error`` to the end of the job
+
+Information columns go to the output queue as they are accepted. In the same
+cycle the table read is issued, and one cycle later the column enters rotator
+k for each valid slot k with that slot's shift. The rotators are ``crn_shift``
+instances with two register stages. Their outputs are added into the 32 row
+sums and into a running sum of all rows, which is p_0. The row sums are flops
+because up to eight of them change in one cycle. The first column of a job
+replaces the sums instead of adding to them.
+
+Four cycles after the last information column is taken, p_0 is queued and sent
+through rotator 0 with shift x. Two cycles later P^x p_0 is known and the
+chain queues p_1 = lambda_0 + P^x p_0 and then p_(i+1) = lambda_i + p_i, plus
+p_0 when i = r, one column per cycle. The bound checker asserts that the last
+row closes, lambda_(m_b-1) + P^x p_0 + p_(m_b-1) = 0, on every job, and that
+parity lanes at or above Z are zero. The output queue holds four columns, and
+a column is accepted or a parity column produced only when the queue has room,
+so the pipeline itself never stalls. A job costs k_b + m_b + 5 core cycles,
+and the next job's first column is accepted after the last parity column is
+queued.
+
+The table is rebuilt when a job's code id or generation differs from the
+cached copy. The build clears the fill counts, requests the code's pool words
+through the encoder port of the code store, keeping at most two words
+requested or queued, and places one entry per cycle. An entry of layer l in
+column j below k_b is written into slot RAM fill(j) at address j as (l, s),
+and fill(j) is incremented. A build takes one cycle per entry plus the pool
+latency. An uncorrectable entry completes the job CODE_ECC_ERROR and leaves
+the cache invalid. Builds run only between jobs, after the previous job's last
+information column has been read, so a job never sees two generations.
+
+The intake reads the whole payload with one ``RD_PAYLOAD`` request, and the
+DMA engine keeps bursts in flight as far as the client's 64-beat return
+buffer allows. Payload beats are masked past the payload length, fed to
+``crn_crc32`` with their byte counts, and queued as 256-bit information beats.
+The beat that holds the CRC position waits for the CRC result, about ten
+cycles after the last payload beat, and the shortened zeros follow. Columns
+are cut from a window of two queued beats with a bit offset that advances by
+Z per column.
+
+The egress stage keeps the first min(K - S, N - P) positions of the
+information columns and the first N - P of the parity columns, as a kept
+prefix of each column. It packs the kept lanes into a 320-bit buffer behind
+the bits it holds and sends a 64-bit beat whenever 64 bits are ready or the
+job's last bits are in. TLAST goes on beat ceil(E/64) - 1, counted from 0, and
+bits past E are zero because the buffer is zero past its fill. Two beats are
+queued in front of the port, so ``tx_tready`` reaches only the queue. An abort
+of the job's ring, or a column flagged with a read error, cuts the frame: held
+bits are dropped, the discard beat is queued if a beat was already sent, the
+job's remaining columns are drained from the core, and the record is filled
+once the egress queue is empty. Records of jobs that were not encoded go to
+the reorder buffer in job order through the same stage.
+
+At Z = 256 a column is 256 bits, four egress beats, so the egress port and
+not the core sets the rate of a frame. Below Z = 64 a column is less than a
+beat and the egress can idle inside a frame.

@@ -7,6 +7,7 @@ rtl/common/crn_ram_1r1w.sv
 rtl/common/crn_rst_sync.sv
 rtl/common/crn_secded_dec.sv
 rtl/common/crn_secded_enc.sv
+rtl/core/crn_check_issue.sv
 rtl/core/crn_check_pipe.sv
 rtl/core/crn_check_update.sv
 rtl/core/crn_col_scoreboard.sv
@@ -21,6 +22,7 @@ rtl/ctrl/crn_cq.sv
 rtl/ctrl/crn_ctrl.sv
 rtl/ctrl/crn_fault_log.sv
 rtl/ctrl/crn_irq.sv
+rtl/ctrl/crn_log_hold.sv
 rtl/ctrl/crn_regs.sv
 rtl/ctrl/crn_ring_mgr.sv
 rtl/ctrl/crn_stats.sv
@@ -34,6 +36,13 @@ rtl/rx/crn_ingress.sv
 rtl/rx/crn_mem_src.sv
 rtl/rx/crn_rob.sv
 rtl/rx/crn_unload.sv
+rtl/rx/crn_unload_pack.sv
 rtl/rx/crn_watchdog.sv
+rtl/tx/crn_enc_pkg.sv
+rtl/tx/crn_enc_core.sv
+rtl/tx/crn_enc_table.sv
+rtl/tx/crn_enc_in.sv
+rtl/tx/crn_enc_out.sv
+rtl/tx/crn_encoder.sv
 rtl/tx/crn_tx_reject.sv
 rtl/crn_top.sv

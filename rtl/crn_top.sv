@@ -100,6 +100,8 @@ module crn_top
   localparam int LOG_DMA_WR = LOG_DMA_RD + 1;
   localparam int LOG_ROB = LOG_DMA_WR + 1;
   localparam int LOG_SOURCES = LOG_ROB + 1;
+  localparam int LOG_LOST_W = 3;
+  localparam int CORE_LOG_DEPTH = 4;
   localparam int ROB_COUNT_W = ROB_SLOT_W + 1;
   localparam int ROB_CREATE_INGR = 0;
   localparam int ROB_CREATE_DISP = 1;
@@ -111,12 +113,12 @@ module crn_top
   localparam int ROB_FILL_TX = 3;
   localparam int ROB_FILLERS = 4;
 
-  // The encoder, the combiner and the statistics are not in this build, so
-  // their jobs complete UNSUPPORTED and CAPABILITY reports them absent.
-  localparam bit BUILD_ENCODER = 1'b0;
+  // The combiner is not in this build, so its jobs complete UNSUPPORTED and
+  // CAPABILITY reports it absent.
+  localparam bit BUILD_ENCODER = ENABLE_ENCODER;
   localparam bit BUILD_ARQ = 1'b0;
   logic unused_options;
-  assign unused_options = ENABLE_ENCODER ^ ENABLE_ARQ ^ tx_tready;
+  assign unused_options = ENABLE_ARQ;
 
   logic                                                sync_rst_n;
 
@@ -130,6 +132,7 @@ module crn_top
   ring_type_e    [    NUM_RINGS-1:0]                   ring_type;
   logic          [    NUM_RINGS-1:0]                   ring_accepting;
   logic          [    NUM_RINGS-1:0]                   ring_aborting;
+  logic          [    NUM_RINGS-1:0]                   ring_desc_posted;
   ring_state_e   [    NUM_RINGS-1:0]                   ring_state;
   logic          [    NUM_RINGS-1:0]                   ring_error;
   logic          [    NUM_RINGS-1:0]                   ingr_regs_drop;
@@ -171,6 +174,7 @@ module crn_top
   logic          [   WR_CLIENTS-1:0][  AXI_DATA_W-1:0] cl_dma_wr_data;
   logic          [   WR_CLIENTS-1:0]                   dma_cl_wr_rsp_valid;
   logic          [   WR_CLIENTS-1:0]                   dma_cl_wr_rsp_error;
+  logic          [   WR_CLIENTS-1:0]                   dma_cl_wr_rsp_ecc;
   dma_req_t                                            ctrl_rd_req;
   dma_rd_data_t                                        ctrl_rd_data;
   dma_req_t                                            disp_rd_req;
@@ -178,6 +182,7 @@ module crn_top
   dma_req_t                                            ctrl_wr_req;
   dma_req_t                                            unld_wr_req;
   logic                                                unused_rd_clients;
+  logic                                                dma_wr_log_lost;
 
   // Code memory
   logic          [    CODE_ID_W-1:0]                   regs_code_sel;
@@ -217,9 +222,17 @@ module crn_top
   logic                                                code_enc_req_ready;
   logic                                                code_enc_rsp_valid;
   code_rsp_t                                           code_enc_rsp;
-  logic                                                unused_enc_port;
+  logic                                                enc_code_req_valid;
+  logic          [  POOL_WORD_W-1:0]                   enc_code_req_word;
+  logic          [    CODE_ID_W-1:0]                   enc_code_lookup_id;
+  logic                                                code_enc_valid;
+  code_params_t                                        code_enc_params;
+  logic                                                enc_code_job_start;
+  logic          [    CODE_ID_W-1:0]                   enc_code_job_id;
+  logic          [        GEN_W-1:0]                   enc_code_job_gen;
+  dma_req_t                                            enc_rd_req;
+  dma_rd_data_t                                        enc_rd_data;
   logic                                                code_log_lost;
-  logic                                                unused_log_lost;
 
   // Register side of the dispatcher
   logic          [NUM_CORES_MAX-1:0]                   regs_disp_core_return;
@@ -235,6 +248,7 @@ module crn_top
   logic          [  LOG_SOURCES-1:0]                   log_src_valid;
   fault_event_t  [  LOG_SOURCES-1:0]                   log_src_event;
   logic          [  LOG_SOURCES-1:0]                   log_src_ready;
+  logic          [  LOG_SOURCES-1:0][  LOG_LOST_W-1:0] log_src_lost;
 
   // Ingress and dispatcher
   logic                                                ingr_disp_req_valid;
@@ -284,8 +298,7 @@ module crn_top
   logic                                                unused_core_outputs;
   logic          [    NUM_CORES-1:0]                   core_log_valid;
   fault_event_t  [    NUM_CORES-1:0]                   core_log_event;
-  logic          [    NUM_CORES-1:0]                   core_log_held_q;
-  fault_event_t  [    NUM_CORES-1:0]                   core_log_event_q;
+  logic          [    NUM_CORES-1:0]                   core_log_lost;
 
   // Statistics
   logic                                                regs_stats_snap;
@@ -300,6 +313,7 @@ module crn_top
   logic                                                unld_disp_done;
   logic          [       CORE_W-1:0]                   unld_disp_core;
   logic                                                unused_unld_done;
+  logic                                                unld_disp_killed;
   mem_id_e                                             unld_core_mem               [ NUM_CORES];
 
   // Reset
@@ -316,7 +330,8 @@ module crn_top
       .ENABLE_ENCODER (BUILD_ENCODER),
       .ENABLE_ARQ     (BUILD_ARQ),
       .ENABLE_STATS   (ENABLE_STATS),
-      .NUM_LOG_SOURCES(LOG_SOURCES)
+      .NUM_LOG_SOURCES(LOG_SOURCES),
+      .LOG_LOST_W     (LOG_LOST_W)
   ) u_ctrl (
       .clk                        (clk),
       .rst_n                      (sync_rst_n),
@@ -337,6 +352,7 @@ module crn_top
       .ring_type                  (ring_type),
       .ring_accepting             (ring_accepting),
       .ring_aborting              (ring_aborting),
+      .ring_desc_posted           (ring_desc_posted),
       .ring_state                 (ring_state),
       .rob_ring_empty             (rob_ring_empty),
       .rob_ring_count             (rob_ring_count),
@@ -359,7 +375,7 @@ module crn_top
       .dma_cl_wr_ready            (dma_cl_wr_ready[WR_CPL]),
       .cl_dma_wr_data             (cl_dma_wr_data[WR_CPL]),
       .dma_cl_wr_rsp_valid        (dma_cl_wr_rsp_valid[WR_CPL]),
-      .dma_cl_wr_rsp_error        (dma_cl_wr_rsp_error[WR_CPL]),
+      .dma_cl_wr_rsp_error        (dma_cl_wr_rsp_error[WR_CPL] || dma_cl_wr_rsp_ecc[WR_CPL]),
       .regs_code_sel              (regs_code_sel),
       .regs_code_stage            (regs_code_stage),
       .regs_code_commit           (regs_code_commit),
@@ -391,6 +407,7 @@ module crn_top
       .ingr_regs_drop             (ingr_regs_drop),
       .log_src_valid              (log_src_valid),
       .log_src_event              (log_src_event),
+      .log_src_lost               (log_src_lost),
       .log_src_ready              (log_src_ready),
       .regs_stats_snap            (regs_stats_snap),
       .regs_stats_sel             (regs_stats_sel),
@@ -410,12 +427,10 @@ module crn_top
   assign cl_dma_rd_req_valid[RD_ARQ] = 1'b0;
   assign cl_dma_rd_req[RD_ARQ] = '0;
   assign cl_dma_rd_ready[RD_ARQ] = 1'b1;
-  assign cl_dma_rd_req_valid[RD_PAYLOAD] = 1'b0;
-  assign cl_dma_rd_req[RD_PAYLOAD] = '0;
-  assign cl_dma_rd_ready[RD_PAYLOAD] = 1'b1;
-  assign unused_rd_clients = ^{dma_cl_rd_req_ready[RD_ARQ], dma_cl_rd_req_ready[RD_PAYLOAD],
-                               dma_cl_rd_valid[RD_ARQ], dma_cl_rd_valid[RD_PAYLOAD],
-                               dma_cl_rd_data[RD_ARQ], dma_cl_rd_data[RD_PAYLOAD]};
+  assign cl_dma_rd_req[RD_PAYLOAD] = enc_rd_req;
+  assign enc_rd_data = dma_cl_rd_data[RD_PAYLOAD];
+  assign unused_rd_clients = ^{dma_cl_rd_req_ready[RD_ARQ], dma_cl_rd_valid[RD_ARQ],
+                               dma_cl_rd_data[RD_ARQ]};
 
   crn_dma_rd u_dma_rd (
       .clk                (clk),
@@ -443,7 +458,8 @@ module crn_top
       .axi_rready         (axi_rready),
       .dma_log_valid      (log_src_valid[LOG_DMA_RD]),
       .dma_log_event      (log_src_event[LOG_DMA_RD]),
-      .log_dma_ready      (log_src_ready[LOG_DMA_RD])
+      .log_dma_ready      (log_src_ready[LOG_DMA_RD]),
+      .dma_log_lost       (log_src_lost[LOG_DMA_RD])
   );
 
   // DMA write clients
@@ -461,6 +477,7 @@ module crn_top
       .cl_dma_wr_data     (cl_dma_wr_data),
       .dma_cl_wr_rsp_valid(dma_cl_wr_rsp_valid),
       .dma_cl_wr_rsp_error(dma_cl_wr_rsp_error),
+      .dma_cl_wr_rsp_ecc  (dma_cl_wr_rsp_ecc),
       .axi_awid           (axi_awid),
       .axi_awaddr         (axi_awaddr),
       .axi_awlen          (axi_awlen),
@@ -481,8 +498,11 @@ module crn_top
       .axi_bready         (axi_bready),
       .dma_log_valid      (log_src_valid[LOG_DMA_WR]),
       .dma_log_event      (log_src_event[LOG_DMA_WR]),
-      .log_dma_ready      (log_src_ready[LOG_DMA_WR])
+      .log_dma_ready      (log_src_ready[LOG_DMA_WR]),
+      .dma_log_lost       (dma_wr_log_lost)
   );
+
+  assign log_src_lost[LOG_DMA_WR] = LOG_LOST_W'(dma_wr_log_lost);
 
   // Code table and pool
   crn_code_table #(
@@ -506,6 +526,12 @@ module crn_top
       .disp_code_job_start   (disp_code_job_start),
       .disp_code_job_id      (disp_code_job_id),
       .disp_code_job_gen     (disp_code_job_gen),
+      .enc_code_lookup_id    (enc_code_lookup_id),
+      .code_enc_valid        (code_enc_valid),
+      .code_enc_params       (code_enc_params),
+      .enc_code_job_start    (enc_code_job_start),
+      .enc_code_job_id       (enc_code_job_id),
+      .enc_code_job_gen      (enc_code_job_gen),
       .rob_code_job_done     (rob_code_job_done),
       .rob_code_job_id       (rob_code_job_id),
       .rob_code_job_gen      (rob_code_job_gen),
@@ -534,8 +560,8 @@ module crn_top
       .code_chk_req_ready         (code_chk_req_ready),
       .code_chk_rsp_valid         (code_chk_rsp_valid),
       .code_chk_rsp               (code_chk_rsp),
-      .enc_code_req_valid         (1'b0),
-      .enc_code_req_word          ('0),
+      .enc_code_req_valid         (enc_code_req_valid),
+      .enc_code_req_word          (enc_code_req_word),
       .code_enc_req_ready         (code_enc_req_ready),
       .code_enc_rsp_valid         (code_enc_rsp_valid),
       .code_enc_rsp               (code_enc_rsp),
@@ -558,9 +584,6 @@ module crn_top
       .code_log_lost              (code_log_lost)
   );
 
-  assign unused_log_lost = code_log_lost;
-  assign unused_enc_port = ^{code_enc_req_ready, code_enc_rsp_valid, code_enc_rsp};
-
   // Line ingress
   crn_ingress u_ingress (
       .clk                 (clk),
@@ -577,6 +600,7 @@ module crn_top
       .ring_type           (ring_type),
       .ring_accepting      (ring_accepting),
       .ring_aborting       (ring_aborting),
+      .ring_desc_posted    (ring_desc_posted),
       .ingr_regs_drop      (ingr_regs_drop),
       .rob_free            (rob_free),
       .rob_tail_slot       (rob_tail_slot),
@@ -718,6 +742,8 @@ module crn_top
       .disp_unld_valid      (disp_unld_valid),
       .unld_disp_ready      (unld_disp_ready),
       .disp_unld_job        (disp_unld_job),
+      .disp_unld_kill       (1'b0),
+      .unld_disp_killed     (unld_disp_killed),
       .unld_core_start      (unld_core_start),
       .core_unld_valid      (core_unld_valid),
       .unld_core_ready      (unld_core_ready),
@@ -738,6 +764,7 @@ module crn_top
       .unld_dma_wr_data     (cl_dma_wr_data[WR_DATA]),
       .dma_unld_wr_rsp_valid(dma_cl_wr_rsp_valid[WR_DATA]),
       .dma_unld_wr_rsp_error(dma_cl_wr_rsp_error[WR_DATA]),
+      .dma_unld_wr_rsp_ecc  (dma_cl_wr_rsp_ecc[WR_DATA]),
       .unld_rob_valid       (filler_rob_valid[ROB_FILL_UNLD]),
       .unld_rob_index       (filler_rob_index[ROB_FILL_UNLD]),
       .unld_rob_rec         (filler_rob_rec[ROB_FILL_UNLD]),
@@ -746,7 +773,7 @@ module crn_top
       .unld_disp_core       (unld_disp_core)
   );
 
-  assign unused_unld_done = ^{unld_disp_done, unld_disp_core};
+  assign unused_unld_done = ^{unld_disp_done, unld_disp_core, unld_disp_killed};
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_unld_mem
     assign unld_core_mem[c] = core_disp_unld_mem[c];
   end
@@ -797,26 +824,29 @@ module crn_top
     );
   end
 
-  // Hold channel parity events for the log. The core pulses them without a
-  // ready, so an event that meets a held one of the same core is lost.
+  // Hold channel parity events for the log
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_log
-    always_ff @(posedge clk or negedge sync_rst_n) begin
-      if (!sync_rst_n) begin
-        core_log_held_q[c] <= 1'b0;
-      end else if (core_log_valid[c] && !core_log_held_q[c]) begin
-        core_log_held_q[c] <= 1'b1;
-      end else if (log_src_ready[LOG_CORE+c]) begin
-        core_log_held_q[c] <= 1'b0;
-      end
-    end
+    crn_log_hold #(
+        .DEPTH(CORE_LOG_DEPTH)
+    ) u_log_hold (
+        .clk           (clk),
+        .rst_n         (sync_rst_n),
+        .src_hold_valid(core_log_valid[c]),
+        .src_hold_event(core_log_event[c]),
+        .hold_log_valid(log_src_valid[LOG_CORE+c]),
+        .hold_log_event(log_src_event[LOG_CORE+c]),
+        .log_hold_ready(log_src_ready[LOG_CORE+c]),
+        .hold_log_lost (core_log_lost[c])
+    );
 
-    always_ff @(posedge clk) begin
-      if (core_log_valid[c] && !core_log_held_q[c]) core_log_event_q[c] <= core_log_event[c];
-    end
-
-    assign log_src_valid[LOG_CORE+c] = core_log_held_q[c];
-    assign log_src_event[LOG_CORE+c] = core_log_event_q[c];
+    assign log_src_lost[LOG_CORE+c] = LOG_LOST_W'(core_log_lost[c]);
   end
+
+  // The dispatcher holds each event until taken. The reorder buffer has no loss
+  // output, so the events it drops are not counted.
+  assign log_src_lost[LOG_DISP] = '0;
+  assign log_src_lost[LOG_CODE] = LOG_LOST_W'(code_log_lost);
+  assign log_src_lost[LOG_ROB] = '0;
 
   assign unused_core_outputs = ^{core_perf_stall, core_perf_cause, core_perf_distance,
                                  core_copy_rd_valid, core_copy_rd_word};
@@ -857,29 +887,88 @@ module crn_top
     assign stats_regs_value = '0;
   end
 
-  // Transmit jobs complete UNSUPPORTED without the encoder
-  crn_tx_reject u_tx_reject (
-      .clk            (clk),
-      .rst_n          (sync_rst_n),
-      .ring_desc_valid(ring_desc_valid),
-      .ring_desc_job  (ring_desc_job),
-      .tx_ring_pop    (tx_ring_pop),
-      .ring_type      (ring_type),
-      .ring_accepting (ring_accepting),
-      .rob_free       (rob_free),
-      .rob_tail_slot  (rob_tail_slot),
-      .tx_rob_alloc   (creator_rob_alloc[ROB_CREATE_TX]),
-      .tx_rob_valid   (filler_rob_valid[ROB_FILL_TX]),
-      .rob_tx_ready   (rob_filler_ready[ROB_FILL_TX]),
-      .tx_rob_index   (filler_rob_index[ROB_FILL_TX]),
-      .tx_rob_rec     (filler_rob_rec[ROB_FILL_TX])
-  );
+  // Transmit path, or UNSUPPORTED completions without the encoder
+  if (ENABLE_ENCODER) begin : g_encoder
+    crn_encoder #(
+        .LANES(LANES)
+    ) u_encoder (
+        .clk                 (clk),
+        .rst_n               (sync_rst_n),
+        .ring_desc_valid     (ring_desc_valid),
+        .ring_desc_job       (ring_desc_job),
+        .enc_ring_pop        (tx_ring_pop),
+        .ring_type           (ring_type),
+        .ring_accepting      (ring_accepting),
+        .ring_aborting       (ring_aborting),
+        .rob_free            (rob_free),
+        .rob_tail_slot       (rob_tail_slot),
+        .enc_rob_alloc       (creator_rob_alloc[ROB_CREATE_TX]),
+        .enc_rob_valid       (filler_rob_valid[ROB_FILL_TX]),
+        .rob_enc_ready       (rob_filler_ready[ROB_FILL_TX]),
+        .enc_rob_index       (filler_rob_index[ROB_FILL_TX]),
+        .enc_rob_rec         (filler_rob_rec[ROB_FILL_TX]),
+        .enc_code_lookup_id  (enc_code_lookup_id),
+        .code_enc_valid      (code_enc_valid),
+        .code_enc_params     (code_enc_params),
+        .enc_code_job_start  (enc_code_job_start),
+        .enc_code_job_id     (enc_code_job_id),
+        .enc_code_job_gen    (enc_code_job_gen),
+        .enc_code_req_valid  (enc_code_req_valid),
+        .enc_code_req_word   (enc_code_req_word),
+        .code_enc_req_ready  (code_enc_req_ready),
+        .code_enc_rsp_valid  (code_enc_rsp_valid),
+        .code_enc_rsp        (code_enc_rsp),
+        .enc_dma_rd_req_valid(cl_dma_rd_req_valid[RD_PAYLOAD]),
+        .dma_enc_rd_req_ready(dma_cl_rd_req_ready[RD_PAYLOAD]),
+        .enc_dma_rd_req      (enc_rd_req),
+        .dma_enc_rd_valid    (dma_cl_rd_valid[RD_PAYLOAD]),
+        .enc_dma_rd_ready    (cl_dma_rd_ready[RD_PAYLOAD]),
+        .dma_enc_rd_data     (enc_rd_data),
+        .tx_tvalid           (tx_tvalid),
+        .tx_tready           (tx_tready),
+        .tx_tdata            (tx_tdata),
+        .tx_tuser            (tx_tuser),
+        .tx_tdest            (tx_tdest),
+        .tx_tlast            (tx_tlast)
+    );
+  end else begin : g_tx_reject
+    logic unused_tx;
 
-  // Egress is idle without the encoder
-  assign tx_tvalid = 1'b0;
-  assign tx_tdata = '0;
-  assign tx_tuser = 1'b0;
-  assign tx_tdest = '0;
-  assign tx_tlast = 1'b0;
+    crn_tx_reject u_tx_reject (
+        .clk            (clk),
+        .rst_n          (sync_rst_n),
+        .ring_desc_valid(ring_desc_valid),
+        .ring_desc_job  (ring_desc_job),
+        .tx_ring_pop    (tx_ring_pop),
+        .ring_type      (ring_type),
+        .ring_accepting (ring_accepting),
+        .rob_free       (rob_free),
+        .rob_tail_slot  (rob_tail_slot),
+        .tx_rob_alloc   (creator_rob_alloc[ROB_CREATE_TX]),
+        .tx_rob_valid   (filler_rob_valid[ROB_FILL_TX]),
+        .rob_tx_ready   (rob_filler_ready[ROB_FILL_TX]),
+        .tx_rob_index   (filler_rob_index[ROB_FILL_TX]),
+        .tx_rob_rec     (filler_rob_rec[ROB_FILL_TX])
+    );
+
+    // No table, no payload reads and an idle egress
+    assign enc_code_lookup_id = '0;
+    assign enc_code_job_start = 1'b0;
+    assign enc_code_job_id = '0;
+    assign enc_code_job_gen = '0;
+    assign enc_code_req_valid = 1'b0;
+    assign enc_code_req_word = '0;
+    assign cl_dma_rd_req_valid[RD_PAYLOAD] = 1'b0;
+    assign enc_rd_req = '0;
+    assign cl_dma_rd_ready[RD_PAYLOAD] = 1'b1;
+    assign tx_tvalid = 1'b0;
+    assign tx_tdata = '0;
+    assign tx_tuser = 1'b0;
+    assign tx_tdest = '0;
+    assign tx_tlast = 1'b0;
+    assign unused_tx = ^{tx_tready, code_enc_valid, code_enc_params, code_enc_req_ready,
+                         code_enc_rsp_valid, code_enc_rsp, dma_cl_rd_req_ready[RD_PAYLOAD],
+                         dma_cl_rd_valid[RD_PAYLOAD], enc_rd_data};
+  end
 
 endmodule

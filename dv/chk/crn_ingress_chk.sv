@@ -27,10 +27,12 @@ module crn_ingress_chk
   localparam logic [3:0] IN_IDLE = 4'd0;
   localparam logic [3:0] IN_CHECK = 4'd1;
   localparam logic [3:0] IN_ADMIT = 4'd3;
+  localparam logic [3:0] IN_FETCH = 4'd9;
 
   // A new frame waits with TREADY low until it is judged
   assert property (@(posedge clk) disable iff (!rst_n)
-      state_q == IN_IDLE || state_q == IN_CHECK || state_q == IN_ADMIT |-> !rx_tready)
+      state_q == IN_IDLE || state_q == IN_CHECK || state_q == IN_ADMIT || state_q == IN_FETCH
+      |-> !rx_tready)
   else $error("beat taken before the frame was judged");
 
   // Each frame is either accepted or dropped, once
@@ -58,6 +60,33 @@ module crn_ingress_chk
       ingr_disp_load_beat
   ))
   else $error("column word changed before it was taken");
+
+  // Measure the waits for a descriptor still being fetched
+  // Counts restart at every reset
+  int fetch_wait_now;
+  int fetch_wait_max;
+  int fetch_wait_frames;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fetch_wait_now    <= 0;
+      fetch_wait_max    <= 0;
+      fetch_wait_frames <= 0;
+    end else if (state_q == IN_FETCH) begin
+      if (fetch_wait_now == 0) fetch_wait_frames <= fetch_wait_frames + 1;
+      fetch_wait_now <= fetch_wait_now + 1;
+      if (fetch_wait_now + 1 > fetch_wait_max) fetch_wait_max <= fetch_wait_now + 1;
+    end else begin
+      fetch_wait_now <= 0;
+    end
+  end
+
+  final
+    $display(
+        "ingress: %0d line frames since reset waited for a descriptor fetch, longest wait %0d cycles",
+        fetch_wait_frames,
+        fetch_wait_max
+    );
 
   logic unused;
   assign unused = ^{rx_tvalid, rx_tlast};

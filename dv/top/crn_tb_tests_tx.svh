@@ -832,7 +832,7 @@ endtask
 task automatic test_tx_unsupported();
   bring_up_tx();
   u_apb.expect_read(REG_CAPABILITY, CAPABILITY_VALUE);
-  if (TB_ENABLE_ENCODER) fail("this build has the encoder, the test needs ENABLE_ENCODER = 0");
+  if (ENCODER_BUILT) fail("this build has the encoder, the test needs ENABLE_ENCODER = 0");
   run_group(0);
   if (u_tx.valid_cycles != 0) fail($sformatf("tx_tvalid high for %0d cycles", u_tx.valid_cycles));
   require_status(ST_UNSUPPORTED);

@@ -19,11 +19,6 @@ module crn_tb_top
 );
 
   // Reduced builds switch options off by define, as the build files do
-`ifdef CRN_ENABLE_ENCODER
-  localparam bit TB_ENABLE_ENCODER = `CRN_ENABLE_ENCODER;
-`else
-  localparam bit TB_ENABLE_ENCODER = 1'b1;
-`endif
 `ifdef CRN_ENABLE_ARQ
   localparam bit TB_ENABLE_ARQ = `CRN_ENABLE_ARQ;
 `else
@@ -34,16 +29,20 @@ module crn_tb_top
 `else
   localparam bit STATS_BUILT = 1'b1;
 `endif
+`ifdef CRN_ENABLE_ENCODER
+  localparam bit ENCODER_BUILT = `CRN_ENABLE_ENCODER;
+`else
+  localparam bit ENCODER_BUILT = 1'b1;
+`endif
 
-  // The encoder and the combiner are not in this release, so their bits read 0
-  // in every build until they land
-  localparam bit ENCODER_IN_RELEASE = 1'b0;
+  // The combiner is not in this release, so its bit reads 0 in every build
+  // until it lands
   localparam bit ARQ_IN_RELEASE = 1'b0;
   localparam logic [31:0] CAPABILITY_VALUE = {
     13'd0,
     STATS_BUILT,
     TB_ENABLE_ARQ & ARQ_IN_RELEASE,
-    TB_ENABLE_ENCODER & ENCODER_IN_RELEASE,
+    ENCODER_BUILT,
     3'd0,
     9'(LANES),
     1'b0,
