@@ -146,12 +146,15 @@ as KNOWN by `make test`.
   ingress checker reports the waits: with seed 1 the longest is 157 cycles in
   `random_traffic` (read latency up to 200 cycles), and no `uc1_throughput`
   frame waits.
-- Top-level tests `tx_codes`, `tx_uc1_cycles`, `tx_loopback`, `tx_rx_rate`,
-  `tx_abort`, `tx_read_errors`, `tx_reload`, `stats_mixed` and `code_reload`
-  are listed as failing because TX jobs completed UNSUPPORTED before the
-  encoder was connected at the top. They have not yet been run against the
-  connected encoder, so the use case 1 TX frame time of `tx_uc1_cycles` is
-  not measured.
+- Top-level test `tx_read_errors` fails: a TX job that ends DMA_READ_ERROR
+  reports the code generation, where the specification gives 0.
+- Top-level test `tx_abort` fails its cover point of an aborted TX job that
+  sent no beat, because no queued TX descriptor is consumed at the abort. The
+  test needs an abort timed inside a job's payload read.
+- Top-level test `stats_mixed` fails on a testbench fault: it posts every
+  job before it sends a line frame and waits on a full ring.
+- Top-level test `code_reload` fails on a testbench fault: the alternative
+  expectations of the new generation are read wrongly from the vector file.
 - Top-level tests `arq_uc4`, `arq_merge`, `arq_abort` and `arq_read_errors`
   fail because combine requests complete UNSUPPORTED in the default build.
 - The specification does not give the converged, CRC and count fields of a
