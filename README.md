@@ -153,6 +153,24 @@ as KNOWN by `make test`.
   ingress checker reports the waits: with seed 1 the longest is 157 cycles in
   `random_traffic` (read latency up to 200 cycles), and no `uc1_throughput`
   frame waits.
+- Top-level test `tx_read_errors` fails: a TX job that ends DMA_READ_ERROR
+  reports the code generation, where the specification gives 0.
+- Top-level test `tx_abort` fails its cover point of an aborted TX job that
+  sent no beat, because no queued TX descriptor is consumed at the abort. The
+  test needs an abort timed inside a job's payload read.
+- Top-level test `stats_mixed` fails on a testbench fault: it posts every
+  job before it sends a line frame and waits on a full ring.
+- Top-level test `code_reload` fails on a testbench fault: the alternative
+  expectations of the new generation are read wrongly from the vector file.
+- Top-level tests `arq_uc4`, `arq_merge`, `arq_abort` and `arq_read_errors`
+  fail because combine requests complete UNSUPPORTED in the default build.
+- The specification does not give the converged, CRC and count fields of a
+  TX completion with status OK (the TX tests expect 0), nor the outcome of an
+  abort that reaches a TX job after its whole frame has left (the tests accept
+  ABORTED and count it).
+- `scrub_flip` finds the code pool RAM by the words "pool" or "code_store" in
+  the macro paths and flips word 0 of every such macro, so it relies on the
+  pool's first word sitting at address 0 of one of them.
 - The top-level testbench stops at its cycle watchdog without reading DROPS,
   so a drop shows only through the jobs that follow it.
 - Mutants: M27 (ABORTED answer to a waiting line frame) survives because
