@@ -19,21 +19,34 @@ module crn_tb_top
 );
 
   // Reduced builds switch options off by define, as the build files do
+`ifdef CRN_ENABLE_ARQ
+  localparam bit TB_ENABLE_ARQ = `CRN_ENABLE_ARQ;
+`else
+  localparam bit TB_ENABLE_ARQ = 1'b1;
+`endif
 `ifdef CRN_ENABLE_STATS
   localparam bit STATS_BUILT = `CRN_ENABLE_STATS;
 `else
   localparam bit STATS_BUILT = 1'b1;
 `endif
-
 `ifdef CRN_ENABLE_ENCODER
   localparam bit ENCODER_BUILT = `CRN_ENABLE_ENCODER;
 `else
   localparam bit ENCODER_BUILT = 1'b1;
 `endif
 
-  // The combiner is not in this release, so its bit reads 0
+  // The combiner is not in this release, so its bit reads 0 in every build
+  // until it lands
+  localparam bit ARQ_IN_RELEASE = 1'b0;
   localparam logic [31:0] CAPABILITY_VALUE = {
-    13'd0, STATS_BUILT, 1'b0, ENCODER_BUILT, 3'd0, 9'(LANES), 1'b0, 3'(NUM_CORES)
+    13'd0,
+    STATS_BUILT,
+    TB_ENABLE_ARQ & ARQ_IN_RELEASE,
+    ENCODER_BUILT,
+    3'd0,
+    9'(LANES),
+    1'b0,
+    3'(NUM_CORES)
   };
 
   // Clock and cycle count
@@ -238,6 +251,7 @@ module crn_tb_top
   crn_tb_tx_sink u_tx (
     .clk      (clk),
     .rst_n    (rst_n),
+    .cycle    (cycle),
     .tx_tvalid(tx_tvalid),
     .tx_tlast (tx_tlast),
     .tx_tdata (tx_tdata),

@@ -173,6 +173,24 @@ as KNOWN by `make test`.
 - Fault injection reaches only the RAM macros, one bit of one macro per clock
   edge. The RAM wrappers' flop arrays have no flip facility, and two faults
   from different sources meet in one cycle only by chance.
+- Top-level test `tx_read_errors` fails: a TX job that ends DMA_READ_ERROR
+  reports the code generation, where the specification gives 0.
+- Top-level test `tx_abort` fails its cover point of an aborted TX job that
+  sent no beat, because no queued TX descriptor is consumed at the abort. The
+  test needs an abort timed inside a job's payload read.
+- Top-level test `stats_mixed` fails on a testbench fault: it posts every
+  job before it sends a line frame and waits on a full ring.
+- Top-level test `code_reload` fails on a testbench fault: the alternative
+  expectations of the new generation are read wrongly from the vector file.
+- Top-level tests `arq_uc4`, `arq_merge`, `arq_abort` and `arq_read_errors`
+  fail because combine requests complete UNSUPPORTED in the default build.
+- The specification does not give the converged, CRC and count fields of a
+  TX completion with status OK (the TX tests expect 0), nor the outcome of an
+  abort that reaches a TX job after its whole frame has left (the tests accept
+  ABORTED and count it).
+- `scrub_flip` finds the code pool RAM by the words "pool" or "code_store" in
+  the macro paths and flips word 0 of every such macro, so it relies on the
+  pool's first word sitting at address 0 of one of them.
 - Mutants: M27 (ABORTED answer to a waiting line frame) survives because
   admission answers the held request again from the code lookup a few cycles
   later, and M39 survives as an equivalent mutant by reading, not proved with
@@ -193,8 +211,9 @@ as KNOWN by `make test`.
   (+480.8 ps after `repair_design`, before any wire delay), after two
   attempts. The worst paths run from the first phase's end-of-layer stage
   through the second phase's ready count (two adders and a zero test) to the
-  ready count and the layer buffer read enables (18 and 14 logic levels). The
-  fix is described in `doc/implementation.rst` and is not made. `make synth` of the full
+  ready count and the layer buffer read enables (18 and 14 logic levels). A
+  shorter zero test is in the RTL but not timed, and registering the layer
+  buffer read is not made (`doc/implementation.rst`). `make synth` of the full
   `crn_top` (about 1.5 million cells) did not finish on the shared 24 GB
   machine (ended by the out-of-memory killer in Yosys, then starved of CPU),
   so the full design and the per-build cell counts are not measured, `make pnr` of the
