@@ -69,6 +69,7 @@ task automatic load_record_tx(input string key, input int fd, output bit handled
   logic [47:0] lo;
   logic [47:0] hi;
   logic [255:0] word;
+  logic [255:0] second;
   int values[4];
   handled = 1'b1;
   case (key)
@@ -94,8 +95,12 @@ task automatic load_record_tx(input string key, input int fd, output bit handled
       tx_loop[job] = loop;
     end
     "alt": begin
+      // Read into locals, because associative array elements do not take
+      // $fscanf results
       got = $fscanf(fd, "%d", job);
-      got = $fscanf(fd, "%s %h %h", tag, alt_entry[job], alt_mask[job]);
+      got = $fscanf(fd, "%s %h %h", tag, word, second);
+      alt_entry[job] = word;
+      alt_mask[job] = second;
       got = $fscanf(fd, "%s %h %d", tag, lo, count);
       alt_out[job] = {};
       for (int i = 0; i < count / 32; i++) begin
@@ -632,7 +637,7 @@ task automatic test_stats_mixed();
   bring_up_tx();
   select_group(0, job_list, frame_list);
   foreach (job_list[i]) ring_jobs[job_list[i].ring].push_back(job_list[i]);
-  setup_rings_for(job_list, 4, 4);
+  setup_rings_for(job_list, 6, 6);
   start_service();
   fork
     begin

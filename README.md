@@ -103,6 +103,7 @@ has completed layout yet.
 | use case 2: last input beat to last output beat, ten iterations, idle core | at most 7,500 cycles | 4,989 cycles | `make test`, top-level test `uc2_latency` |
 | one decode of the use case 1 code, ten iterations, start to unload done | at most 6,389 cycles | 5,025 cycles, no stall of any cause | `make test`, decoder-core suite (`uc1_fixed10_0`) |
 | encoder core, use case 1 code (Z = 256), information columns without backpressure | one block column (256 bits) per cycle | 104 columns in 104 cycles, 256 bits per cycle | `make test`, encoder core suite |
+| use case 1 TX frame, PRODUCER write to last egress beat, `tx_tready` always high | none given | 1,106 cycles (worst of three frames) | `make test`, top-level test `tx_uc1_cycles` |
 | DMA bursts in flight | 32 reads, 16 writes | 32 reads, 16 writes | `make test`, DMA suite |
 | unload of 128 columns at Z = 256 | about 135 cycles | 136 cycles | `make test`, unload suite |
 | decoder core at 256 lanes, slow corner, ideal clock | no negative slack | 357,958 cells; worst slack -528.6 ps as synthesized (40 failing endpoints), +480.8 ps after `repair_design`; the earlier commit 9813e01 had -151.2 ps and +323.1 ps | `DESIGN=crn_dec_core LANES=256 make synth` |
@@ -158,10 +159,6 @@ as KNOWN by `make test`.
 - Top-level test `tx_abort` fails its cover point of an aborted TX job that
   sent no beat, because no queued TX descriptor is consumed at the abort. The
   test needs an abort timed inside a job's payload read.
-- Top-level test `stats_mixed` fails on a testbench fault: it posts every
-  job before it sends a line frame and waits on a full ring.
-- Top-level test `code_reload` fails on a testbench fault: the alternative
-  expectations of the new generation are read wrongly from the vector file.
 - Top-level tests `arq_uc4`, `arq_merge`, `arq_abort` and `arq_read_errors`
   fail because combine requests complete UNSUPPORTED in the default build.
 - The specification does not give the converged, CRC and count fields of a
