@@ -29,7 +29,8 @@ the table only if its mutant does not build or its line no longer exists, and
 the reason is given here. The specification's target is 30 rows across the
 units. Rows M01 to M15 cover the decoder core and the code memory, M16 to M25
 the DMA engine, the unload unit and the control block, M26 to M30 the receive
-path, and M31 replaces M20.
+path, M31 replaces M20, and M32 to M34 cover the ARQ combiner
+(``dv/rx/run_arq.sh``).
 
 Running the mutants
 -------------------

@@ -75,7 +75,7 @@ test_args() {
   local test=$1 dir=$2
   case "$test" in
     dv/core/run.sh) echo "$dir/build $out/vectors $seed" ;;
-    dv/code/run.sh | dv/dma/run.sh | dv/dma/run_unload.sh | dv/ctrl/run.sh | dv/rx/run.sh) echo "$dir/build $seed" ;;
+    dv/code/run.sh | dv/dma/run.sh | dv/dma/run_unload.sh | dv/ctrl/run.sh | dv/rx/run.sh | dv/rx/run_arq.sh) echo "$dir/build $seed" ;;
     *) return 1 ;;
   esac
 }
