@@ -247,6 +247,33 @@ tests (``dv/dma/run.sh``, ``dv/dma/run_unload.sh``, ``dv/ctrl/run.sh`` and
      - killed
      - unload case 3 output differs from the model
 
+Rows M32 to M34 were run with ``MUTANT_TIMEOUT=900`` against
+``dv/rx/run_arq.sh``, whose baseline passed its four tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - kind
+     - fault
+     - result
+     - first failing check
+   * - M32
+     - data
+     - merged hard bit taken from the first copy where the line is not erased
+     - killed
+     - ``arq_merge``, case 0 column 0 differs from the model
+   * - M33
+     - control
+     - first-copy request never offered
+     - killed
+     - ``arq_merge`` cycle watchdog
+   * - M34
+     - control
+     - combiner idle flag inverted
+     - killed
+     - ``arq_merge``, case 0 not idle after the frame
+
 Survivors
 ---------
 

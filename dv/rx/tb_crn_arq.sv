@@ -3,7 +3,7 @@
 module tb_crn_arq;
   import crn_pkg::*;
 
-  localparam int WATCHDOG_CYCLES = 400_000;
+  localparam int WATCHDOG_CYCLES = 50_000;
   localparam logic [CORE_W-1:0] TEST_CORE = CORE_W'(2);
   localparam logic [CHAN_SEL_W-1:0] TEST_BUFFER = 2'd1;
   localparam logic [AXI_ADDR_W-1:0] COPY_BASE = 48'h0000_0010_0000;
