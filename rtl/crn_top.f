@@ -29,6 +29,7 @@ rtl/rx/crn_crc32.sv
 rtl/rx/crn_derate.sv
 rtl/rx/crn_dispatch.sv
 rtl/rx/crn_ingress.sv
+rtl/rx/crn_arq_combine.sv
 rtl/rx/crn_mem_src.sv
 rtl/rx/crn_rob.sv
 rtl/rx/crn_unload.sv

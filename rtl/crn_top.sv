@@ -114,9 +114,9 @@ module crn_top
   // The encoder, the combiner and the statistics are not in this build, so
   // their jobs complete UNSUPPORTED and CAPABILITY reports them absent.
   localparam bit BUILD_ENCODER = 1'b0;
-  localparam bit BUILD_ARQ = 1'b0;
+  localparam bit BUILD_ARQ = ENABLE_ARQ;
   logic unused_options;
-  assign unused_options = ENABLE_ENCODER ^ ENABLE_ARQ ^ tx_tready;
+  assign unused_options = ENABLE_ENCODER ^ tx_tready;
 
   logic                                                sync_rst_n;
 
@@ -247,6 +247,18 @@ module crn_top
   logic                                                ingr_disp_load_valid;
   logic                                                disp_ingr_load_ready;
   load_beat_t                                          ingr_disp_load_beat;
+
+  // ARQ combiner
+  logic                                                ingr_disp_loaded_error;
+  logic                                                ingr_arq_start;
+  logic                                                ingr_arq_combine;
+  logic          [   AXI_ADDR_W-1:0]                   ingr_arq_addr;
+  logic                                                ingr_arq_flush;
+  logic                                                arq_ingr_idle;
+  logic                                                arq_ingr_error;
+  logic                                                line_arq_valid;
+  logic                                                arq_line_ready;
+  load_beat_t                                          line_arq_beat;
 
   // Cores
   logic          [    NUM_CORES-1:0]                   disp_core_load_valid;
@@ -396,15 +408,11 @@ module crn_top
   assign ctrl_rd_data = dma_cl_rd_data[RD_DESC];
   assign cl_dma_rd_req[RD_FRAME] = disp_rd_req;
   assign disp_rd_data = dma_cl_rd_data[RD_FRAME];
-  assign cl_dma_rd_req_valid[RD_ARQ] = 1'b0;
-  assign cl_dma_rd_req[RD_ARQ] = '0;
-  assign cl_dma_rd_ready[RD_ARQ] = 1'b1;
   assign cl_dma_rd_req_valid[RD_PAYLOAD] = 1'b0;
   assign cl_dma_rd_req[RD_PAYLOAD] = '0;
   assign cl_dma_rd_ready[RD_PAYLOAD] = 1'b1;
-  assign unused_rd_clients = ^{dma_cl_rd_req_ready[RD_ARQ], dma_cl_rd_req_ready[RD_PAYLOAD],
-                               dma_cl_rd_valid[RD_ARQ], dma_cl_rd_valid[RD_PAYLOAD],
-                               dma_cl_rd_data[RD_ARQ], dma_cl_rd_data[RD_PAYLOAD]};
+  assign unused_rd_clients = ^{dma_cl_rd_req_ready[RD_PAYLOAD], dma_cl_rd_valid[RD_PAYLOAD],
+                               dma_cl_rd_data[RD_PAYLOAD]};
 
   crn_dma_rd u_dma_rd (
       .clk                (clk),
@@ -581,10 +589,62 @@ module crn_top
       .disp_ingr_rsp_core  (disp_ingr_rsp_core),
       .disp_ingr_rsp_buffer(disp_ingr_rsp_buffer),
       .ingr_disp_loaded    (ingr_disp_loaded),
-      .ingr_disp_load_valid(ingr_disp_load_valid),
-      .disp_ingr_load_ready(disp_ingr_load_ready),
-      .ingr_disp_load_beat (ingr_disp_load_beat)
+      .ingr_disp_loaded_error(ingr_disp_loaded_error),
+      .ingr_arq_start      (ingr_arq_start),
+      .ingr_arq_combine    (ingr_arq_combine),
+      .ingr_arq_addr       (ingr_arq_addr),
+      .ingr_arq_flush      (ingr_arq_flush),
+      .arq_ingr_idle       (arq_ingr_idle),
+      .arq_ingr_error      (arq_ingr_error),
+      .ingr_disp_load_valid(line_arq_valid),
+      .disp_ingr_load_ready(arq_line_ready),
+      .ingr_disp_load_beat (line_arq_beat)
   );
+
+  // The dispatcher does not take the first-copy error yet
+  logic unused_loaded_error;
+  assign unused_loaded_error = ingr_disp_loaded_error;
+
+  // ARQ combiner between the gearbox and the load bus, left out with its read client
+  if (ENABLE_ARQ) begin : g_arq
+    crn_arq_combine u_arq_combine (
+        .clk                 (clk),
+        .rst_n               (sync_rst_n),
+        .ingr_arq_start      (ingr_arq_start),
+        .ingr_arq_combine    (ingr_arq_combine),
+        .ingr_arq_addr       (ingr_arq_addr),
+        .ingr_arq_code       (disp_ingr_rsp_code),
+        .ingr_arq_flush      (ingr_arq_flush),
+        .arq_ingr_idle       (arq_ingr_idle),
+        .arq_ingr_error      (arq_ingr_error),
+        .derate_arq_valid    (line_arq_valid),
+        .arq_derate_ready    (arq_line_ready),
+        .derate_arq_beat     (line_arq_beat),
+        .arq_load_valid      (ingr_disp_load_valid),
+        .load_arq_ready      (disp_ingr_load_ready),
+        .arq_load_beat       (ingr_disp_load_beat),
+        .arq_dma_rd_req_valid(cl_dma_rd_req_valid[RD_ARQ]),
+        .dma_arq_rd_req_ready(dma_cl_rd_req_ready[RD_ARQ]),
+        .arq_dma_rd_req      (cl_dma_rd_req[RD_ARQ]),
+        .dma_arq_rd_valid    (dma_cl_rd_valid[RD_ARQ]),
+        .arq_dma_rd_ready    (cl_dma_rd_ready[RD_ARQ]),
+        .dma_arq_rd_data     (dma_cl_rd_data[RD_ARQ])
+    );
+  end else begin : g_no_arq
+    logic unused_arq;
+
+    assign ingr_disp_load_valid = line_arq_valid;
+    assign arq_line_ready = disp_ingr_load_ready;
+    assign ingr_disp_load_beat = line_arq_beat;
+    assign arq_ingr_idle = 1'b1;
+    assign arq_ingr_error = 1'b0;
+    assign cl_dma_rd_req_valid[RD_ARQ] = 1'b0;
+    assign cl_dma_rd_req[RD_ARQ] = '0;
+    assign cl_dma_rd_ready[RD_ARQ] = 1'b1;
+    assign unused_arq = ^{ingr_arq_start, ingr_arq_combine, ingr_arq_addr, ingr_arq_flush,
+                          dma_cl_rd_req_ready[RD_ARQ], dma_cl_rd_valid[RD_ARQ],
+                          dma_cl_rd_data[RD_ARQ]};
+  end
 
   // Dispatcher
   crn_dispatch #(

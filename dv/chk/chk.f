@@ -1,5 +1,6 @@
 dv/chk/crn_check_pipe_chk.sv
 dv/chk/crn_check_update_chk.sv
+dv/chk/crn_arq_combine_chk.sv
 dv/chk/crn_code_check_chk.sv
 dv/chk/crn_code_store_chk.sv
 dv/chk/crn_code_table_chk.sv

@@ -212,6 +212,11 @@ module tb_crn_rx;
   logic         [  CORE_W-1:0]       disp_ingr_rsp_core;
   logic [CHAN_SEL_W-1:0]             disp_ingr_rsp_buffer;
   logic                              ingr_disp_loaded;
+  logic                              ingr_disp_loaded_error;
+  logic                              ingr_arq_start;
+  logic                              ingr_arq_combine;
+  logic         [AXI_ADDR_W-1:0]     ingr_arq_addr;
+  logic                              ingr_arq_flush;
   logic                              disp_ingr_in_service;
   logic                              ingr_disp_load_valid;
   logic                              disp_ingr_load_ready;
@@ -277,6 +282,13 @@ module tb_crn_rx;
       .disp_ingr_rsp_core  (disp_ingr_rsp_core),
       .disp_ingr_rsp_buffer(disp_ingr_rsp_buffer),
       .ingr_disp_loaded    (ingr_disp_loaded),
+      .ingr_disp_loaded_error(ingr_disp_loaded_error),
+      .ingr_arq_start      (ingr_arq_start),
+      .ingr_arq_combine    (ingr_arq_combine),
+      .ingr_arq_addr       (ingr_arq_addr),
+      .ingr_arq_flush      (ingr_arq_flush),
+      .arq_ingr_idle       (1'b1),
+      .arq_ingr_error      (1'b0),
       .ingr_disp_load_valid(ingr_disp_load_valid),
       .disp_ingr_load_ready(disp_ingr_load_ready),
       .ingr_disp_load_beat (ingr_disp_load_beat)

@@ -42,6 +42,15 @@ module crn_ingress
     input  logic         [CORE_W-1:0] disp_ingr_rsp_core,
     input  logic [    CHAN_SEL_W-1:0] disp_ingr_rsp_buffer,
     output logic                      ingr_disp_loaded,
+    output logic                      ingr_disp_loaded_error,
+
+    // First-copy combiner
+    output logic                      ingr_arq_start,
+    output logic                      ingr_arq_combine,
+    output logic     [AXI_ADDR_W-1:0] ingr_arq_addr,
+    output logic                      ingr_arq_flush,
+    input  logic                      arq_ingr_idle,
+    input  logic                      arq_ingr_error,
 
     // Load bus source
     output logic       ingr_disp_load_valid,
@@ -81,6 +90,7 @@ module crn_ingress
   logic      [BEATS_W-1:0] derate_beats;
   logic                    derate_idle;
   logic                    derate_ready;
+  logic                    path_idle;
 
   // Acceptance of a new frame, on the registered ring of its first beat
   assign accept = ring_type[ring_q] == RING_RX_LINE && ring_accepting[ring_q] &&
@@ -129,7 +139,7 @@ module crn_ingress
             state_q <= rx_tlast ? IN_RECORD : IN_DRAIN;
           end else if (abort_now) begin
             state_q <= IN_DRAIN;
-          end else if (last_seen_q && derate_idle) begin
+          end else if (last_seen_q && path_idle) begin
             state_q <= IN_IDLE;
           end
         end
@@ -195,8 +205,16 @@ module crn_ingress
       .derate_load_beat      (ingr_disp_load_beat)
   );
 
-  // The frame is loaded once its last column has left the gearbox
-  assign ingr_disp_loaded = state_q == IN_STREAM && last_seen_q && derate_idle && !length_bad;
+  // Start and flush the combiner with the gearbox
+  assign ingr_arq_start   = derate_start;
+  assign ingr_arq_combine = job_q.desc.ctrl.combine;
+  assign ingr_arq_addr    = job_q.desc.addr_in[AXI_ADDR_W-1:0];
+  assign ingr_arq_flush   = derate_flush;
+
+  // The frame is loaded once its last column has left the gearbox and the combiner
+  assign path_idle = derate_idle && arq_ingr_idle;
+  assign ingr_disp_loaded = state_q == IN_STREAM && last_seen_q && path_idle && !length_bad;
+  assign ingr_disp_loaded_error = ingr_disp_loaded && arq_ingr_error;
 
   // Record of a frame that is not decoded
   assign ingr_rob_valid   = state_q == IN_RECORD;
