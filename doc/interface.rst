@@ -935,14 +935,11 @@ LENGTH_ERROR and is not decoded. Its remaining beats up to TLAST are taken and
 dropped.
 
 The line bits fill transmitted positions in order. Shortened positions are
-filled with hard bit 0, not erased, and punctured positions are erased. With
-combine set, the frame is merged column by column with the first copy read
-from ``addr_in``: where one side is erased the other is taken, equal values
-stay, and where they disagree the position is erased with the retransmitted
-hard bit. An RX_MEM job reads its frame from ``addr_in``, already in column
-word format with shortened and punctured positions as the sender placed them. When both sides are erased the position stays
-erased with the retransmitted hard bit. The erasure count in the completion
-entry counts erased transmitted positions after combining.
+filled with hard bit 0, not erased, and punctured positions are erased. An
+RX_MEM job reads its frame from ``addr_in``, already in column word format
+with shortened and punctured positions as the sender placed them. The erasure
+count in the completion entry counts erased transmitted positions, after
+combining when the frame is combined.
 
 The decoded output is the information without shortened positions
 (K - S bits), or the whole codeword (N bits) when the descriptor asks. It is
@@ -952,6 +949,64 @@ When the output is empty (S = K without CRC and information output), nothing
 is written and the count is 0. When
 save is set and the frame is not good, the channel copy, after combining, is
 written to ``addr_save`` in column word format.
+
+Combining with a first copy
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When combine is set on an RX_LINE descriptor, the line frame is merged with a
+first copy that you place at ``addr_in`` in column word format (n_b column
+words, n_b x 64 bytes). The first copy is usually the saved copy of an
+earlier reception of the same codeword. Every position of the line frame,
+after shortened and punctured positions have been filled in, is merged with
+the same position of the first copy:
+
+.. list-table::
+   :header-rows: 1
+
+   * - line frame
+     - first copy
+     - result
+   * - not erased
+     - not erased, same hard bit
+     - that hard bit, not erased
+   * - not erased
+     - not erased, other hard bit
+     - the line hard bit, erased
+   * - not erased
+     - erased
+     - the line hard bit, not erased
+   * - erased
+     - not erased
+     - the first-copy hard bit, not erased
+   * - erased
+     - erased
+     - the line hard bit, erased
+
+A punctured position therefore takes the first copy's value when the first
+copy has one. Lanes at or above Z of the first copy are ignored. A saved copy
+of a combined frame holds the merged values, so it can be combined with a
+later retransmission in turn.
+
+The first copy is read as soon as the frame is accepted, ahead of the line
+beats that need it. With Z = 256, combining holds ``rx_tready`` low at the
+start of the frame for at most L + 16 cycles more than the same frame without
+combine, where L is the latency of the first read burst of the first copy
+(from its AR handshake to its first R beat). After that, combining holds
+``rx_tready`` low for no further cycle, provided every read burst of the first
+copy returns its first beat within 60 cycles of its AR handshake. Each column
+needs two memory beats, so for Z of 128 or less a combined frame is taken at
+most at one column per two cycles. These figures are measured by the
+``arq_rate`` test of ``dv/rx/run_arq.sh``.
+
+SLVERR or DECERR on any beat of the first copy completes the job with
+DMA_READ_ERROR, and the frame is not decoded. Its beats up to TLAST are still
+taken.
+
+An abort while a combined frame is in progress takes the frame to TLAST and
+completes the job with ABORTED, also when first-copy reads are outstanding.
+Those reads complete on the memory bus and their data is discarded. The next
+combined frame waits for them, because the first copy of every frame is read
+through the same read channel in order.
 
 Transmit jobs
 -------------
@@ -1023,6 +1078,14 @@ The outcome where two requests meet on one resource is fixed as follows.
    * - code reload with frames of the old generation in flight
      - those frames finish with their own snapshot and report the old
        generation, and new jobs use the new one
+   * - a combined frame accepted while first-copy reads of an aborted frame
+       are outstanding
+     - the old reads complete first and their data is discarded, then the new
+       frame's first copy is read
+   * - a combined frame with save whose ``addr_save`` equals its ``addr_in``
+     - every first-copy read completes before the frame is loaded, and the
+       saved copy is written after the decode, so the buffer ends holding the
+       merged copy
    * - a frame ends while its descriptor's code is invalidated
      - the code snapshot is taken at dispatch, so a job dispatched before the
        invalidation decodes normally

@@ -28,6 +28,8 @@ Unit ownership
    * - receive path and top
      - ``crn_ingress``, ``crn_derate``, ``crn_dispatch``, ``crn_rob``,
        ``crn_watchdog``, ``crn_top``
+   * - ARQ combiner
+     - ``crn_arq_combine``
    * - decoder core
      - ``crn_dec_core``, ``crn_core_mem``, ``crn_check_pipe``,
        ``crn_col_scoreboard``, ``crn_iter_ctrl``
@@ -199,7 +201,8 @@ Load bus
 --------
 
 The load bus carries one ``load_beat_t`` per cycle to one core. Sources are the
-line ingress, memory frames and re-decode copies. Every source owns its
+line ingress (through the combiner when it is built), memory frames and
+re-decode copies. Every source owns its
 destination buffer and column index, and the dispatcher arbitrates per beat in
 rotation among sources that have a beat ready, so a source that has no data
 does not hold the bus. The ingress throttles to one column word per cycle.
@@ -208,7 +211,8 @@ DMA clients
 -----------
 
 ``crn_dma_rd`` serves ``RD_CLIENTS`` read clients, each with its own ARID
-(``RD_DESC``, ``RD_FRAME``, ``RD_ARQ``, ``RD_PAYLOAD``). A client request is a
+(``RD_DESC``, ``RD_FRAME``, ``RD_ARQ``, ``RD_PAYLOAD``). ``RD_ARQ`` belongs
+to the combiner and is tied off when ``ENABLE_ARQ`` is 0. A client request is a
 ``dma_req_t`` (address, 32-byte beats). The engine splits it into bursts of at
 most 16 beats that never cross 4 KB and issues a burst only when that client's
 return buffer has room for every beat, so ``RREADY`` stays high. Data returns
@@ -344,3 +348,94 @@ engine and the reorder buffer.
 
 A core's ``core_log_valid`` has no ready, so the top holds one event per core
 until the fault log takes it.
+
+ARQ combiner
+------------
+
+``crn_arq_combine`` sits between the gearbox output of ``crn_ingress`` and
+the ingress load bus source. When ``ENABLE_ARQ`` is 0 it is left out, the
+gearbox drives the load bus directly and ``RD_ARQ`` is tied off.
+
+.. list-table:: Combiner ports
+   :header-rows: 1
+
+   * - port
+     - dir
+     - type
+     - meaning
+   * - ``ingr_arq_start``
+     - in
+     - logic
+     - pulse with the gearbox start, for every admitted line frame
+   * - ``ingr_arq_combine``, ``ingr_arq_addr``
+     - in
+     - logic, ``[AXI_ADDR_W-1:0]``
+     - with the start, combine set and ``addr_in``
+   * - ``ingr_arq_code``
+     - in
+     - ``code_params_t``
+     - with the start, Z and n_b of the frame
+   * - ``ingr_arq_flush``
+     - in
+     - logic
+     - pulse with the gearbox flush (abort or length error)
+   * - ``arq_ingr_idle``
+     - out
+     - logic
+     - no merged column word is held
+   * - ``arq_ingr_error``
+     - out
+     - logic
+     - a first-copy beat of the current frame had a read error, held until
+       the next start
+   * - ``derate_arq_valid``, ``arq_derate_ready``, ``derate_arq_beat``
+     - in, out, in
+     - logic, logic, ``load_beat_t``
+     - column words from the gearbox
+   * - ``arq_load_valid``, ``load_arq_ready``, ``arq_load_beat``
+     - out, in, out
+     - logic, logic, ``load_beat_t``
+     - column words to the load bus
+   * - ``arq_dma_rd_req_valid``, ``dma_arq_rd_req_ready``, ``arq_dma_rd_req``
+     - out, in, out
+     - logic, logic, ``dma_req_t``
+     - first-copy request on ``RD_ARQ``
+   * - ``dma_arq_rd_valid``, ``arq_dma_rd_ready``, ``dma_arq_rd_data``
+     - in, out, in
+     - logic, logic, ``dma_rd_data_t``
+     - first-copy beats
+
+A frame without combine passes through without a register. For a combined
+frame the combiner requests all 2 x n_b beats of the first copy in one
+``RD_ARQ`` request at the start, while the gearbox runs its setup. Returned
+beats alternate between hard bits and erasure flags. The hard beat waits in a
+holding register and the erasure beat completes the first-copy word, so one
+word is ready every two cycles. A gearbox column is merged with that word in
+the cycle it is taken and leaves through an output register, so the gearbox
+stalls until its first copy is there. The merge is lane by lane:
+erase = (line erase and first erase) or (neither erased and the hard bits
+differ), hard = the first-copy bit where only the line is erased, otherwise
+the line bit, both masked to lanes below Z.
+
+The ingress reports the frame loaded only when the gearbox and the combiner
+are both idle, and it raises ``ingr_disp_loaded_error`` with
+``ingr_disp_loaded`` when ``arq_ingr_error`` is set, so that the dispatcher
+completes the job with DMA_READ_ERROR.
+
+A flush clears the holding and output registers and turns every beat of the
+flushed frame that has not arrived yet into a discard count. Returned beats
+are taken and dropped while the count is above zero. The read engine returns
+one client's data in order, so discarded beats always come before the next
+frame's. A request that the engine has not taken yet is still held and
+issued, and its beats are added to the count when it is taken. A second
+request can wait behind it. If that one is flushed too it is overwritten by
+the next frame's request, because it was never offered.
+
+The return buffer of ``RD_ARQ`` in the read engine holds 64 beats, which is
+32 column words. With Z = 256 the line delivers one column every four cycles,
+so reads stay ahead of the line while each burst returns within about
+60 cycles (the ``arq_rate`` test of ``dv/rx/run_arq.sh`` measures it).
+``crn_arq_combine_chk`` checks that held words and requests are stable until
+taken, that no beat arrives for a frame that expects none, that a column is
+merged only with its first copy and that the discard count cannot wrap.
+

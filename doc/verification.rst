@@ -266,6 +266,42 @@ bound checker asserts the last-row identity of the dual diagonal on every
 frame. A cycle watchdog ends the run after 5,000 cycles without an output
 column.
 
+ARQ combiner testbench
+----------------------
+
+``dv/rx/run_arq.sh [BUILD] [SEED]`` tests ``crn_arq_combine`` behind the real
+gearbox and read engine, with the DMA suite's AXI4 memory model behind them
+(random latency, ready and valid throttling, error ranges). The generator
+``dv/rx/gen_arq_vectors.py`` writes 40 cases from the reference model's
+``derate`` and ``arq_merge``: random line beats and first copies of every
+density of erasures over 11 geometries from Z = 16 to the use case 1 code,
+random shortening and puncturing, some frames without combine, and every
+fourth frame a retransmission whose first copy is the previous combined
+frame's result, as a saved copy would be. ``ARQ_TESTS`` picks the tests, and
+each runs in its own simulation with a cycle watchdog of 50,000 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - what it checks
+   * - ``arq_merge``
+     - every case with line gaps and load back-pressure, every column word
+       against the model, the idle and error flags after each frame
+   * - ``arq_rate``
+     - the use case 1 frame three times at full line rate with read latency
+       from 4 to 60 cycles: ``rx_tready`` low at the start for at most the
+       first burst's latency plus 16 cycles and never later in the frame
+   * - ``arq_abort``
+     - 12 combined frames flushed at random beats (also before the first
+       beat) with reads outstanding, half of them followed by a frame flushed
+       at once so that its request waits behind the reads, then a clean frame
+       that must match the model, and every read drained at the end
+   * - ``arq_error``
+     - SLVERR and DECERR on a hard or an erasure beat of the first copy: every
+       column still delivered and the error flag set, then a clean frame
+       with the flag clear
+
 Known limits
 ------------
 

@@ -34,6 +34,9 @@ register block. The RTL is SystemVerilog for one 600 MHz clock on ASAP7.
   reloaded with frames of the old one in flight.
 - Line ingress with frame acceptance, drops, length checks and
   de-rate-matching of shortened and punctured positions. Frames from memory.
+- ARQ combining (`ENABLE_ARQ`): a line retransmission is merged column by
+  column with a first copy read from memory ahead of the line, and positions
+  where the two disagree become erasures.
 - Output packing of the information or the whole codeword, CRC-32 check and
   corrected-bit count, saved channel copies on failure.
 - 256-bit AXI4 manager with 32 read bursts and 16 write bursts in flight,
@@ -56,8 +59,6 @@ specification says for a build without them:
 
 - the encoder, rate matcher and transmit egress (TX jobs complete
   UNSUPPORTED, `tx_tvalid` stays low, CAPABILITY[16] reads 0);
-- the ARQ combiner (jobs with combine set complete UNSUPPORTED,
-  CAPABILITY[17] reads 0);
 - fault recovery: a core fault completes its job with CORE_FAULT instead of a
   re-decode on another core, and the spare channel buffer does not exist;
 - the statistics counters (STATS registers read 0). The per-frame
@@ -99,6 +100,7 @@ has completed layout yet.
 | use case 2: last input beat to last output beat, ten iterations, idle core | at most 7,500 cycles | 4,986 cycles | `make test`, top-level test `uc2_latency` |
 | one decode of the use case 1 code, ten iterations, start to unload done | at most 6,389 cycles | 5,015 cycles, no stall of any cause | `make test`, decoder-core suite |
 | DMA bursts in flight | 32 reads, 16 writes | 32 reads, 16 writes | `make test`, DMA suite |
+| combined line frame at Z = 256: extra `rx_tready` low cycles at the start, beyond the first read's latency L, and later in the frame | at most L + 16, then none | L + 12, then none (3 frames, L from 17 to 61 cycles) | `dv/rx/run_arq.sh`, test `arq_rate` |
 | unload of 128 columns at Z = 256 | about 135 cycles | 136 cycles | `make test`, unload suite |
 | decoder core at 256 lanes, slow corner, ideal clock | no negative slack | 358,910 cells; worst slack -476.1 ps as synthesized, +104.3 ps after `repair_design` | `DESIGN=crn_dec_core LANES=256 make synth` |
 | protocol models | no error, counterexamples where expected | 7 of 7 configurations as expected | `make model` |
@@ -124,7 +126,7 @@ CI; the failing top-level tests are listed with their reasons in
 as KNOWN by `make test`.
 
 - Not built: the encoder, CRC insertion, rate matcher and transmit egress
-  (TX jobs complete UNSUPPORTED), the ARQ combiner, the statistics counters,
+  (TX jobs complete UNSUPPORTED), the statistics counters,
   and fault recovery (re-decode on another core, moves off a core that left
   service, the spare channel buffer, NO_CORE for a job loaded on a removed
   core). A core fault completes its job with CORE_FAULT.
@@ -169,6 +171,13 @@ as KNOWN by `make test`.
   a kill in the middle of an unload.
 - Each DMA read client has a 64-beat return buffer, so a long memory latency
   limits a frame read to 64 beats per round trip.
+- A combined line frame at Z = 256 keeps line rate only while every
+  first-copy read burst returns within about 60 cycles, because the combiner
+  has only the 64 beats of its return buffer in flight. Slower memory holds
+  `rx_tready` low inside the frame.
+- Combining is tested only by its unit testbench (`dv/rx/run_arq.sh`). No
+  top-level test of combining, of a save followed by a combined
+  retransmission, or of an abort during combining has run yet.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
   with the team's weight table and are reported DECODE_FAIL (`make
   montecarlo`).
