@@ -614,10 +614,6 @@ module crn_top
       .ingr_disp_load_beat (line_arq_beat)
   );
 
-  // The dispatcher does not take the first-copy error yet
-  logic unused_loaded_error;
-  assign unused_loaded_error = ingr_disp_loaded_error;
-
   // ARQ combiner between the gearbox and the load bus, left out with its read client
   if (ENABLE_ARQ) begin : g_arq
     crn_arq_combine u_arq_combine (
@@ -661,7 +657,8 @@ module crn_top
 
   // Dispatcher
   crn_dispatch #(
-      .NUM_CORES(NUM_CORES)
+      .NUM_CORES (NUM_CORES),
+      .ENABLE_ARQ(ENABLE_ARQ)
   ) u_dispatch (
       .clk                   (clk),
       .rst_n                 (sync_rst_n),
@@ -694,6 +691,7 @@ module crn_top
       .disp_ingr_rsp_core    (disp_ingr_rsp_core),
       .disp_ingr_rsp_buffer  (disp_ingr_rsp_buffer),
       .ingr_disp_loaded      (ingr_disp_loaded),
+      .ingr_disp_loaded_error(ingr_disp_loaded_error),
       .disp_ingr_in_service  (disp_ingr_in_service),
       .ingr_disp_load_valid  (ingr_disp_load_valid),
       .disp_ingr_load_ready  (disp_ingr_load_ready),

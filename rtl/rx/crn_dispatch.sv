@@ -4,6 +4,7 @@ module crn_dispatch
   import crn_pkg::*;
 #(
     parameter int NUM_CORES = 4,
+    parameter bit ENABLE_ARQ = 1'b0,
     localparam int BUFS = NUM_CORES * CHAN_BUFS,
     localparam int BUF_W = $clog2(BUFS)
 ) (
@@ -46,6 +47,7 @@ module crn_dispatch
     output logic         [CORE_W-1:0] disp_ingr_rsp_core,
     output logic [    CHAN_SEL_W-1:0] disp_ingr_rsp_buffer,
     input  logic                      ingr_disp_loaded,
+    input  logic                      ingr_disp_loaded_error,
     output logic                      disp_ingr_in_service,
 
     // Load bus
@@ -180,6 +182,7 @@ module crn_dispatch
   logic         [CHAN_SEL_W-1:0]                 mem_done_buffer_q;
   logic                                          mem_done_error_q;
   logic                                          line_loaded_q;
+  logic                                          line_loaded_error_q;
 
   // Load arbiter
   logic                                          load_pick_line;
@@ -229,9 +232,9 @@ module crn_dispatch
     return bad;
   endfunction
 
-  // The combiner is not built
+  // Combine needs the combiner in the build
   function automatic logic desc_unsupported(input job_t job);
-    return job.kind == JOB_LINE && job.desc.ctrl.combine;
+    return job.kind == JOB_LINE && job.desc.ctrl.combine && !ENABLE_ARQ;
   endfunction
 
   function automatic cpl_rec_t plain_record(input job_t job, input status_e status,
@@ -479,9 +482,11 @@ module crn_dispatch
     if (!rst_n) begin
       mem_done_q    <= 1'b0;
       line_loaded_q <= 1'b0;
+      line_loaded_error_q <= 1'b0;
     end else begin
       mem_done_q    <= mem_done;
       line_loaded_q <= ingr_disp_loaded;
+      line_loaded_error_q <= ingr_disp_loaded_error;
     end
   end
 
@@ -566,6 +571,10 @@ module crn_dispatch
                 buf_state_q[k] <= BUF_LOADED;
                 core_older_q[k/2] <= (buf_state_q[k^1] == BUF_LOADED) ? 1'((k ^ 1) % 2) : 1'(k % 2);
               end
+            end else if (line_loaded_q && line_buf_q == BUF_W'(k) && line_loaded_error_q) begin
+              buf_state_q[k]       <= BUF_RETAINED;
+              buf_rec_pending_q[k] <= 1'b1;
+              buf_rec_status_q[k]  <= ST_DMA_READ_ERROR;
             end else if (line_loaded_q && line_buf_q == BUF_W'(k)) begin
               buf_state_q[k] <= BUF_LOADED;
               core_older_q[k/2] <= (buf_state_q[k^1] == BUF_LOADED) ? 1'((k ^ 1) % 2) : 1'(k % 2);
