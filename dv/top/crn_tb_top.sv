@@ -25,9 +25,15 @@ module crn_tb_top
   localparam bit STATS_BUILT = 1'b1;
 `endif
 
-  // Encoder and combiner are not in this release, so their bits read 0
+`ifdef CRN_ENABLE_ARQ
+  localparam bit ARQ_BUILT = `CRN_ENABLE_ARQ;
+`else
+  localparam bit ARQ_BUILT = 1'b1;
+`endif
+
+  // The encoder is not in this release, so its bit reads 0
   localparam logic [31:0] CAPABILITY_VALUE = {
-    13'd0, STATS_BUILT, 2'b00, 3'd0, 9'(LANES), 1'b0, 3'(NUM_CORES)
+    13'd0, STATS_BUILT, ARQ_BUILT, 1'b0, 3'd0, 9'(LANES), 1'b0, 3'(NUM_CORES)
   };
 
   // Clock and cycle count
