@@ -454,7 +454,7 @@ WO (reads return 0).
      - LOG_STATUS
      - RO
      - 0
-     - [4:0] records held, [8] overflow
+     - [4:0] records held, [8] overflow, [31:16] events lost, saturating
    * - 0x0044
      - LOG_DATA0
      - RO
@@ -480,7 +480,7 @@ WO (reads return 0).
      - LOG_POP
      - WO
      -
-     - [0] remove the oldest record, [1] clear overflow
+     - [0] remove the oldest record, [1] clear overflow and events lost
    * - 0x0060
      - STATS_SNAP
      - WO
@@ -922,17 +922,29 @@ Receive jobs
 
 A line frame starts with its first beat. It is accepted when its ring (from
 ``rx_tdest``) is RX_LINE and RUNNING, has a posted descriptor and a free
-reorder entry, and at least one core is in service. A descriptor counts as
-posted once PRODUCER covers it and the block has fetched it. The fetch
-starts within a few cycles of the PRODUCER write and takes one memory read,
-so software posts descriptors ahead of the frames they are for. Otherwise every beat up to
-TLAST is taken with ``rx_tready`` high and dropped, the ring's DROPS counter
-increments, and IRQ_STATUS[17] is set. An accepted frame can wait with
+reorder entry, and at least one core is in service. The ring has a posted
+descriptor when PRODUCER differs from CONSUMER at the first beat, whether or
+not the block has read that descriptor from memory yet. Otherwise every beat
+up to TLAST is taken with ``rx_tready`` high and dropped, the ring's DROPS
+counter increments, and IRQ_STATUS[17] is set. An accepted frame can wait with
 ``rx_tready`` low until a core buffer is free. TLAST must arrive on beat
 ceil(E/64), and the bits past E in the last beat are ignored. A frame whose
 TLAST comes early, or that has no TLAST on that beat, completes with
 LENGTH_ERROR and is not decoded. Its remaining beats up to TLAST are taken and
 dropped.
+
+A frame whose descriptor is posted but still being read waits with
+``rx_tready`` low. The conditions above are checked again when the descriptor
+arrives, and the frame is then accepted or dropped. It takes the descriptor no
+later than 2L + 80 cycles after its first beat is presented, where L is the
+longest time in cycles from the address handshake of a read burst to its last
+data beat. The bound assumes that ``axi_arready`` is high whenever
+``axi_arvalid`` is, and grows by the cycles in which an address waits for it.
+Each ring reads up to two descriptors ahead of its frames, so when software
+posts descriptors ahead of the line, frames of at least L + 40 beats never
+wait. If the ring leaves RUNNING while the frame waits, the frame is dropped as
+above. This happens when the descriptor read ends with SLVERR or DECERR (the
+ring goes to ERROR) and when the ring is aborted or disabled.
 
 The line bits fill transmitted positions in order. Shortened positions are
 filled with hard bit 0, not erased, and punctured positions are erased. An
@@ -1034,6 +1046,22 @@ error marks the lanes of its 64-bit slice as erased, is logged, and the decode
 continues. A single error in a code entry or a shared RAM word is corrected,
 written back and logged. A double error in a code entry completes the job with
 CODE_ECC_ERROR, and in a shared RAM with ECC_ERROR.
+
+Every fault event goes to the fault log, which holds 16 records and takes one
+event per cycle. Events waiting in the same cycle are taken in this source
+order: the dispatcher, cores 0 to 3, the code store, the DMA read engine, the
+DMA write engine and the reorder buffer. A record is stamped with the cycle it
+enters the log, so stamps never decrease, and a record can be stamped later
+than the fault it reports. Each core has its own queue of four events in front
+of the log, so a core can report an event every cycle while other sources are
+logged. An event is lost only when the log is full, when a
+core's queue is full, or when a DMA engine finds a second buffer error
+before its first is logged. Each lost event increments LOG_STATUS[31:16] and
+sets LOG_STATUS[8], both of which LOG_POP[1] clears. IRQ_STATUS[16] is set for
+lost events as well. The code store counts one lost event for each pool word
+it cannot queue, although such a word can report up to eight entries. Events
+that the reorder buffer drops while one of its events is pending are not
+counted.
 
 A core runs a re-decode before the other frame already loaded in its buffers.
 One spare channel buffer, used only by re-decode and move copies, guarantees

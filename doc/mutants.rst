@@ -86,7 +86,7 @@ Mutants in CI
 ``make ci`` runs ``scripts/mutants.sh --ci`` (also ``make mutants-ci``) beside
 the tests, and its result is one line of the closing summary. It runs only the
 rows that have a targeted command, each against that command instead of the
-whole suite, with a wall-clock limit of 600 seconds, and it leaves the
+whole suite, with a wall-clock limit of 1500 seconds, and it leaves the
 committed record alone. A row gets a command once its unit's tests pass, so a
 row without one has its unit's suite failing or no short test yet.
 
@@ -96,7 +96,9 @@ own build folder), ``SEED`` and ``VECTORS`` (decoder-core vectors written once
 by the reference model), for example ``dv/ctrl/run.sh $BUILD $SEED``. Each
 distinct command also runs once on an unmutated copy, and a kill only counts
 when that baseline passes. With ``--ci``, ``MUTANT_JOBS`` defaults to the
-number of cores and ``MUTANT_TIMEOUT`` to 600.
+number of cores and ``MUTANT_TIMEOUT`` to 1500. The limit only catches a hang,
+because a targeted test ends by its own verdict or cycle watchdog in seconds,
+but the build of every row and baseline shares the machine with the tests.
 
 Every row ends in one of the results below. The runner prints one ``PASS`` or
 ``FAIL`` line per row and closes with ``N passed, M failed``.
@@ -241,8 +243,9 @@ tests (``dv/dma/run.sh``, ``dv/dma/run_unload.sh``, ``dv/ctrl/run.sh`` and
      - killed
      - assertion ``ar_page`` in the read engine checker
    * - M17
-     - survived
-     - see below
+     - killed
+     - DMA check ``stage_ecc`` sees no ECC flag on the request whose staged
+       beat had a double error (``MUTANT_IDS=M17 scripts/mutants.sh``)
    * - M18
      - killed
      - assertion ``data_stable`` in the read engine checker
@@ -298,12 +301,10 @@ Rows M32 to M34 were run with ``MUTANT_TIMEOUT=900`` against
 Survivors
 ---------
 
-M17 survives. It marks an uncorrectable staging-buffer ECC error on the
-burst slots of every other client of the write engine instead of its own.
-It is not equivalent, because the error then reaches the wrong requester, but
-the DMA testbench never injects a staging-buffer ECC error during a write. A
-new test is needed that flips a staging bit under one client while another
-client writes and checks which response carries the error.
+M17 survived the first run because no test injected a staging-buffer error
+during a write. The DMA testbench now flips one bit and then two bits of a
+beat staged for client 1 while client 0 writes alongside (phase 5,
+``stage_ecc``), and the mutant is killed.
 
 M26 to M30 are dispatcher lines: two answers to the ingress, the watchdog
 fault event, the kill on abort or watchdog, and the fault-limit compare. The

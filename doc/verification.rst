@@ -303,7 +303,8 @@ gearbox and read engine, with the DMA suite's AXI4 memory model behind them
 density of erasures over 11 geometries from Z = 16 to the use case 1 code,
 random shortening and puncturing, some frames without combine, and every
 fourth frame a retransmission whose first copy is the previous combined
-frame's result, as a saved copy would be. ``ARQ_TESTS`` picks the tests, and
+frame's result, as a saved copy would be. Test names after the seed, or
+``ARQ_TESTS``, pick the tests, and
 each runs in its own simulation with a cycle watchdog of 50,000 cycles.
 
 .. list-table::
@@ -327,6 +328,22 @@ each runs in its own simulation with a cycle watchdog of 50,000 cycles.
      - SLVERR and DECERR on a hard or an erasure beat of the first copy: every
        column still delivered and the error flag set, then a clean frame
        with the flag clear
+
+Statistics counter testbench
+----------------------------
+
+``dv/stats/run.sh [BUILD] [SEED]`` tests ``crn_stats`` alone, with three
+cores so that the fourth core's counters must read 0. The testbench keeps its
+own 48-bit count of every counter from the inputs it drives and copies them
+all when it pulses the snapshot, then reads every one of the 256 selections
+(the 72 counters and every empty selection) and compares. The tests are:
+reset values, sparse events, 20 snapshots taken and read under dense traffic
+on every source, every source in every cycle, a snapshot that must hold while
+the counters move on, one sum counter driven past 2^48 with 65,600 maximum
+addends, and a reset in mid-traffic. The bound checker of every counter
+asserts that its settled value grows by exactly the addend of each event and
+that the snapshot halves move only on their pulses. A cycle watchdog ends the
+run after 400,000 cycles.
 
 Known limits
 ------------

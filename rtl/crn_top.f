@@ -21,6 +21,7 @@ rtl/ctrl/crn_cq.sv
 rtl/ctrl/crn_ctrl.sv
 rtl/ctrl/crn_fault_log.sv
 rtl/ctrl/crn_irq.sv
+rtl/ctrl/crn_log_hold.sv
 rtl/ctrl/crn_regs.sv
 rtl/ctrl/crn_ring_mgr.sv
 rtl/ctrl/crn_stats.sv
@@ -35,6 +36,7 @@ rtl/rx/crn_arq_combine.sv
 rtl/rx/crn_mem_src.sv
 rtl/rx/crn_rob.sv
 rtl/rx/crn_unload.sv
+rtl/rx/crn_unload_pack.sv
 rtl/rx/crn_watchdog.sv
 rtl/tx/crn_tx_reject.sv
 rtl/crn_top.sv

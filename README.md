@@ -104,6 +104,9 @@ has completed layout yet.
 | combined line frame at Z = 256: extra `rx_tready` low cycles at the start, beyond the first read's latency L, and later in the frame | at most L + 16, then none | L + 12, then none (3 frames, L from 17 to 61 cycles) | `dv/rx/run_arq.sh`, test `arq_rate` |
 | unload of 128 columns at Z = 256 | about 135 cycles | 136 cycles | `make test`, unload suite |
 | decoder core at 256 lanes, slow corner, ideal clock | no negative slack | 358,910 cells; worst slack -476.1 ps as synthesized, +104.3 ps after `repair_design` | `DESIGN=crn_dec_core LANES=256 make synth` |
+| statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 31,938 cells, worst slack +292.8 ps as synthesized | `DESIGN=crn_stats make synth` |
+| top-level testbench build, CPU time | shorter than before | 4 min 0 s of CPU (9 min 57 s before the test program was compiled at `-O0`); that one file takes 42 s at `-O0` against 529 s at `-O1` | `dv/top/run.sh build` |
+| `make ci` wall time on 8 cores | about 10 minutes | not measured on an idle machine; see Known issues | `bash .ci/run` |
 | protocol models | no error, counterexamples where expected | 7 of 7 configurations as expected | `make model` |
 | proofs | pass | 5 of 5 pass (the dispatch proof is bounded at depth 16) | `make formal` |
 
@@ -131,29 +134,28 @@ as KNOWN by `make test`.
   core, moves off a core that left service, the spare channel buffer,
   NO_CORE for a job loaded on a removed core). A core fault completes its job
   with CORE_FAULT.
-- Top-level tests `small_codes`, `length_errors` and `all_erasure` fail: a
-  line frame that arrives before its posted descriptor has been fetched is
-  dropped, because the ring manager holds two descriptors per ring and
-  fetches the next one only after one is taken. The intended fix is for the
-  ingress to wait with `rx_tready` low while its ring has a posted descriptor
-  not yet fetched.
-- Top-level test `paused_line` fails: memory frames of another ring load and
-  complete while a line frame is paused mid-frame, so the load bus does not
-  block them, but the paused line frame never completes after it resumes.
-- Top-level tests `reset_traffic` and `random_traffic` fail with the same
-  pattern (LENGTH_ERROR completions, then the cycle watchdog). The cause is
-  not proved.
+- Top-level test `random_traffic` fails on two of its cover checks (read data
+  and B responses out of order across IDs). Every job completes and matches
+  the model, but the test makes line jobs only, so its reads use one ID.
+- The bound on a line frame's wait for its descriptor (2L + 80 cycles) is
+  derived from the fetch path and is not measured by a test.
 - The top-level testbench stops at its cycle watchdog without reading DROPS,
   so a drop shows only through the jobs that follow it.
-- Mutants: M17 (DMA write engine marks a staging ECC error on the wrong
-  client) survives against the DMA suite of this release, which injects no
-  staging error during a write. M26 to M30 (dispatcher lines) survive or time
-  out against the receive-path unit tests, which do not reach those branches,
-  and M29 ends on the wall-clock limit because the receive-path abort test has
-  no cycle watchdog. These need new tests. M26 to M30 have no targeted
-  command and stay out of the CI mutant run, because the receive-path suite
-  (`dv/rx/run.sh`) fails its `rx_path` and `rx_abort` tests on this release
-  ("missing completions").
+- Mutants: M26 to M30 (dispatcher lines) survive or time out against the
+  receive-path unit tests, which do not reach those branches, and M29 ends on
+  the wall-clock limit because the receive-path abort test has no cycle
+  watchdog. These need new tests. M26 to M30 have no targeted command and stay
+  out of the CI mutant run, because the receive-path suite (`dv/rx/run.sh`)
+  fails its `rx_path` and `rx_abort` tests on this release ("missing
+  completions").
+- The ten-minute aim of `make ci` is not shown. The one run of `bash .ci/run`
+  (clean clone, empty HOME) shared the 8-core machine with other builds at a
+  load average of 53 to 67. Its test step took 1,609 s: the top-level
+  testbench build took 1,152 s (the Verilator front end 579 s of wall time for
+  40 s of CPU), then 13 tests passed and 6 failed as known. Lint passed 8 of 8.
+  Every elaboration hit its 900 s limit and every mutant baseline its 600 s
+  limit, and the run was stopped after 29 minutes. The limits are now 1,800 s
+  and 1,500 s.
 - Coverage (`make coverage`) is not set up, so the 90% line and branch target
   is not measured.
 - The dispatch progress proof is bounded at depth 16. The unbounded proof did
@@ -162,15 +164,19 @@ as KNOWN by `make test`.
   through the first-phase hazard checks to the channel RAM enables, has 19 to
   20 logic levels and -476 ps slack as synthesized (+104 ps after
   `repair_design`, before any wire delay). `make synth` of the full
-  `crn_top` (about 1.5 million cells) has not been run, `make pnr` of the
+  `crn_top` (about 1.5 million cells) did not finish on the shared 24 GB
+  machine (ended by the out-of-memory killer in Yosys, then starved of CPU),
+  so the full design and the per-build cell counts are not measured, `make pnr` of the
   32-lane core stopped in detailed routing at its time limit, no shared unit
   has been laid out, and the gate-level test of a synthesized netlist has not
   been run. One 256-lane core synthesizes to 358,910 cells, well above the
   architecture's estimate of 110,000 to 150,000.
-- A core's fault log output has no ready, so the top holds one event per
-  core, and a second event that arrives while one is held is lost.
-- The unload unit waits for the core's unload-done pulse and does not handle
-  a kill in the middle of an unload.
+- The reorder buffer drops a fault event that meets a pending one and has no
+  loss output, so LOG_STATUS[31:16] does not count it. The code store counts
+  one loss per pool word it cannot queue, not per entry.
+- The dispatcher does not drive the unload unit's kill yet (`disp_unld_kill`
+  is tied low), so an abort or watchdog expiry during an unload waits for the
+  unload to end.
 - Each DMA read client has a 64-beat return buffer, so a long memory latency
   limits a frame read to 64 beats per round trip.
 - A combined line frame at Z = 256 keeps line rate only while every
