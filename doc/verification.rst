@@ -304,8 +304,8 @@ density of erasures over 11 geometries from Z = 16 to the use case 1 code,
 random shortening and puncturing, some frames without combine, and every
 fourth frame a retransmission whose first copy is the previous combined
 frame's result, as a saved copy would be. Test names after the seed, or
-``ARQ_TESTS``, pick the tests, and
-each runs in its own simulation with a cycle watchdog of 50,000 cycles.
+``ARQ_TESTS``, pick the tests, and each runs in its own simulation with a
+cycle watchdog of 50,000 cycles.
 
 .. list-table::
    :header-rows: 1
