@@ -58,6 +58,7 @@ module tb_crn_arq;
   dma_rd_data_t                   dma_cl_rd_data       [RD_CLIENTS];
   logic                           dma_log_valid;
   fault_event_t                   dma_log_event;
+  logic         [            2:0] dma_log_lost;
 
   // AXI4 read and idle write channels
   logic         [   AXI_ID_W-1:0] axi_arid;
@@ -160,6 +161,7 @@ module tb_crn_arq;
       .axi_rready         (axi_rready),
       .dma_log_valid      (dma_log_valid),
       .dma_log_event      (dma_log_event),
+      .dma_log_lost       (dma_log_lost),
       .log_dma_ready      (1'b1)
   );
 
