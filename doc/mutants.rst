@@ -30,9 +30,7 @@ the table only if its mutant does not build or its line no longer exists, and
 the reason is given here. The specification's target is 30 rows across the
 units. Rows M01 to M15 cover the decoder core and the code memory, M16 to M25
 the DMA engine, the unload unit and the control block, M26 to M30 the receive
-path, and M31 replaces M20. M01 and M02 have left the table because their
-lines are gone: the channel buffer selects of ``crn_dec_core`` were widened to
-``CHAN_SEL_W`` bits for the spare buffer. M32 to M34 cover the ARQ combiner
+path, M31 replaces M20, and M32 to M34 cover the ARQ combiner
 (``dv/rx/run_arq.sh``).
 
 Running the mutants
@@ -228,6 +226,31 @@ shared package, and its row follows it. Both baselines passed
      - end-of-layer count rule marks only after an earlier mark
      - killed
      - ``validate rule3_extra_end``
+
+When the channel buffer select widened to two bits for the spare buffer, the
+lines of M01 and M02 changed from ``1'(buffer)`` to ``CHAN_SEL_W'(buffer)``,
+and the unload read of M01 now comes from a register (``unload_rd_p1``). Both
+rows now name the current lines with the same fault, ``==`` turned into
+``!=``. The line of M10 moved with the first-phase issue stage from
+``crn_check_pipe.sv`` into ``crn_check_issue.sv``, and its row names the new
+file with the same text.
+
+The command of each core row runs one short case of the core suite (the
+fourth argument of ``dv/core/run.sh``, or ``CORE_CASES``), which kills the
+row's mutant in about a second once the testbench is built. Each was checked
+on a mutated copy, and each passes on the product.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows
+     - case
+   * - M01, M02, M04, M05, M07, M08, M09, M10
+     - ``z16_mb3_et0:quick``
+   * - M03
+     - ``z16_mb3_et0:fault_chan``
+   * - M06
+     - ``z16_mb3_et0:fault_msg_sweep``
 
 Rows M16 to M31 were run with ``MUTANT_TIMEOUT=600`` against their unit
 tests (``dv/dma/run.sh``, ``dv/dma/run_unload.sh``, ``dv/ctrl/run.sh`` and
