@@ -34,8 +34,10 @@ list in the README repeats them.
      - high
      - A buffer is released when its job's record enters the reorder buffer.
        Re-decode and move copies take freed buffers before new frames.
-     - Murphi job model (``make model``, ``jobs_*``). The top-level fault test
-       is not yet covered because re-decode is not built.
+     - Murphi job model (``make model``, ``jobs_*``). Recovery unit test
+       ``all_faulted`` (``dv/rx/run_recovery.sh``): eight jobs fill every
+       buffer and each faults once, the copies use the spare buffers and all
+       complete retried. The top-level fault test does not exist yet.
    * - DR-3
      - Cores 1 to 3 out of service, core 0 reaches its fault limit with a job
        loaded in its other buffer and a line frame waiting. The job is never
@@ -44,7 +46,11 @@ list in the README repeats them.
      - NO_CORE completion when no other core is in service. A waiting line
        frame drains and completes NO_CORE. Waiting for a core is an abort safe
        point.
-     - Murphi job model (``jobs_full``). Top-level test not yet covered.
+     - Murphi job model (``jobs_full``). Recovery unit test ``dr3``: cores 1
+       to 3 removed, core 0 faults at a limit of 1 with a job loaded in its
+       other buffer and a line frame waiting, and all three complete NO_CORE.
+       Dispatch proof ``dispatch_start`` (bounded, 16 cycles). The top-level
+       test does not exist yet.
    * - DR-4
      - A soft reset in mid-traffic destroys jobs without completions and cuts
        an egress frame without TLAST.
@@ -88,19 +94,24 @@ list in the README repeats them.
      - The exact recurrence is specified, with P^x p_0 from an idle rotator
        and an assertion on the last row.
      - Model self-test checks the encoder output against H with galois. The
-       RTL encoder is not yet built.
+       encoder core testbench (``dv/enc/run.sh``) matches the model bit for
+       bit on every team code, z16_mb3 included, and its checker asserts the
+       last-row identity on every frame.
    * - DR-9
      - At Z = 32 the encoder's one column per cycle gives 32 bits per cycle,
        not 256, and the egress idles inside frames.
      - medium
      - The 256-bit figure applies at Z = 256. The specification allows egress
        gaps when Z is below 64.
-     - Not yet covered (encoder not built).
+     - The encoder core testbench takes the uc1 information columns one per
+       cycle and reports 256 bits per cycle. Egress gaps at small Z are not
+       yet checked by a top-level test.
    * - DR-10
      - The encoder at about 95,000 cells cannot be routed on these machines.
      - medium-high
      - The encoder width follows ``LANES`` and layout routes it reduced.
-     - Not yet covered (encoder not built).
+     - Not yet run. The encoder follows ``LANES`` and keeps its row sums in
+       flops, but neither ``make synth`` nor ``make pnr`` has included it.
    * - DR-11
      - Message words of two edges make every odd-degree layer stall.
      - low
@@ -132,8 +143,8 @@ list in the README repeats them.
        frame.
      - Murphi job model: ``jobs_without_spare`` finds the deadlock,
        ``jobs_no_abort_no_remove`` shows the fix. Decoder-core run
-       ``spare`` covers the core's third buffer. Its use by the dispatcher is
-       not yet built.
+       ``spare`` covers the core's third buffer, and recovery unit test
+       ``all_faulted`` its use by the dispatcher.
    * - LR-2
      - A flip in the reorder buffer turns a DECODE_FAIL record into OK, or a
        flip in write staging reaches memory after the CRC check, so wrong
@@ -170,4 +181,5 @@ list in the README repeats them.
      - 32 reorder entries per ring, and a re-decode runs before a core's other
        loaded frame.
      - 32 entries per ring are built and exercised by ``dr1_full_cq``. The
-       re-decode order is not built, so the case itself is not yet covered.
+       re-decode order is built and checked by an assertion of the
+       dispatcher checker. The case itself has no test yet.

@@ -113,12 +113,9 @@ module crn_top
   localparam int ROB_FILL_TX = 3;
   localparam int ROB_FILLERS = 4;
 
-  // The encoder, the combiner and the statistics are not in this build, so
-  // their jobs complete UNSUPPORTED and CAPABILITY reports them absent.
-  localparam bit BUILD_ENCODER = 1'b0;
+  // The combiner follows its build option and the encoder is built
+  localparam bit BUILD_ENCODER = ENABLE_ENCODER;
   localparam bit BUILD_ARQ = ENABLE_ARQ;
-  logic unused_options;
-  assign unused_options = ENABLE_ENCODER ^ tx_tready;
 
   logic                                                sync_rst_n;
 
@@ -181,7 +178,6 @@ module crn_top
   dma_rd_data_t                                        disp_rd_data;
   dma_req_t                                            ctrl_wr_req;
   dma_req_t                                            unld_wr_req;
-  logic                                                unused_rd_clients;
   logic                                                dma_wr_log_lost;
 
   // Code memory
@@ -222,7 +218,16 @@ module crn_top
   logic                                                code_enc_req_ready;
   logic                                                code_enc_rsp_valid;
   code_rsp_t                                           code_enc_rsp;
-  logic                                                unused_enc_port;
+  logic                                                enc_code_req_valid;
+  logic          [  POOL_WORD_W-1:0]                   enc_code_req_word;
+  logic          [    CODE_ID_W-1:0]                   enc_code_lookup_id;
+  logic                                                code_enc_valid;
+  code_params_t                                        code_enc_params;
+  logic                                                enc_code_job_start;
+  logic          [    CODE_ID_W-1:0]                   enc_code_job_id;
+  logic          [        GEN_W-1:0]                   enc_code_job_gen;
+  dma_req_t                                            enc_rd_req;
+  dma_rd_data_t                                        enc_rd_data;
   logic                                                code_log_lost;
 
   // Register side of the dispatcher
@@ -298,6 +303,9 @@ module crn_top
   logic          [    NUM_CORES-1:0][     LAYER_W-1:0] core_perf_distance;
   logic          [    NUM_CORES-1:0]                   core_copy_rd_valid;
   col_word_t     [    NUM_CORES-1:0]                   core_copy_rd_word;
+  logic          [    NUM_CORES-1:0]                   copy_core_rd_valid;
+  logic          [   CHAN_SEL_W-1:0]                   copy_core_rd_buffer;
+  logic          [        COL_W-1:0]                   copy_core_rd_col;
   logic                                                unused_core_outputs;
   logic          [    NUM_CORES-1:0]                   core_log_valid;
   fault_event_t  [    NUM_CORES-1:0]                   core_log_event;
@@ -316,6 +324,7 @@ module crn_top
   logic                                                unld_disp_done;
   logic          [       CORE_W-1:0]                   unld_disp_core;
   logic                                                unused_unld_done;
+  logic                                                disp_unld_kill;
   logic                                                unld_disp_killed;
   mem_id_e                                             unld_core_mem               [ NUM_CORES];
 
@@ -427,11 +436,8 @@ module crn_top
   assign ctrl_rd_data = dma_cl_rd_data[RD_DESC];
   assign cl_dma_rd_req[RD_FRAME] = disp_rd_req;
   assign disp_rd_data = dma_cl_rd_data[RD_FRAME];
-  assign cl_dma_rd_req_valid[RD_PAYLOAD] = 1'b0;
-  assign cl_dma_rd_req[RD_PAYLOAD] = '0;
-  assign cl_dma_rd_ready[RD_PAYLOAD] = 1'b1;
-  assign unused_rd_clients = ^{dma_cl_rd_req_ready[RD_PAYLOAD], dma_cl_rd_valid[RD_PAYLOAD],
-                               dma_cl_rd_data[RD_PAYLOAD]};
+  assign cl_dma_rd_req[RD_PAYLOAD] = enc_rd_req;
+  assign enc_rd_data = dma_cl_rd_data[RD_PAYLOAD];
 
   crn_dma_rd u_dma_rd (
       .clk                (clk),
@@ -527,6 +533,12 @@ module crn_top
       .disp_code_job_start   (disp_code_job_start),
       .disp_code_job_id      (disp_code_job_id),
       .disp_code_job_gen     (disp_code_job_gen),
+      .enc_code_lookup_id    (enc_code_lookup_id),
+      .code_enc_valid        (code_enc_valid),
+      .code_enc_params       (code_enc_params),
+      .enc_code_job_start    (enc_code_job_start),
+      .enc_code_job_id       (enc_code_job_id),
+      .enc_code_job_gen      (enc_code_job_gen),
       .rob_code_job_done     (rob_code_job_done),
       .rob_code_job_id       (rob_code_job_id),
       .rob_code_job_gen      (rob_code_job_gen),
@@ -555,8 +567,8 @@ module crn_top
       .code_chk_req_ready         (code_chk_req_ready),
       .code_chk_rsp_valid         (code_chk_rsp_valid),
       .code_chk_rsp               (code_chk_rsp),
-      .enc_code_req_valid         (1'b0),
-      .enc_code_req_word          ('0),
+      .enc_code_req_valid         (enc_code_req_valid),
+      .enc_code_req_word          (enc_code_req_word),
       .code_enc_req_ready         (code_enc_req_ready),
       .code_enc_rsp_valid         (code_enc_rsp_valid),
       .code_enc_rsp               (code_enc_rsp),
@@ -578,8 +590,6 @@ module crn_top
       .log_code_ready             (log_src_ready[LOG_CODE]),
       .code_log_lost              (code_log_lost)
   );
-
-  assign unused_enc_port = ^{code_enc_req_ready, code_enc_rsp_valid, code_enc_rsp};
 
   // Line ingress
   crn_ingress u_ingress (
@@ -670,8 +680,8 @@ module crn_top
 
   // Dispatcher
   crn_dispatch #(
-      .NUM_CORES (NUM_CORES),
-      .ENABLE_ARQ(ENABLE_ARQ)
+      .NUM_CORES  (NUM_CORES),
+      .ARQ_PRESENT(ENABLE_ARQ)
   ) u_dispatch (
       .clk                   (clk),
       .rst_n                 (sync_rst_n),
@@ -711,6 +721,10 @@ module crn_top
       .ingr_disp_load_beat   (ingr_disp_load_beat),
       .disp_core_load_valid  (disp_core_load_valid),
       .disp_core_load_beat   (disp_core_load_beat),
+      .copy_core_rd_valid    (copy_core_rd_valid),
+      .copy_core_rd_buffer   (copy_core_rd_buffer),
+      .copy_core_rd_col      (copy_core_rd_col),
+      .core_copy_rd_word     (core_copy_rd_word),
       .disp_dma_rd_req_valid (cl_dma_rd_req_valid[RD_FRAME]),
       .dma_disp_rd_req_ready (dma_cl_rd_req_ready[RD_FRAME]),
       .disp_dma_rd_req       (disp_rd_req),
@@ -730,6 +744,8 @@ module crn_top
       .disp_unld_valid       (disp_unld_valid),
       .unld_disp_ready       (unld_disp_ready),
       .disp_unld_job         (disp_unld_job),
+      .disp_unld_kill        (disp_unld_kill),
+      .unld_disp_killed      (unld_disp_killed),
       .regs_disp_core_return (regs_disp_core_return),
       .regs_disp_core_remove (regs_disp_core_remove),
       .disp_regs_in_service  (disp_regs_in_service),
@@ -789,7 +805,7 @@ module crn_top
       .disp_unld_valid      (disp_unld_valid),
       .unld_disp_ready      (unld_disp_ready),
       .disp_unld_job        (disp_unld_job),
-      .disp_unld_kill       (1'b0),
+      .disp_unld_kill       (disp_unld_kill),
       .unld_disp_killed     (unld_disp_killed),
       .unld_core_start      (unld_core_start),
       .core_unld_valid      (core_unld_valid),
@@ -820,7 +836,7 @@ module crn_top
       .unld_disp_core       (unld_disp_core)
   );
 
-  assign unused_unld_done = ^{unld_disp_done, unld_disp_core, unld_disp_killed};
+  assign unused_unld_done = ^{unld_disp_done, unld_disp_core};
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_unld_mem
     assign unld_core_mem[c] = core_disp_unld_mem[c];
   end
@@ -835,9 +851,9 @@ module crn_top
         .rst_n                (sync_rst_n),
         .load_core_valid      (disp_core_load_valid[c]),
         .load_core_beat       (disp_core_load_beat),
-        .copy_core_rd_valid   (1'b0),
-        .copy_core_rd_buffer  ('0),
-        .copy_core_rd_col     ('0),
+        .copy_core_rd_valid   (copy_core_rd_valid[c]),
+        .copy_core_rd_buffer  (copy_core_rd_buffer),
+        .copy_core_rd_col     (copy_core_rd_col),
         .core_copy_rd_valid   (core_copy_rd_valid[c]),
         .core_copy_rd_word    (core_copy_rd_word[c]),
         .disp_core_start_valid(disp_core_start_valid[c]),
@@ -896,7 +912,7 @@ module crn_top
   assign log_src_lost[LOG_ROB] = '0;
 
   assign unused_core_outputs = ^{core_perf_stall, core_perf_cause, core_perf_distance,
-                                 core_copy_rd_valid, core_copy_rd_word};
+                                 core_copy_rd_valid};
 
   // Statistics
   if (ENABLE_STATS) begin : g_stats
@@ -934,29 +950,88 @@ module crn_top
     assign stats_regs_value = '0;
   end
 
-  // Transmit jobs complete UNSUPPORTED without the encoder
-  crn_tx_reject u_tx_reject (
-      .clk            (clk),
-      .rst_n          (sync_rst_n),
-      .ring_desc_valid(ring_desc_valid),
-      .ring_desc_job  (ring_desc_job),
-      .tx_ring_pop    (tx_ring_pop),
-      .ring_type      (ring_type),
-      .ring_accepting (ring_accepting),
-      .rob_free       (rob_free),
-      .rob_tail_slot  (rob_tail_slot),
-      .tx_rob_alloc   (creator_rob_alloc[ROB_CREATE_TX]),
-      .tx_rob_valid   (filler_rob_valid[ROB_FILL_TX]),
-      .rob_tx_ready   (rob_filler_ready[ROB_FILL_TX]),
-      .tx_rob_index   (filler_rob_index[ROB_FILL_TX]),
-      .tx_rob_rec     (filler_rob_rec[ROB_FILL_TX])
-  );
+  // Transmit path, or UNSUPPORTED completions without the encoder
+  if (ENABLE_ENCODER) begin : g_encoder
+    crn_encoder #(
+        .LANES(LANES)
+    ) u_encoder (
+        .clk                 (clk),
+        .rst_n               (sync_rst_n),
+        .ring_desc_valid     (ring_desc_valid),
+        .ring_desc_job       (ring_desc_job),
+        .enc_ring_pop        (tx_ring_pop),
+        .ring_type           (ring_type),
+        .ring_accepting      (ring_accepting),
+        .ring_aborting       (ring_aborting),
+        .rob_free            (rob_free),
+        .rob_tail_slot       (rob_tail_slot),
+        .enc_rob_alloc       (creator_rob_alloc[ROB_CREATE_TX]),
+        .enc_rob_valid       (filler_rob_valid[ROB_FILL_TX]),
+        .rob_enc_ready       (rob_filler_ready[ROB_FILL_TX]),
+        .enc_rob_index       (filler_rob_index[ROB_FILL_TX]),
+        .enc_rob_rec         (filler_rob_rec[ROB_FILL_TX]),
+        .enc_code_lookup_id  (enc_code_lookup_id),
+        .code_enc_valid      (code_enc_valid),
+        .code_enc_params     (code_enc_params),
+        .enc_code_job_start  (enc_code_job_start),
+        .enc_code_job_id     (enc_code_job_id),
+        .enc_code_job_gen    (enc_code_job_gen),
+        .enc_code_req_valid  (enc_code_req_valid),
+        .enc_code_req_word   (enc_code_req_word),
+        .code_enc_req_ready  (code_enc_req_ready),
+        .code_enc_rsp_valid  (code_enc_rsp_valid),
+        .code_enc_rsp        (code_enc_rsp),
+        .enc_dma_rd_req_valid(cl_dma_rd_req_valid[RD_PAYLOAD]),
+        .dma_enc_rd_req_ready(dma_cl_rd_req_ready[RD_PAYLOAD]),
+        .enc_dma_rd_req      (enc_rd_req),
+        .dma_enc_rd_valid    (dma_cl_rd_valid[RD_PAYLOAD]),
+        .enc_dma_rd_ready    (cl_dma_rd_ready[RD_PAYLOAD]),
+        .dma_enc_rd_data     (enc_rd_data),
+        .tx_tvalid           (tx_tvalid),
+        .tx_tready           (tx_tready),
+        .tx_tdata            (tx_tdata),
+        .tx_tuser            (tx_tuser),
+        .tx_tdest            (tx_tdest),
+        .tx_tlast            (tx_tlast)
+    );
+  end else begin : g_tx_reject
+    logic unused_tx;
 
-  // Egress is idle without the encoder
-  assign tx_tvalid = 1'b0;
-  assign tx_tdata = '0;
-  assign tx_tuser = 1'b0;
-  assign tx_tdest = '0;
-  assign tx_tlast = 1'b0;
+    crn_tx_reject u_tx_reject (
+        .clk            (clk),
+        .rst_n          (sync_rst_n),
+        .ring_desc_valid(ring_desc_valid),
+        .ring_desc_job  (ring_desc_job),
+        .tx_ring_pop    (tx_ring_pop),
+        .ring_type      (ring_type),
+        .ring_accepting (ring_accepting),
+        .rob_free       (rob_free),
+        .rob_tail_slot  (rob_tail_slot),
+        .tx_rob_alloc   (creator_rob_alloc[ROB_CREATE_TX]),
+        .tx_rob_valid   (filler_rob_valid[ROB_FILL_TX]),
+        .rob_tx_ready   (rob_filler_ready[ROB_FILL_TX]),
+        .tx_rob_index   (filler_rob_index[ROB_FILL_TX]),
+        .tx_rob_rec     (filler_rob_rec[ROB_FILL_TX])
+    );
+
+    // No table, no payload reads and an idle egress
+    assign enc_code_lookup_id = '0;
+    assign enc_code_job_start = 1'b0;
+    assign enc_code_job_id = '0;
+    assign enc_code_job_gen = '0;
+    assign enc_code_req_valid = 1'b0;
+    assign enc_code_req_word = '0;
+    assign cl_dma_rd_req_valid[RD_PAYLOAD] = 1'b0;
+    assign enc_rd_req = '0;
+    assign cl_dma_rd_ready[RD_PAYLOAD] = 1'b1;
+    assign tx_tvalid = 1'b0;
+    assign tx_tdata = '0;
+    assign tx_tuser = 1'b0;
+    assign tx_tdest = '0;
+    assign tx_tlast = 1'b0;
+    assign unused_tx = ^{tx_tready, code_enc_valid, code_enc_params, code_enc_req_ready,
+                         code_enc_rsp_valid, code_enc_rsp, dma_cl_rd_req_ready[RD_PAYLOAD],
+                         dma_cl_rd_valid[RD_PAYLOAD], enc_rd_data};
+  end
 
 endmodule

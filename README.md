@@ -46,6 +46,12 @@ register block. The RTL is SystemVerilog for one 600 MHz clock on ASAP7.
   ring, written only after the job's data writes have their responses.
 - Parity on every core RAM word with a post-decode sweep, SECDED on shared
   RAMs, per-core watchdog, fault log and core service control.
+- Encoder for TX jobs: payload read from memory, zlib CRC-32 insertion,
+  dual-diagonal parity with eight rotators into 32 row-sum registers at one
+  block column per cycle (256 bits per cycle at Z = 256), a column-ordered
+  copy of the active code rebuilt on a code or generation change, rate
+  matching and a 64-bit egress with TLAST, TDEST and a discard beat on abort
+  or read error.
 
 The interface specification is `doc/interface.rst`. The units and their
 interfaces are in `doc/microarchitecture.rst`, and the C register header is
@@ -53,16 +59,10 @@ interfaces are in `doc/microarchitecture.rst`, and the C register header is
 
 ## Status
 
-This release decodes line and memory frames on the decoder cores with the
-receive path, DMA, control and code memory around them. These parts of the
-specification are not built yet, and their jobs complete as the
-specification says for a build without them:
-
-- the encoder, rate matcher and transmit egress (TX jobs complete
-  UNSUPPORTED, `tx_tvalid` stays low, CAPABILITY[16] reads 0);
-- fault recovery: a core fault completes its job with CORE_FAULT instead of a
-  re-decode on another core, and the dispatcher does not yet use the spare
-  channel buffer that each core has.
+This release decodes line and memory frames on the decoder cores, combines
+line retransmissions with their first copies, and encodes TX jobs, with the
+receive path, DMA, control and code memory around them. Every unit of the
+specification is built.
 
 ## Running
 
@@ -102,10 +102,11 @@ has completed layout yet.
 | use case 1: information throughput, rate-13/16 code, N = 32,768, Z = 256, 480 circulants, ten iterations, back-to-back line frames, four cores | at least 10 Gb/s | 12.75 Gb/s (12 frames, 319,488 bits in 15,039 cycles) | `make test`, top-level test `uc1_throughput` |
 | use case 2: last input beat to last output beat, ten iterations, idle core | at most 7,500 cycles | 4,989 cycles | `make test`, top-level test `uc2_latency` |
 | one decode of the use case 1 code, ten iterations, start to unload done | at most 6,389 cycles | 5,025 cycles, no stall of any cause | `make test`, decoder-core suite (`uc1_fixed10_0`) |
+| encoder core, use case 1 code (Z = 256), information columns without backpressure | one block column (256 bits) per cycle | 104 columns in 104 cycles, 256 bits per cycle | `make test`, encoder core suite |
 | DMA bursts in flight | 32 reads, 16 writes | 32 reads, 16 writes | `make test`, DMA suite |
 | combined line frame at Z = 256: extra `rx_tready` low cycles at the start, beyond the first read's latency L, and later in the frame | at most L + 16, then none | L + 12, then none (3 frames, L from 17 to 61 cycles) | `dv/rx/run_arq.sh`, test `arq_rate` |
 | unload of 128 columns at Z = 256 | about 135 cycles | 136 cycles | `make test`, unload suite |
-| decoder core at 256 lanes, slow corner, ideal clock | no negative slack | 359,686 cells; worst slack -151.2 ps as synthesized, +323.1 ps after `repair_design` (commit 9813e01) | `DESIGN=crn_dec_core LANES=256 make synth` |
+| decoder core at 256 lanes, slow corner, ideal clock | no negative slack | 357,958 cells; worst slack -528.6 ps as synthesized (40 failing endpoints), +480.8 ps after `repair_design`; the earlier commit 9813e01 had -151.2 ps and +323.1 ps | `DESIGN=crn_dec_core LANES=256 make synth` |
 | statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 31,938 cells, worst slack +292.8 ps as synthesized | `DESIGN=crn_stats make synth` |
 | top-level testbench build, CPU time | shorter than before | 4 min 0 s of CPU (9 min 57 s before the test program was compiled at `-O0`); that one file takes 42 s at `-O0` against 529 s at `-O1` | `dv/top/run.sh build` |
 | `make ci` wall time on 8 cores | about 10 minutes | not measured on an idle machine; see Known issues | `bash .ci/run` |
@@ -131,11 +132,17 @@ CI; the failing top-level tests are listed with their reasons in
 `dv/top/known_failures.txt`, run with a shorter cycle watchdog, and reported
 as KNOWN by `make test`.
 
-- Not built: the encoder, CRC insertion, rate matcher and transmit egress
-  (TX jobs complete UNSUPPORTED), and fault recovery (re-decode on another
-  core, moves off a core that left service, use of each core's spare channel
-  buffer, NO_CORE for a job loaded on a removed core). A core fault completes
-  its job with CORE_FAULT.
+- The unload kill (a parity fault found by the unload, or an abort during an
+  unload) is wired to the unload unit, but no test injects an unload fault,
+  and the recovery unit tests tie `unld_disp_killed` low.
+- Records of jobs that end in the dispatcher after taking a code snapshot
+  (ABORTED, NO_CORE, REPEAT_FAULT, CODE_ECC_ERROR, DMA_READ_ERROR) report the
+  generation and the core, while the specification asks for 0 in a job that
+  was not decoded. The reorder buffer releases the code snapshot by the
+  record's generation, so the field cannot be cleared alone.
+- No top-level test injects a core fault yet, so re-decode, moves and the
+  spare buffers run only in the recovery unit tests (`dv/rx/run_recovery.sh`)
+  with core models, and use case 3 is not measured.
 - Top-level test `random_traffic` fails on two of its cover checks (read data
   and B responses out of order across IDs). Every job completes and matches
   the model, but the test makes line jobs only, so its reads use one ID.
@@ -146,13 +153,10 @@ as KNOWN by `make test`.
   frame waits.
 - The top-level testbench stops at its cycle watchdog without reading DROPS,
   so a drop shows only through the jobs that follow it.
-- Mutants: M26 to M30 (dispatcher lines) survive or time out against the
-  receive-path unit tests, which do not reach those branches, and M29 ends on
-  the wall-clock limit because the receive-path abort test has no cycle
-  watchdog. These need new tests. M26 to M30 have no targeted command and stay
-  out of the CI mutant run, because the receive-path suite (`dv/rx/run.sh`)
-  fails its `rx_path` and `rx_abort` tests on this release ("missing
-  completions").
+- Mutants: M27 (ABORTED answer to a waiting line frame) survives because
+  admission answers the held request again from the code lookup a few cycles
+  later, and M39 survives as an equivalent mutant by reading, not proved with
+  eqy. Both are the two waivers (`doc/mutants.rst`).
 - The ten-minute aim of `make ci` is not shown. The one run of `bash .ci/run`
   (clean clone, empty HOME) shared the 8-core machine with other builds at a
   load average of 53 to 67. Its test step took 1,609 s: the top-level
@@ -165,12 +169,12 @@ as KNOWN by `make test`.
   is not measured.
 - The dispatch progress proof is bounded at depth 16. The unbounded proof did
   not finish in 30 minutes.
-- Timing: the decoder core at 256 lanes has -151 ps slack as synthesized
-  (+323 ps after `repair_design`, before any wire delay). The worst path runs
-  from the commit point of iteration control through the second phase's
-  accumulator write enable to the scoreboard's pending bits (20 logic levels).
-  A later commit shortens it, but its 256-lane synthesis has not finished, so
-  that fix is not measured. `make synth` of the full
+- Timing: the decoder core at 256 lanes has -528.6 ps slack as synthesized
+  (+480.8 ps after `repair_design`, before any wire delay), after two
+  attempts. The worst paths run from the first phase's end-of-layer stage
+  through the second phase's ready count (two adders and a zero test) to the
+  ready count and the layer buffer read enables (18 and 14 logic levels). The
+  fix is described in `doc/implementation.rst` and is not made. `make synth` of the full
   `crn_top` (about 1.5 million cells) did not finish on the shared 24 GB
   machine (ended by the out-of-memory killer in Yosys, then starved of CPU),
   so the full design and the per-build cell counts are not measured, `make pnr` of the
@@ -181,9 +185,6 @@ as KNOWN by `make test`.
 - The reorder buffer drops a fault event that meets a pending one and has no
   loss output, so LOG_STATUS[31:16] does not count it. The code store counts
   one loss per pool word it cannot queue, not per entry.
-- The dispatcher does not drive the unload unit's kill yet (`disp_unld_kill`
-  is tied low), so an abort or watchdog expiry during an unload waits for the
-  unload to end.
 - Each DMA read client has a 64-beat return buffer, so a long memory latency
   limits a frame read to 64 beats per round trip.
 - A combined line frame at Z = 256 keeps line rate only while every
@@ -196,7 +197,21 @@ as KNOWN by `make test`.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
   with the team's weight table and are reported DECODE_FAIL (`make
   montecarlo`).
-- `crn_dispatch.sv` (about 800 lines) is past the 600-line split guide.
+- No top-level test of TX jobs is in the suite yet, so no committed test
+  runs the encoder's intake, table build, CRC insertion, rate matcher and
+  egress, or its abort and read-error cuts. Only the encoder core has a
+  testbench of its own.
+- The encoder runs one job at a time: the next descriptor is taken only after
+  the previous job's last information column has entered the core, so back
+  to back TX frames are separated by the payload read latency, and the core
+  adds five cycles plus m_b parity cycles per job before it takes the
+  next job's first column.
+- A table build places one code entry per cycle (up to 640 cycles) whenever
+  a TX job's code or generation differs from the last one, so alternating
+  codes on TX rings pay that time on every job.
+- The encoder has not been synthesized. Its row-sum update (eight 256-bit
+  inputs into 32 rows) and the 512-to-256 column cut are the paths to time
+  first.
 - A core's copy reads log a channel parity event through a one-deep holding
   register behind the decode and unload events, so a second copy event that
   arrives while one waits is not logged. The copied slice is still erased.
