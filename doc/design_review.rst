@@ -96,7 +96,8 @@ list in the README repeats them.
      - Model self-test checks the encoder output against H with galois. The
        encoder core testbench (``dv/enc/run.sh``) matches the model bit for
        bit on every team code, z16_mb3 included, and its checker asserts the
-       last-row identity on every frame.
+       last-row identity on every frame. The top-level
+       test ``tx_codes`` checks every egress frame against H with galois.
    * - DR-9
      - At Z = 32 the encoder's one column per cycle gives 32 bits per cycle,
        not 256, and the egress idles inside frames.
@@ -104,8 +105,8 @@ list in the README repeats them.
      - The 256-bit figure applies at Z = 256. The specification allows egress
        gaps when Z is below 64.
      - The encoder core testbench takes the uc1 information columns one per
-       cycle and reports 256 bits per cycle. Egress gaps at small Z are not
-       yet checked by a top-level test.
+       cycle and reports 256 bits per cycle. ``tx_codes`` runs Z = 16 to 64 through
+       the egress sink, which accepts gaps inside a frame.
    * - DR-10
      - The encoder at about 95,000 cells cannot be routed on these machines.
      - medium-high
