@@ -30,8 +30,8 @@ the table only if its mutant does not build or its line no longer exists, and
 the reason is given here. The specification's target is 30 rows across the
 units. Rows M01 to M15 cover the decoder core and the code memory, M16 to M25
 the DMA engine, the unload unit and the control block, M26 to M30 the receive
-path, M31 replaces M20, and M36 to M41 cover the dispatcher's fault
-recovery.
+path, M31 replaces M20, M36 to M41 cover the dispatcher's fault
+recovery, and M42 to M44 cover the ARQ combiner (``dv/rx/run_arq.sh``).
 
 Running the mutants
 -------------------
@@ -328,6 +328,34 @@ minute on an idle machine.
      - job geometry latched on every column but the first
      - killed
      - assertion ``a_parity_lanes``
+
+Rows M42 to M44 were drawn from ``rtl/rx/crn_arq_combine.sv`` and run with
+``MUTANT_TIMEOUT=900`` against ``dv/rx/run_arq.sh``, whose baseline passed
+its four tests.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - kind
+     - fault
+     - result
+     - first failing check
+   * - M42
+     - data
+     - merged hard bit taken from the first copy where the line is not erased
+     - killed
+     - ``arq_merge``, case 0 column 0 differs from the model
+   * - M43
+     - control
+     - first-copy request never offered
+     - killed
+     - ``arq_merge`` cycle watchdog
+   * - M44
+     - control
+     - combiner idle flag inverted
+     - killed
+     - ``arq_merge``, case 0 not idle after the frame
 
 Survivors
 ---------

@@ -39,6 +39,7 @@ rtl/rx/crn_disp_cores.sv
 rtl/rx/crn_disp_records.sv
 rtl/rx/crn_dispatch.sv
 rtl/rx/crn_ingress.sv
+rtl/rx/crn_arq_combine.sv
 rtl/rx/crn_load_bus.sv
 rtl/rx/crn_mem_src.sv
 rtl/rx/crn_rob.sv
