@@ -113,12 +113,9 @@ module crn_top
   localparam int ROB_FILL_TX = 3;
   localparam int ROB_FILLERS = 4;
 
-  // The combiner is not in this build, so its jobs complete UNSUPPORTED and
-  // CAPABILITY reports it absent.
+  // The combiner follows its build option and the encoder is built
   localparam bit BUILD_ENCODER = ENABLE_ENCODER;
-  localparam bit BUILD_ARQ = 1'b0;
-  logic unused_options;
-  assign unused_options = ENABLE_ARQ;
+  localparam bit BUILD_ARQ = ENABLE_ARQ;
 
   logic                                                sync_rst_n;
 
@@ -181,7 +178,6 @@ module crn_top
   dma_rd_data_t                                        disp_rd_data;
   dma_req_t                                            ctrl_wr_req;
   dma_req_t                                            unld_wr_req;
-  logic                                                unused_rd_clients;
   logic                                                dma_wr_log_lost;
 
   // Code memory
@@ -264,6 +260,18 @@ module crn_top
   logic                                                disp_ingr_load_ready;
   load_beat_t                                          ingr_disp_load_beat;
 
+  // ARQ combiner
+  logic                                                ingr_disp_loaded_error;
+  logic                                                ingr_arq_start;
+  logic                                                ingr_arq_combine;
+  logic          [   AXI_ADDR_W-1:0]                   ingr_arq_addr;
+  logic                                                ingr_arq_flush;
+  logic                                                arq_ingr_idle;
+  logic                                                arq_ingr_error;
+  logic                                                line_arq_valid;
+  logic                                                arq_line_ready;
+  load_beat_t                                          line_arq_beat;
+
   // Cores
   logic          [    NUM_CORES-1:0]                   disp_core_load_valid;
   load_beat_t                                          disp_core_load_beat;
@@ -318,7 +326,6 @@ module crn_top
   logic                                                unused_unld_done;
   logic                                                disp_unld_kill;
   logic                                                unld_disp_killed;
-  logic                                                ingr_disp_loaded_error;
   mem_id_e                                             unld_core_mem               [ NUM_CORES];
 
   // Reset
@@ -429,13 +436,8 @@ module crn_top
   assign ctrl_rd_data = dma_cl_rd_data[RD_DESC];
   assign cl_dma_rd_req[RD_FRAME] = disp_rd_req;
   assign disp_rd_data = dma_cl_rd_data[RD_FRAME];
-  assign cl_dma_rd_req_valid[RD_ARQ] = 1'b0;
-  assign cl_dma_rd_req[RD_ARQ] = '0;
-  assign cl_dma_rd_ready[RD_ARQ] = 1'b1;
   assign cl_dma_rd_req[RD_PAYLOAD] = enc_rd_req;
   assign enc_rd_data = dma_cl_rd_data[RD_PAYLOAD];
-  assign unused_rd_clients = ^{dma_cl_rd_req_ready[RD_ARQ], dma_cl_rd_valid[RD_ARQ],
-                               dma_cl_rd_data[RD_ARQ]};
 
   crn_dma_rd u_dma_rd (
       .clk                (clk),
@@ -623,18 +625,63 @@ module crn_top
       .disp_ingr_rsp_core  (disp_ingr_rsp_core),
       .disp_ingr_rsp_buffer(disp_ingr_rsp_buffer),
       .ingr_disp_loaded    (ingr_disp_loaded),
-      .ingr_disp_load_valid(ingr_disp_load_valid),
-      .disp_ingr_load_ready(disp_ingr_load_ready),
-      .ingr_disp_load_beat (ingr_disp_load_beat)
+      .ingr_disp_loaded_error(ingr_disp_loaded_error),
+      .ingr_arq_start      (ingr_arq_start),
+      .ingr_arq_combine    (ingr_arq_combine),
+      .ingr_arq_addr       (ingr_arq_addr),
+      .ingr_arq_flush      (ingr_arq_flush),
+      .arq_ingr_idle       (arq_ingr_idle),
+      .arq_ingr_error      (arq_ingr_error),
+      .ingr_disp_load_valid(line_arq_valid),
+      .disp_ingr_load_ready(arq_line_ready),
+      .ingr_disp_load_beat (line_arq_beat)
   );
 
-  // Dispatcher
-  // The line read error is not driven yet
-  assign ingr_disp_loaded_error = 1'b0;
+  // ARQ combiner between the gearbox and the load bus, left out with its read client
+  if (ENABLE_ARQ) begin : g_arq
+    crn_arq_combine u_arq_combine (
+        .clk                 (clk),
+        .rst_n               (sync_rst_n),
+        .ingr_arq_start      (ingr_arq_start),
+        .ingr_arq_combine    (ingr_arq_combine),
+        .ingr_arq_addr       (ingr_arq_addr),
+        .ingr_arq_code       (disp_ingr_rsp_code),
+        .ingr_arq_flush      (ingr_arq_flush),
+        .arq_ingr_idle       (arq_ingr_idle),
+        .arq_ingr_error      (arq_ingr_error),
+        .derate_arq_valid    (line_arq_valid),
+        .arq_derate_ready    (arq_line_ready),
+        .derate_arq_beat     (line_arq_beat),
+        .arq_load_valid      (ingr_disp_load_valid),
+        .load_arq_ready      (disp_ingr_load_ready),
+        .arq_load_beat       (ingr_disp_load_beat),
+        .arq_dma_rd_req_valid(cl_dma_rd_req_valid[RD_ARQ]),
+        .dma_arq_rd_req_ready(dma_cl_rd_req_ready[RD_ARQ]),
+        .arq_dma_rd_req      (cl_dma_rd_req[RD_ARQ]),
+        .dma_arq_rd_valid    (dma_cl_rd_valid[RD_ARQ]),
+        .arq_dma_rd_ready    (cl_dma_rd_ready[RD_ARQ]),
+        .dma_arq_rd_data     (dma_cl_rd_data[RD_ARQ])
+    );
+  end else begin : g_no_arq
+    logic unused_arq;
 
+    assign ingr_disp_load_valid = line_arq_valid;
+    assign arq_line_ready = disp_ingr_load_ready;
+    assign ingr_disp_load_beat = line_arq_beat;
+    assign arq_ingr_idle = 1'b1;
+    assign arq_ingr_error = 1'b0;
+    assign cl_dma_rd_req_valid[RD_ARQ] = 1'b0;
+    assign cl_dma_rd_req[RD_ARQ] = '0;
+    assign cl_dma_rd_ready[RD_ARQ] = 1'b1;
+    assign unused_arq = ^{ingr_arq_start, ingr_arq_combine, ingr_arq_addr, ingr_arq_flush,
+                          dma_cl_rd_req_ready[RD_ARQ], dma_cl_rd_valid[RD_ARQ],
+                          dma_cl_rd_data[RD_ARQ]};
+  end
+
+  // Dispatcher
   crn_dispatch #(
       .NUM_CORES  (NUM_CORES),
-      .ARQ_PRESENT(1'b0)
+      .ARQ_PRESENT(ENABLE_ARQ)
   ) u_dispatch (
       .clk                   (clk),
       .rst_n                 (sync_rst_n),

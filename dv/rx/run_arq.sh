@@ -1,15 +1,16 @@
 #!/usr/bin/env bash
 # Build and run the ARQ combiner testbench
 #
-# Usage: dv/rx/run_arq.sh [BUILD] [SEED]
-# ARQ_TESTS selects tests (default "merge rate abort error").
+# Usage: dv/rx/run_arq.sh [BUILD] [SEED] [TEST...]
+# Tests are merge, rate, abort and error, all by default or from ARQ_TESTS.
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 mkdir -p "${1:-build/arq}"
 build=$(cd "${1:-build/arq}" && pwd)
 seed=${2:-1}
-tests=${ARQ_TESTS:-merge rate abort error}
+shift 2 2>/dev/null || shift $#
+tests=${*:-${ARQ_TESTS:-merge rate abort error}}
 time_limit=${CRN_RX_TIME_LIMIT:-600}
 jobs=${CRN_JOBS:-2}
 cd "$root"

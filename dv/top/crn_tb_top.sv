@@ -35,9 +35,7 @@ module crn_tb_top
   localparam bit ENCODER_BUILT = 1'b1;
 `endif
 
-  // The combiner is not in this release, so its bit reads 0 in every build
-  // until it lands
-  localparam bit ARQ_IN_RELEASE = 1'b0;
+  localparam bit ARQ_IN_RELEASE = 1'b1;
   localparam logic [31:0] CAPABILITY_VALUE = {
     13'd0,
     STATS_BUILT,

@@ -35,6 +35,9 @@ register block. The RTL is SystemVerilog for one 600 MHz clock on ASAP7.
   reloaded with frames of the old one in flight.
 - Line ingress with frame acceptance, drops, length checks and
   de-rate-matching of shortened and punctured positions. Frames from memory.
+- ARQ combining (`ENABLE_ARQ`): a line retransmission is merged column by
+  column with a first copy read from memory ahead of the line, and positions
+  where the two disagree become erasures.
 - Output packing of the information or the whole codeword, CRC-32 check and
   corrected-bit count, saved channel copies on failure.
 - 256-bit AXI4 manager with 32 read bursts and 16 write bursts in flight,
@@ -56,13 +59,10 @@ interfaces are in `doc/microarchitecture.rst`, and the C register header is
 
 ## Status
 
-This release decodes line and memory frames on the decoder cores and encodes
-TX jobs, with the receive path, DMA, control and code memory around them. These parts of the
-specification are not built yet, and their jobs complete as the
-specification says for a build without them:
-
-- the ARQ combiner (jobs with combine set complete UNSUPPORTED,
-  CAPABILITY[17] reads 0).
+This release decodes line and memory frames on the decoder cores, combines
+line retransmissions with their first copies, and encodes TX jobs, with the
+receive path, DMA, control and code memory around them. Every unit of the
+specification is built.
 
 ## Running
 
@@ -103,7 +103,9 @@ has completed layout yet.
 | use case 2: last input beat to last output beat, ten iterations, idle core | at most 7,500 cycles | 4,989 cycles | `make test`, top-level test `uc2_latency` |
 | one decode of the use case 1 code, ten iterations, start to unload done | at most 6,389 cycles | 5,025 cycles, no stall of any cause | `make test`, decoder-core suite (`uc1_fixed10_0`) |
 | encoder core, use case 1 code (Z = 256), information columns without backpressure | one block column (256 bits) per cycle | 104 columns in 104 cycles, 256 bits per cycle | `make test`, encoder core suite |
+| use case 1 TX frame, PRODUCER write to last egress beat, `tx_tready` always high | none given | 1,106 cycles (worst of three frames) | `make test`, top-level test `tx_uc1_cycles` |
 | DMA bursts in flight | 32 reads, 16 writes | 32 reads, 16 writes | `make test`, DMA suite |
+| combined line frame at Z = 256: extra `rx_tready` low cycles at the start, beyond the first read's latency L, and later in the frame | at most L + 16, then none | L + 12, then none (3 frames, L from 17 to 61 cycles) | `dv/rx/run_arq.sh`, test `arq_rate` |
 | unload of 128 columns at Z = 256 | about 135 cycles | 136 cycles | `make test`, unload suite |
 | decoder core at 256 lanes, slow corner, ideal clock | no negative slack | 357,958 cells; worst slack -528.6 ps as synthesized (40 failing endpoints), +480.8 ps after `repair_design`; the earlier commit 9813e01 had -151.2 ps and +323.1 ps | `DESIGN=crn_dec_core LANES=256 make synth` |
 | statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 31,938 cells, worst slack +292.8 ps as synthesized | `DESIGN=crn_stats make synth` |
@@ -131,12 +133,9 @@ CI; the failing top-level tests are listed with their reasons in
 `dv/top/known_failures.txt`, run with a shorter cycle watchdog, and reported
 as KNOWN by `make test`.
 
-- Not built: the ARQ combiner.
 - The unload kill (a parity fault found by the unload, or an abort during an
   unload) is wired to the unload unit, but no test injects an unload fault,
   and the recovery unit tests tie `unld_disp_killed` low.
-- A line frame loaded with a first-copy read error cannot complete
-  DMA_READ_ERROR yet, because `ingr_disp_loaded_error` is tied off.
 - Records of jobs that end in the dispatcher after taking a code snapshot
   (ABORTED, NO_CORE, REPEAT_FAULT, CODE_ECC_ERROR, DMA_READ_ERROR) report the
   generation and the core, while the specification asks for 0 in a job that
@@ -178,12 +177,6 @@ as KNOWN by `make test`.
 - Top-level test `tx_abort` fails its cover point of an aborted TX job that
   sent no beat, because no queued TX descriptor is consumed at the abort. The
   test needs an abort timed inside a job's payload read.
-- Top-level test `stats_mixed` fails on a testbench fault: it posts every
-  job before it sends a line frame and waits on a full ring.
-- Top-level test `code_reload` fails on a testbench fault: the alternative
-  expectations of the new generation are read wrongly from the vector file.
-- Top-level tests `arq_uc4`, `arq_merge`, `arq_abort` and `arq_read_errors`
-  fail because combine requests complete UNSUPPORTED in the default build.
 - The specification does not give the converged, CRC and count fields of a
   TX completion with status OK (the TX tests expect 0), nor the outcome of an
   abort that reaches a TX job after its whole frame has left (the tests accept
@@ -226,6 +219,13 @@ as KNOWN by `make test`.
   one loss per pool word it cannot queue, not per entry.
 - Each DMA read client has a 64-beat return buffer, so a long memory latency
   limits a frame read to 64 beats per round trip.
+- A combined line frame at Z = 256 keeps line rate only while every
+  first-copy read burst returns within about 60 cycles, because the combiner
+  has only the 64 beats of its return buffer in flight. Slower memory holds
+  `rx_tready` low inside the frame.
+- Combining is tested only by its unit testbench (`dv/rx/run_arq.sh`). No
+  top-level test of combining, of a save followed by a combined
+  retransmission, or of an abort during combining has run yet.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
   with the team's weight table and are reported DECODE_FAIL (`make
   montecarlo`).
