@@ -440,6 +440,11 @@ branches, which cover every way a decode can end without ``done`` (an abort
 or watchdog kill), so the mutant is equivalent by that reading. It has not
 been proved with ``eqy`` and counts as the second waiver.
 
+The two waived rows are listed with a short reason in
+``dv/mutants/waivers.tsv``. The runner reports such a survivor as WAIVED with
+its reason and counts it neither as a kill nor as a failure. A file with more
+than two waivers voids them all, so every survivor then fails the run.
+
 A survivor is handled in one of two ways. Either a new test is added in the unit's test folder that fails on the
 mutant and passes on the product, or the mutant is proved equivalent to the
 product with ``eqy`` or ``mcy`` on its module, and the proof is kept beside

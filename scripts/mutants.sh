@@ -27,6 +27,10 @@ only=${MUTANT_IDS:-}
 seed=${SEED:-1}
 table=$root/dv/mutants/mutants.tsv
 record=$root/dv/mutants/results.tsv
+waivers=$root/dv/mutants/waivers.tsv
+waived=()
+# More than two waivers voids them all
+waiver_count=$(grep -v -E $'^(#|id\t)' "$waivers" 2>/dev/null | grep -c .)
 mkdir -p "$out"
 out=$(cd "$out" && pwd)
 cd "$root"
@@ -328,12 +332,24 @@ for id in "${baselines[@]}" "${rows[@]}"; do
       echo "---- $id $result, leaves the table"
       excluded+=("$id")
       ;;
+    SURVIVED)
+      # A waived survivor is reported with its reason and counts as neither
+      reason=$(awk -F '\t' -v id="$id" '$1 == id { print $2 }' "$waivers")
+      if [ -n "$reason" ] && [ "$waiver_count" -le 2 ]; then
+        echo "WAIVED $id survived: $reason"
+        waived+=("$id")
+      else
+        echo "FAIL $id $result"
+        failed=$((failed + 1))
+      fi
+      ;;
     *)
       echo "FAIL $id $result"
       failed=$((failed + 1))
       ;;
   esac
 done
+[ ${#waived[@]} -gt 0 ] && echo "mutants: waived survivors: ${waived[*]}"
 [ ${#excluded[@]} -gt 0 ] && echo "mutants: not counted: ${excluded[*]}"
 
 echo "$passed passed, $failed failed"
