@@ -1,23 +1,28 @@
 # Caroni-LDPC
 
-Caroni-LDPC is a hard-input QC-LDPC decoder subsystem for the receive side of
-a laser-communication modem ASIC. Frames arrive on a 64-bit line stream with a
-per-bit erasure flag, are decoded by up to four layered Gallager-E decoder
-cores, and leave as decoded information in memory with one completion entry
-per job. Software drives the block through eight descriptor rings and an APB4
-register block. The RTL is SystemVerilog for one 600 MHz clock on ASAP7.
+Caroni-LDPC is a hard-input QC-LDPC encoder and decoder subsystem for a
+laser-communication modem ASIC. Frames arrive on a 64-bit line stream with a
+per-bit erasure flag, or from memory, are decoded by up to four layered
+Gallager-E decoder cores, and leave as decoded information in memory with one
+completion entry per job. Encode jobs read information from memory and leave
+as codewords on a 64-bit transmit stream. Software drives the block through
+eight descriptor rings and an APB4 register block. The RTL is SystemVerilog for
+one 600 MHz clock on ASAP7.
 
 ```
- APB4 ──► crn_ctrl: registers, 8 rings, completion queues, irq, fault log ──► irq
-              │ descriptors                              ▲ completions
-              ▼                                          │
- AXI4-S ─► crn_ingress ─► crn_derate ─► load bus ─► crn_dec_core x4 ─► crn_unload ─► crn_rob
- (line)                                  ▲  per-beat     │ ▲        (pack, CRC-32,   (32 entries
-                                         │  arbitration  │ └ crn_code_store /       per ring)
-                                  crn_mem_src            │   crn_layer_seq
-                                         │               ▼
- AXI4 ◄──────────────────────── crn_dma_rd / crn_dma_wr (descriptors, memory frames,
- manager                         decoded data, saved copies, completion entries)
+ APB4 ──► crn_ctrl: registers, 8 rings, completion queues, irq, fault log, crn_stats ──► irq
+              │ descriptors                                        ▲ completions
+              ▼                                                    │
+ AXI4-S ─► crn_ingress ─► crn_derate ─► crn_arq_combine ─► load bus ─► crn_dec_core x4 ─► crn_unload ─► crn_rob
+ (line)                                  ▲ first copies     ▲   ▲ copies   │ ▲   (pack, CRC-32,  (32 entries
+                                         │                  │   └──────────┘ │    count, save)   per ring)
+                                         │           crn_mem_src     crn_code_store / crn_layer_seq
+                                         │                  │
+ AXI4 ◄──────────────────────── crn_dma_rd / crn_dma_wr (descriptors, frames, first copies,
+ manager                         payloads, decoded data, saved copies, completion entries)
+                                         │ payloads
+                                         ▼
+                     crn_enc_in (CRC-32) ─► crn_enc_core (8 rotators, parity) ─► crn_enc_out ─► AXI4-S egress
 ```
 
 ## Features
@@ -45,7 +50,15 @@ register block. The RTL is SystemVerilog for one 600 MHz clock on ASAP7.
 - Reorder buffer with 32 entries per ring, completions in descriptor order per
   ring, written only after the job's data writes have their responses.
 - Parity on every core RAM word with a post-decode sweep, SECDED on shared
-  RAMs, per-core watchdog, fault log and core service control.
+  RAMs, per-core watchdog, fault log with a count of lost events, and core
+  service control.
+- Fault recovery: a job whose core faults is copied over the load bus from its
+  retained channel buffer into a free or spare buffer of another core and
+  decoded once more, marked retried. A second fault completes REPEAT_FAULT, a
+  core leaves service at FAULT_LIMIT or by register and its loaded jobs move,
+  and a job with no other core in service completes NO_CORE.
+- Statistics (`ENABLE_STATS`): 48-bit counters per ring and per core, read
+  through a snapshot.
 - Encoder for TX jobs: payload read from memory, zlib CRC-32 insertion,
   dual-diagonal parity with eight rotators into 32 row-sum registers at one
   block column per cycle (256 bits per cycle at Z = 256), a column-ordered
@@ -60,9 +73,12 @@ interfaces are in `doc/microarchitecture.rst`, and the C register header is
 ## Status
 
 This release decodes line and memory frames on the decoder cores, combines
-line retransmissions with their first copies, and encodes TX jobs, with the
+line retransmissions with their first copies, re-decodes a job whose core
+faults on another core, counts statistics, and encodes TX jobs, with the
 receive path, DMA, control and code memory around them. Every unit of the
-specification is built.
+specification is built, and each of `ENABLE_ENCODER`, `ENABLE_ARQ` and
+`ENABLE_STATS` removes its unit when 0. Top-level tests that fail on this
+release are listed under Known issues.
 
 ## Running
 
@@ -109,8 +125,9 @@ has completed layout yet.
 | unload of 128 columns at Z = 256 | about 135 cycles | 136 cycles | `make test`, unload suite |
 | decoder core at 256 lanes, slow corner, ideal clock | no negative slack | 357,958 cells; worst slack -528.6 ps as synthesized (40 failing endpoints), +480.8 ps after `repair_design`; the earlier commit 9813e01 had -151.2 ps and +323.1 ps | `DESIGN=crn_dec_core LANES=256 make synth` |
 | statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 31,938 cells, worst slack +292.8 ps as synthesized | `DESIGN=crn_stats make synth` |
+| encoder core (`crn_enc_core`) at 64 lanes, slow corner, ideal clock | no negative slack | 73,200 cells, 9,112 µm², worst slack +501.7 ps as synthesized | `DESIGN=crn_enc_core LANES=64 make synth` |
 | top-level testbench build, CPU time | shorter than before | 4 min 0 s of CPU (9 min 57 s before the test program was compiled at `-O0`); that one file takes 42 s at `-O0` against 529 s at `-O1` | `dv/top/run.sh build` |
-| `make ci` wall time on 8 cores | about 10 minutes | not measured on an idle machine; see Known issues | `bash .ci/run` |
+| `make ci` wall time on 8 cores | about 10 minutes | 15 min 17 s (57 min of CPU) on a clean clone, with other builds running beside it; see Known issues | `bash .ci/run` |
 | protocol models | no error, counterexamples where expected | 7 of 7 configurations as expected | `make model` |
 | proofs | pass | 5 of 5 pass (the dispatch proof is bounded at depth 16) | `make formal` |
 
@@ -141,9 +158,6 @@ as KNOWN by `make test`.
   generation and the core, while the specification asks for 0 in a job that
   was not decoded. The reorder buffer releases the code snapshot by the
   record's generation, so the field cannot be cleared alone.
-- No top-level test injects a core fault yet, so re-decode, moves and the
-  spare buffers run only in the recovery unit tests (`dv/rx/run_recovery.sh`)
-  with core models, and use case 3 is not measured.
 - Top-level test `random_traffic` fails on two of its cover checks (read data
   and B responses out of order across IDs). Every job completes and matches
   the model, but the test makes line jobs only, so its reads use one ID.
@@ -177,10 +191,9 @@ as KNOWN by `make test`.
 - Top-level test `tx_abort` fails its cover point of an aborted TX job that
   sent no beat, because no queued TX descriptor is consumed at the abort. The
   test needs an abort timed inside a job's payload read.
-- The specification does not give the converged, CRC and count fields of a
-  TX completion with status OK (the TX tests expect 0), nor the outcome of an
-  abort that reaches a TX job after its whole frame has left (the tests accept
-  ABORTED and count it).
+- An abort that reaches a TX job after its last beat has left completes OK,
+  as the specification says, but `tx_abort` accepts ABORTED there as well, so
+  the test does not check that rule.
 - `scrub_flip` finds the code pool RAM by the words "pool" or "code_store" in
   the macro paths and flips word 0 of every such macro, so it relies on the
   pool's first word sitting at address 0 of one of them.
@@ -188,14 +201,11 @@ as KNOWN by `make test`.
   admission answers the held request again from the code lookup a few cycles
   later, and M39 survives as an equivalent mutant by reading, not proved with
   eqy. Both are the two waivers (`doc/mutants.rst`).
-- The ten-minute aim of `make ci` is not shown. The one run of `bash .ci/run`
-  (clean clone, empty HOME) shared the 8-core machine with other builds at a
-  load average of 53 to 67. Its test step took 1,609 s: the top-level
-  testbench build took 1,152 s (the Verilator front end 579 s of wall time for
-  40 s of CPU), then 13 tests passed and 6 failed as known. Lint passed 8 of 8.
-  Every elaboration hit its 900 s limit and every mutant baseline its 600 s
-  limit, and the run was stopped after 29 minutes. The limits are now 1,800 s
-  and 1,500 s.
+- The ten-minute aim of `make ci` is missed. A run of `bash .ci/run` on a
+  clean clone with an empty HOME took 15 min 17 s of wall time and 57 min of
+  CPU on the 8-core machine, while other builds ran beside it. The test step
+  alone took 525 s, the top-level suite being the longest chain (testbench
+  build, then the tests one per core).
 - Coverage (`make coverage`) is not set up, so the 90% line and branch target
   is not measured.
 - The dispatch progress proof is bounded at depth 16. The unbounded proof did
@@ -223,16 +233,9 @@ as KNOWN by `make test`.
   first-copy read burst returns within about 60 cycles, because the combiner
   has only the 64 beats of its return buffer in flight. Slower memory holds
   `rx_tready` low inside the frame.
-- Combining is tested only by its unit testbench (`dv/rx/run_arq.sh`). No
-  top-level test of combining, of a save followed by a combined
-  retransmission, or of an abort during combining has run yet.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
   with the team's weight table and are reported DECODE_FAIL (`make
   montecarlo`).
-- No top-level test of TX jobs is in the suite yet, so no committed test
-  runs the encoder's intake, table build, CRC insertion, rate matcher and
-  egress, or its abort and read-error cuts. Only the encoder core has a
-  testbench of its own.
 - The encoder runs one job at a time: the next descriptor is taken only after
   the previous job's last information column has entered the core, so back
   to back TX frames are separated by the payload read latency, and the core
@@ -241,9 +244,9 @@ as KNOWN by `make test`.
 - A table build places one code entry per cycle (up to 640 cycles) whenever
   a TX job's code or generation differs from the last one, so alternating
   codes on TX rings pay that time on every job.
-- The encoder has not been synthesized. Its row-sum update (eight 256-bit
-  inputs into 32 rows) and the 512-to-256 column cut are the paths to time
-  first.
+- The encoder core has been synthesized at 64 lanes only (+501.7 ps), not at
+  256 lanes, and the rest of the transmit path (intake, table, rate matcher,
+  egress) has not been synthesized.
 - A core's copy reads log a channel parity event through a one-deep holding
   register behind the decode and unload events, so a second copy event that
   arrives while one waits is not logged. The copied slice is still erased.
