@@ -346,6 +346,22 @@ Tests
        back, core faults of one cycle come lower core first, IRQ_STATUS[16] is
        set, and every job completes as the model and the log say.
      -
+   * - ``all_buffers_faulted``
+     - eight long decodes fill both channel buffers of the four cores, and
+       every one of them is faulted once by flips into its core's
+       accumulators. Faults come in waves on every busy core, and a wave
+       waits until the jobs of the previous one have completed, because a
+       re-decode runs ahead of the frames already loaded on its core. Every
+       job must complete once with the model's output and the retried bit,
+       and four short jobs posted afterwards must complete OK.
+     - DR-2
+   * - ``redecode_line_rate``
+     - 20 back-to-back ``uc1`` line frames on one RX_LINE ring with the bus
+       model at full speed, and one core fault by an accumulator flip after a
+       third of the jobs have completed. DROPS must equal the model's 0, one
+       job must complete with the retried bit and every completion and output
+       must match the model.
+     -
 
 Transmit, ARQ and statistics tests
 ----------------------------------

@@ -15,6 +15,8 @@ function automatic logic [63:0] default_cycle_limit(input string name);
     "uc3_flips": return 64'd1500000;
     "repeat_fault", "watchdog_expiry", "dr3_no_core", "dr2_oldest_fault", "core_remove",
         "abort_redecode", "fault_log_multi": return 64'd400000;
+    "all_buffers_faulted": return 64'd600000;
+    "redecode_line_rate": return 64'd2000000;
     default: return tx_cycle_limit(name);
   endcase
 endfunction

@@ -300,6 +300,8 @@ task automatic run_test_rx(input string name, output bit found);
     "core_remove": rx_test_go = 9;
     "abort_redecode": rx_test_go = 10;
     "fault_log_multi": rx_test_go = 11;
+    "all_buffers_faulted": rx_test_go = 12;
+    "redecode_line_rate": rx_test_go = 13;
     default: found = 1'b0;
   endcase
   if (found) wait (rx_test_done);
@@ -368,5 +370,17 @@ end
 initial begin
   wait (rx_test_go == 11);
   test_fault_log_multi();
+  rx_test_done = 1'b1;
+end
+
+initial begin
+  wait (rx_test_go == 12);
+  test_all_buffers_faulted();
+  rx_test_done = 1'b1;
+end
+
+initial begin
+  wait (rx_test_go == 13);
+  test_redecode_line_rate();
   rx_test_done = 1'b1;
 end

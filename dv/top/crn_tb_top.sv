@@ -309,6 +309,7 @@ module crn_tb_top
   `include "crn_tb_tests_review.svh"
   `include "crn_tb_fault.svh"
   `include "crn_tb_tests_fault.svh"
+  `include "crn_tb_tests_recovery.svh"
   `include "crn_tb_tests_rx.svh"
   `include "crn_tb_tests_tx.svh"
 

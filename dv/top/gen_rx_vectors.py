@@ -195,6 +195,17 @@ def build_fault_log_multi(vec):
         long_job(vec, 0, iterations=60)
 
 
+def build_all_buffers_faulted(vec):
+    for _ in range(2 * 4):
+        long_job(vec, 0)
+    short_jobs(vec, 1, 4)
+
+
+def build_redecode_line_rate(vec):
+    for _ in range(20):
+        vec.line_job("uc1", 0, flip=0.002, max_iter=10, et=False)
+
+
 RX_BUILDERS = {
     "uc3_flips": build_uc3_flips,
     "repeat_fault": build_repeat_fault,
@@ -204,6 +215,8 @@ RX_BUILDERS = {
     "core_remove": build_core_remove,
     "abort_redecode": build_abort_redecode,
     "fault_log_multi": build_fault_log_multi,
+    "all_buffers_faulted": build_all_buffers_faulted,
+    "redecode_line_rate": build_redecode_line_rate,
     "abort_unload": build_abort_unload,
     "line_pauses": build_line_pauses,
     "reset_points": build_reset_points,
