@@ -37,7 +37,9 @@ list in the README repeats them.
      - Murphi job model (``make model``, ``jobs_*``). Recovery unit test
        ``all_faulted`` (``dv/rx/run_recovery.sh``): eight jobs fill every
        buffer and each faults once, the copies use the spare buffers and all
-       complete retried. The top-level fault test does not exist yet.
+       complete retried. Top-level test ``dr2_oldest_fault`` faults the oldest
+       job while every buffer is full, and every job completes as the model
+       gives.
    * - DR-3
      - Cores 1 to 3 out of service, core 0 reaches its fault limit with a job
        loaded in its other buffer and a line frame waiting. The job is never
@@ -111,8 +113,10 @@ list in the README repeats them.
      - The encoder at about 95,000 cells cannot be routed on these machines.
      - medium-high
      - The encoder width follows ``LANES`` and layout routes it reduced.
-     - Not yet run. The encoder follows ``LANES`` and keeps its row sums in
-       flops, but neither ``make synth`` nor ``make pnr`` has included it.
+     - ``DESIGN=crn_enc_core LANES=64 make synth``: 73,200 cells, worst slack
+       +501.7 ps as synthesized at the slow corner. The 256-lane synthesis,
+       the rest of the transmit path and ``make pnr`` of the encoder have not
+       been run.
    * - DR-11
      - Message words of two edges make every odd-degree layer stall.
      - low
@@ -174,7 +178,12 @@ list in the README repeats them.
      - medium
      - Any TX error after the first egress beat ends the frame with TLAST and
        ``tx_tuser`` set before the error completion.
-     - Not yet covered (encoder not built).
+     - Top-level test ``tx_read_errors`` returns SLVERR and DECERR before
+       and after the first egress beat and ``tx_abort`` aborts at random
+       beats. Every cut frame ends with TLAST and ``tx_tuser`` set before its
+       completion. ``tx_read_errors`` still fails on the generation field of
+       the completion, and ``tx_abort`` misses its cover point of an abort
+       before the first beat (README known issues).
    * - LR-5
      - One re-decode holds a ring's head for about 17 quarter-frame times, the
        16 reorder entries fill, and two good line frames are dropped.
