@@ -295,7 +295,7 @@ Tests
      - use case 3: 400 single-bit flips, one at a time at random cycles, into
        the RAM macros of the code pool, messages, accumulators and decisions,
        channel stores and layer buffers of busy cores, the reorder buffer and
-       the DMA buffers, under a back-to-back stream of 300 line and memory
+       the DMA buffers, under a back-to-back stream of 360 line and memory
        frames on four cores with the ``uc1`` code and small codes. Each
        flipped word is followed until it is read or overwritten. The test
        prints a table per RAM kind (flips forced, read, logged, overwritten,

@@ -125,7 +125,7 @@ def build_abort_unload(vec):
                     group=2)
 
 
-UC3_JOBS = 300
+UC3_JOBS = 360
 UC3_CODES = ["z16_mb3", "z24_adjacent", "z32_short_crc", "z64_crc", "mb32_e640"]
 
 

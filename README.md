@@ -178,8 +178,14 @@ as KNOWN by `make test`.
   `fault_log_multi` pass. `repeat_fault` and `watchdog_expiry` fail on the
   generation field of REPEAT_FAULT completions, `dr3_no_core` on a loaded job
   that is decoded instead of completing NO_CORE, and `core_remove` on
-  IRQ_STATUS[18]. `uc3_flips` has not been run against the merged recovery,
-  so the use case 3 figure is not measured.
+  IRQ_STATUS[18]. `uc3_flips` fails with seed 1 on REPEAT_FAULT generations,
+  on a CORE_FAULT completion without a logged fault, on channel store records
+  that do not match the flipped words read, and on 5 accumulator flips read
+  without a record (see dv/top/known_failures.txt), so the use case 3 figure
+  is not a pass. `redecode_line_rate` passes.
+- Top-level test `all_buffers_faulted` faults only 5 of its 8 jobs, because
+  it cannot tell whether a core's next decode is a re-decode or a loaded
+  frame, so the case of every buffer holding a faulted job is not reached.
 - Top-level test `abort_unload` stops on a decoder core assertion
   (`core_unload_stable`) after an RX_MEM ring is aborted during a save and
   restarted.
