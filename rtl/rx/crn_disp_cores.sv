@@ -75,6 +75,7 @@ module crn_disp_cores
   logic         [NUM_CORES-1:0]      core_fault_event;
   logic         [NUM_CORES-1:0]      core_unld_fault;
   logic         [NUM_CORES-1:0]      core_limit_hit;
+  logic         [NUM_CORES-1:0]      core_leaving;
   logic         [NUM_CORES-1:0]      log_pending_q;
   fault_event_t [NUM_CORES-1:0]      log_event_q;
   logic         [NUM_CORES-1:0]      log_pick;
@@ -96,10 +97,12 @@ module crn_disp_cores
     logic [SLOTS-1:0] first;
     logic [CHAN_SEL_W-1:0] run;
 
-    // Start a loaded frame on an idle core, copies first, then the older frame
+    // Start a loaded frame on an idle core, copies first, then the older frame.
+    // A core that leaves service now starts nothing, because its faulted decode
+    // ends in the same cycle that it turns idle.
     for (genvar s = 0; s < SLOTS; s++) begin : g_startable
       assign startable[s] = buf_state_q[c][s] == BUF_LOADED && core_in_service_q[c] &&
-          !ring_aborting[buf_job_q[c][s].ring];
+          !core_leaving[c] && !ring_aborting[buf_job_q[c][s].ring];
       assign first[s] = startable[s] && buf_first_q[c][s];
     end
 
@@ -162,6 +165,7 @@ module crn_disp_cores
         core_unld_fault[c];
     assign core_limit_hit[c] = core_fault_event[c] && regs_disp_fault_limit != '0 &&
         core_faults_q[c] != 8'hFF && core_faults_q[c] + 1'b1 >= regs_disp_fault_limit;
+    assign core_leaving[c] = core_limit_hit[c] || regs_disp_core_remove[c];
   end
 
   // Service state and fault counts
