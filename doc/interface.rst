@@ -1115,11 +1115,12 @@ and is not re-decoded.
 
 Each core fault increments the core's count in CORE_FAULTS. When the count
 reaches a nonzero FAULT_LIMIT, or when software writes CORE_CMD[11:8], the
-core leaves service, and a limit also sets IRQ_STATUS[18]. A decode already
-running on that core finishes normally. A job loaded in another of its
-buffers is moved to an in-service core by the same copy, without the retried
-bit, and a job still loading finishes loading and is then moved. A core
-returns to service only through CORE_CMD[3:0].
+core leaves service and IRQ_STATUS[18] is set. A decode already running on
+that core when CORE_CMD removes it finishes there and its job completes
+normally, without the retried bit. The core then starts no new decode. A job
+loaded in another of its buffers is moved to an in-service core by the same
+copy, without the retried bit, and a job still loading finishes loading and is
+then moved. A core returns to service only through CORE_CMD[3:0].
 
 A job that needs a re-decode or a move completes with NO_CORE when no other
 core is in service. When no core at all is in service, a line frame waiting

@@ -314,7 +314,10 @@ job's reorder index, and a copy source when its copy ends. A copy and its
 source hold the same reorder index while the copy runs.
 
 A core starts a loaded buffer when it is idle and in service, taking copied
-jobs (``buf_first_q``) first, then the older of two loaded frames. The
+jobs (``buf_first_q``) first, then the older of two loaded frames. A core
+starts nothing in the cycle it reaches its fault limit or is removed by
+CORE_CMD. Its faulted decode ends in the cycle the core turns idle, so without
+this hold the frame in its other buffer would start on the leaving core. The
 watchdog of each core (``crn_watchdog``) counts from the start, and on expiry
 the core is killed and the job faults. A decode that ends with a parity fault,
 or a watchdog kill, puts the buffer in ``BUF_COPY_WAIT`` for its first fault

@@ -91,9 +91,10 @@ module crn_dispatch_chk
       assign decoding[s] = buf_state_q[c][s] == BUF_DECODING;
     end
 
-    // A loaded frame starts in the cycle its core is idle
+    // A loaded frame starts in the cycle its core is idle, unless the core leaves service then
     assert property (@(posedge clk) disable iff (!rst_n)
-        core_disp_start_ready[c] && loaded_idle != '0 |-> disp_core_start_valid[c])
+        core_disp_start_ready[c] && loaded_idle != '0 && !disp_core_start_valid[c] |=>
+        !core_in_service_q[c])
     else $error("core %0d idle with a loaded frame that does not start", c);
 
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -198,7 +198,7 @@ module crn_disp_cores
     end
   end
 
-  assign disp_regs_core_left = (core_limit_hit & core_in_service_q) != '0;
+  assign disp_regs_core_left = (core_leaving & core_in_service_q) != '0;
   assign disp_stats_fault = core_fault_event;
 
   // Kill an unload that faults or whose ring aborts, one at a time
