@@ -174,12 +174,11 @@ as KNOWN by `make test`.
   because the memory model answers the writes before the next reads start.
   The other four reset points are reached and every run after them matches
   the model.
-- Of the fault recovery tests, `dr2_oldest_fault`, `abort_redecode` and
-  `fault_log_multi` pass. `repeat_fault` and `watchdog_expiry` fail on the
-  generation field of REPEAT_FAULT completions, `dr3_no_core` on a loaded job
-  that is decoded instead of completing NO_CORE, and `core_remove` on
-  IRQ_STATUS[18]. `uc3_flips` has not been run against the merged recovery,
-  so the use case 3 figure is not measured.
+- Of the fault recovery tests, `dr2_oldest_fault`, `dr3_no_core`,
+  `core_remove`, `abort_redecode` and `fault_log_multi` pass. `repeat_fault`
+  and `watchdog_expiry` fail on the generation field of REPEAT_FAULT
+  completions. `uc3_flips` has not been run against the merged recovery, so
+  the use case 3 figure is not measured.
 - Top-level test `abort_unload` stops on a decoder core assertion
   (`core_unload_stable`) after an RX_MEM ring is aborted during a save and
   restarted.
