@@ -113,10 +113,10 @@ list in the README repeats them.
      - The encoder at about 95,000 cells cannot be routed on these machines.
      - medium-high
      - The encoder width follows ``LANES`` and layout routes it reduced.
-     - ``DESIGN=crn_enc_core LANES=64 make synth``: 73,200 cells, worst slack
-       +501.7 ps as synthesized at the slow corner. The 256-lane synthesis,
-       the rest of the transmit path and ``make pnr`` of the encoder have not
-       been run.
+     - ``DESIGN=crn_enc_core LANES=256 make synth``: 301,788 cells, worst
+       slack +439.3 ps as synthesized at the slow corner (73,200 cells at
+       64 lanes). The rest of the transmit path and ``make pnr`` of the
+       encoder have not been run.
    * - DR-11
      - Message words of two edges make every odd-degree layer stall.
      - low

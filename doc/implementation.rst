@@ -222,6 +222,22 @@ logic levels between the launching flop or port and the endpoint.
      - 0
      - not timed
      - pass, as synthesized
+   * - ``crn_enc_core``, as synthesized
+     - 64
+     - ``make synth`` with ``DESIGN=crn_enc_core``
+     - 73,200
+     - 0 (worst slack +501.7)
+     - 0
+     - not timed
+     - pass, as synthesized
+   * - ``crn_enc_core``, as synthesized
+     - 256
+     - ``make synth`` with ``DESIGN=crn_enc_core``
+     - 301,788
+     - 0 (worst slack +439.3)
+     - 0
+     - not timed
+     - pass, as synthesized
 
 Full design
 -----------
@@ -246,6 +262,15 @@ status input (``rob_stats_rec``, 500 ps input delay) through the status
 compare and the low-half adder of a decode-failure counter into its snapshot
 (``g_ring[0].u_failed.snap_low_q[23]``), 14 logic levels with +292.8 ps of
 slack.
+
+The encoder core (``DESIGN=crn_enc_core``) synthesizes at 256 lanes to
+301,788 cells and 36,780 um2, most of it the eight rotators and the 32
+row-sum registers of 256 bits. Its worst path as synthesized runs from the
+column input's valid to the code table read enable (4 logic levels,
++439.3 ps), and the worst path into the datapath runs from the table slots
+into the first stage of a rotator (13 levels, +560.3 ps). At 64 lanes it is
+73,200 cells with +501.7 ps. The rest of the transmit path (intake, table,
+rate matcher and egress) has not been synthesized on its own.
 
 Decoder core timing
 -------------------

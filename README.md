@@ -125,7 +125,7 @@ has completed layout yet.
 | unload of 128 columns at Z = 256 | about 135 cycles | 136 cycles | `make test`, unload suite |
 | decoder core at 256 lanes, slow corner, ideal clock | no negative slack | 357,958 cells; worst slack -528.6 ps as synthesized (40 failing endpoints), +480.8 ps after `repair_design`; the earlier commit 9813e01 had -151.2 ps and +323.1 ps | `DESIGN=crn_dec_core LANES=256 make synth` |
 | statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 31,938 cells, worst slack +292.8 ps as synthesized | `DESIGN=crn_stats make synth` |
-| encoder core (`crn_enc_core`) at 64 lanes, slow corner, ideal clock | no negative slack | 73,200 cells, 9,112 µm², worst slack +501.7 ps as synthesized | `DESIGN=crn_enc_core LANES=64 make synth` |
+| encoder core (`crn_enc_core`) at 256 lanes, slow corner, ideal clock | no negative slack | 301,788 cells, 36,780 µm², worst slack +439.3 ps as synthesized (73,200 cells and +501.7 ps at 64 lanes) | `DESIGN=crn_enc_core LANES=256 make synth` |
 | top-level testbench build, CPU time | shorter than before | 4 min 0 s of CPU (9 min 57 s before the test program was compiled at `-O0`); that one file takes 42 s at `-O0` against 529 s at `-O1` | `dv/top/run.sh build` |
 | `make ci` wall time on 8 cores | about 10 minutes | 15 min 17 s (57 min of CPU) on a clean clone, with other builds running beside it; see Known issues | `bash .ci/run` |
 | protocol models | no error, counterexamples where expected | 7 of 7 configurations as expected | `make model` |
@@ -243,9 +243,9 @@ as KNOWN by `make test`.
 - A table build places one code entry per cycle (up to 640 cycles) whenever
   a TX job's code or generation differs from the last one, so alternating
   codes on TX rings pay that time on every job.
-- The encoder core has been synthesized at 64 lanes only (+501.7 ps), not at
-  256 lanes, and the rest of the transmit path (intake, table, rate matcher,
-  egress) has not been synthesized.
+- The rest of the transmit path around the encoder core (intake, table, rate
+  matcher, egress) has not been synthesized, and the encoder has not been
+  laid out.
 - A core's copy reads log a channel parity event through a one-deep holding
   register behind the decode and unload events, so a second copy event that
   arrives while one waits is not logged. The copied slice is still erased.
