@@ -125,7 +125,7 @@ has completed layout yet.
 | unload of 128 columns at Z = 256 | about 135 cycles | 136 cycles | `make test`, unload suite |
 | decoder core at 256 lanes, slow corner, ideal clock | no negative slack | 357,958 cells; worst slack -528.6 ps as synthesized (40 failing endpoints), +480.8 ps after `repair_design`; the earlier commit 9813e01 had -151.2 ps and +323.1 ps | `DESIGN=crn_dec_core LANES=256 make synth` |
 | statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 31,938 cells, worst slack +292.8 ps as synthesized | `DESIGN=crn_stats make synth` |
-| encoder core (`crn_enc_core`) at 64 lanes, slow corner, ideal clock | no negative slack | 73,200 cells, 9,112 µm², worst slack +501.7 ps as synthesized | `DESIGN=crn_enc_core LANES=64 make synth` |
+| encoder core (`crn_enc_core`) at 256 lanes, slow corner, ideal clock | no negative slack | 301,788 cells, 36,780 µm², worst slack +439.3 ps as synthesized (73,200 cells and +501.7 ps at 64 lanes) | `DESIGN=crn_enc_core LANES=256 make synth` |
 | top-level testbench build, CPU time | shorter than before | 4 min 0 s of CPU (9 min 57 s before the test program was compiled at `-O0`); that one file takes 42 s at `-O0` against 529 s at `-O1` | `dv/top/run.sh build` |
 | `make ci` wall time on 8 cores | about 10 minutes | 15 min 17 s (57 min of CPU) on a clean clone, with other builds running beside it; see Known issues | `bash .ci/run` |
 | protocol models | no error, counterexamples where expected | 7 of 7 configurations as expected | `make model` |
@@ -174,15 +174,14 @@ as KNOWN by `make test`.
   because the memory model answers the writes before the next reads start.
   The other four reset points are reached and every run after them matches
   the model.
-- Of the fault recovery tests, `dr2_oldest_fault`, `abort_redecode` and
-  `fault_log_multi` pass. `repeat_fault` and `watchdog_expiry` fail on the
-  generation field of REPEAT_FAULT completions, `dr3_no_core` on a loaded job
-  that is decoded instead of completing NO_CORE, and `core_remove` on
-  IRQ_STATUS[18]. `uc3_flips` fails with seed 1 on REPEAT_FAULT generations,
-  on a CORE_FAULT completion without a logged fault, on channel store records
-  that do not match the flipped words read, and on 5 accumulator flips read
-  without a record (see dv/top/known_failures.txt), so the use case 3 figure
-  is not a pass. `redecode_line_rate` passes.
+- Of the fault recovery tests, `dr2_oldest_fault`, `dr3_no_core`,
+  `core_remove`, `abort_redecode`, `fault_log_multi` and `redecode_line_rate`
+  pass. `repeat_fault` and `watchdog_expiry` fail on the generation field of
+  REPEAT_FAULT completions. `uc3_flips` fails with seed 1 on REPEAT_FAULT
+  generations, on a CORE_FAULT completion without a logged fault, on channel
+  store records that do not match the flipped words read, and on accumulator
+  flips read without a record (see dv/top/known_failures.txt), so the use
+  case 3 figure is not a pass.
 - Top-level test `all_buffers_faulted` faults only 5 of its 8 jobs, because
   it cannot tell whether a core's next decode is a re-decode or a loaded
   frame, so the case of every buffer holding a faulted job is not reached.
@@ -250,9 +249,9 @@ as KNOWN by `make test`.
 - A table build places one code entry per cycle (up to 640 cycles) whenever
   a TX job's code or generation differs from the last one, so alternating
   codes on TX rings pay that time on every job.
-- The encoder core has been synthesized at 64 lanes only (+501.7 ps), not at
-  256 lanes, and the rest of the transmit path (intake, table, rate matcher,
-  egress) has not been synthesized.
+- The rest of the transmit path around the encoder core (intake, table, rate
+  matcher, egress) has not been synthesized, and the encoder has not been
+  laid out.
 - A core's copy reads log a channel parity event through a one-deep holding
   register behind the decode and unload events, so a second copy event that
   arrives while one waits is not logged. The copied slice is still erased.
