@@ -459,6 +459,16 @@ The reorder buffer offers retirements to the completion queues as
 offers a ring whose ``cq_rob_room[r]`` is set. ``rob_ring_empty[r]`` tells the
 ring manager that no job of the ring is in flight.
 
+Every filler writes the generation of the job's code snapshot into its
+record, also for a receive job that is not decoded, because the code snapshot
+is released by that field. The reorder buffer stores a receive flag in the
+first pad bit of the record word, set for every filler except the encoder
+(parameter ``RX_FILLERS``). On retirement it clears iterations, generation,
+converged, both CRC bits, core, retried, unsatisfied checks, corrected bits,
+erasures and bytes written of a receive record whose status is from
+LENGTH_ERROR to CORE_FAULT, except DMA_WRITE_ERROR. The release still takes
+the generation read from the RAM.
+
 Code table
 ----------
 

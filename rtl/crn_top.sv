@@ -764,8 +764,9 @@ module crn_top
   crn_rob #(
       .RINGS   (NUM_RINGS),
       .PER_RING(ROB_PER_RING),
-      .CREATORS(ROB_CREATORS),
-      .FILLERS (ROB_FILLERS)
+      .CREATORS  (ROB_CREATORS),
+      .FILLERS   (ROB_FILLERS),
+      .RX_FILLERS(~(ROB_FILLERS'(1) << ROB_FILL_TX))
   ) u_rob (
       .clk              (clk),
       .rst_n            (sync_rst_n),

@@ -8,6 +8,7 @@ module crn_rob_chk
     parameter int REC_W = $bits(cpl_rec_t),
     parameter int CREATORS = 2,
     parameter int FILLERS = 3,
+    parameter logic [FILLERS-1:0] RX_FILLERS = '1,
     localparam int RING_BITS = (RINGS > 1) ? $clog2(RINGS) : 1,
     localparam int SLOT_BITS = (PER_RING > 1) ? $clog2(PER_RING) : 1,
     localparam int INDEX_W = RING_BITS + SLOT_BITS,
@@ -36,6 +37,20 @@ module crn_rob_chk
 );
 
   localparam int SEQ_W = SLOT_BITS + 2;
+
+  // Record as it retires: a receive job that was not decoded reports 0 in its decode fields
+  function automatic logic [REC_W-1:0] retired_view(input logic [REC_W-1:0] filled, input logic rx);
+    cpl_rec_t rec;
+    if (REC_W != $bits(cpl_rec_t) || !rx) return filled;
+    rec = cpl_rec_t'($bits(cpl_rec_t)'(filled));
+    if (rec.status inside {ST_LENGTH_ERROR, ST_BAD_DESCRIPTOR, ST_CODE_INVALID, ST_CODE_ECC_ERROR,
+                           ST_DMA_READ_ERROR, ST_REPEAT_FAULT, ST_NO_CORE, ST_ABORTED,
+                           ST_UNSUPPORTED, ST_CORE_FAULT}) begin
+      rec = '{status: rec.status, code_id: rec.code_id, tag: rec.tag, desc_index: rec.desc_index,
+              ring: rec.ring, default: '0};
+    end
+    return REC_W'(rec);
+  endfunction
 
   // Shadow of every live entry: its allocation number and record
   logic [RINGS-1:0][    SEQ_W-1:0]            alloc_seq_q;
@@ -73,7 +88,8 @@ module crn_rob_chk
       for (int f = 0; f < FILLERS; f++) begin
         if (filler_rob_valid[f] && rob_filler_ready[f]) begin
           filled_q[filler_rob_index[f][INDEX_W-1-:RING_BITS]][filler_rob_index[f][SLOT_BITS-1:0]] <= 1'b1;
-          slot_rec_q[filler_rob_index[f][INDEX_W-1-:RING_BITS]][filler_rob_index[f][SLOT_BITS-1:0]] <= filler_rob_rec[f];
+          slot_rec_q[filler_rob_index[f][INDEX_W-1-:RING_BITS]][filler_rob_index[f][SLOT_BITS-1:0]] <=
+              retired_view(filler_rob_rec[f], RX_FILLERS[f]);
         end
       end
       if (retire) begin
@@ -160,7 +176,8 @@ bind crn_rob crn_rob_chk #(
     .PER_RING(PER_RING),
     .REC_W   (REC_W),
     .CREATORS(CREATORS),
-    .FILLERS (FILLERS)
+    .FILLERS   (FILLERS),
+    .RX_FILLERS(RX_FILLERS)
 ) u_rob_chk (
     .clk              (clk),
     .rst_n            (rst_n),

@@ -8,6 +8,8 @@ module crn_rob
     parameter int REC_W = $bits(cpl_rec_t),
     parameter int CREATORS = 2,
     parameter int FILLERS = 3,
+    // Fillers whose records belong to receive jobs
+    parameter logic [FILLERS-1:0] RX_FILLERS = '1,
     // Proofs use a narrow record and slice
     parameter int SLICE_W = 64,
     localparam int RING_BITS = (RINGS > 1) ? $clog2(RINGS) : 1,
@@ -74,6 +76,7 @@ module crn_rob
   logic                                         fill_valid_s1_q;
   logic         [   INDEX_W-1:0]                fill_index_s1_q;
   logic         [     REC_W-1:0]                fill_rec_s1_q;
+  logic                                         fill_rx_s1_q;
   logic         [     PAD_W-1:0]                fill_pad_s1;
   logic         [    WORD_W-1:0]                ram_wdata;
 
@@ -220,6 +223,7 @@ module crn_rob
         if (fill_grant[f]) begin
           fill_index_s1_q <= filler_rob_index[f];
           fill_rec_s1_q   <= filler_rob_rec[f];
+          fill_rx_s1_q    <= RX_FILLERS[f];
         end
       end
     end
@@ -228,8 +232,14 @@ module crn_rob
   assign rob_fill_done = fill_valid_s1_q;
   assign rob_fill_index = fill_index_s1_q;
 
-  // Encode slices
-  assign fill_pad_s1 = PAD_W'(fill_rec_s1_q);
+  // Encode slices. A full record keeps its receive flag in the first pad bit.
+  if (FULL_RECORD) begin : g_pad_rx
+    assign fill_pad_s1 = PAD_W'({fill_rx_s1_q, fill_rec_s1_q});
+  end else begin : g_pad_plain
+    logic unused_rx;
+    assign unused_rx   = fill_rx_s1_q;
+    assign fill_pad_s1 = PAD_W'(fill_rec_s1_q);
+  end
   for (genvar s = 0; s < SLICES; s++) begin : g_encode
     logic [CHECK_W-1:0] slice_check;
     crn_secded_enc #(
@@ -334,6 +344,7 @@ module crn_rob
     logic     [PAD_W-1:0] kept_pad;
     /* verilator lint_on UNUSEDSIGNAL */
     cpl_rec_t             kept_rec;
+    logic                 undecoded;
 
     assign raw_rec = cpl_rec_t'(read_pad[REC_W-1:0]);
 
@@ -349,6 +360,25 @@ module crn_rob
           kept_rec.status = ST_ECC_ERROR;
         end
         kept_rec.ring = RING_W'(read_index_s1_q[INDEX_W-1-:RING_BITS]);
+      end
+
+      // Clear the decode fields of a receive job that was not decoded. Its record
+      // still carries the generation up to here, because the snapshot is
+      // released by it.
+      undecoded = kept_pad[REC_W] && kept_rec.status inside {[ST_LENGTH_ERROR : ST_CORE_FAULT]} &&
+          kept_rec.status != ST_DMA_WRITE_ERROR;
+      if (undecoded) begin
+        kept_rec.iterations  = '0;
+        kept_rec.generation  = '0;
+        kept_rec.converged   = 1'b0;
+        kept_rec.crc_present = 1'b0;
+        kept_rec.crc_match   = 1'b0;
+        kept_rec.core        = '0;
+        kept_rec.retried     = 1'b0;
+        kept_rec.unsat       = '0;
+        kept_rec.corrected   = '0;
+        kept_rec.erasures    = '0;
+        kept_rec.bytes_out   = '0;
       end
     end
 

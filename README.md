@@ -153,11 +153,6 @@ as KNOWN by `make test`.
 - The unload kill (a parity fault found by the unload, or an abort during an
   unload) is wired to the unload unit, but no test injects an unload fault,
   and the recovery unit tests tie `unld_disp_killed` low.
-- Records of jobs that end in the dispatcher after taking a code snapshot
-  (ABORTED, NO_CORE, REPEAT_FAULT, CODE_ECC_ERROR, DMA_READ_ERROR) report the
-  generation and the core, while the specification asks for 0 in a job that
-  was not decoded. The reorder buffer releases the code snapshot by the
-  record's generation, so the field cannot be cleared alone.
 - Top-level test `random_traffic` fails on two of its cover checks (read data
   and B responses out of order across IDs). Every job completes and matches
   the model, but the test makes line jobs only, so its reads use one ID.
@@ -174,11 +169,8 @@ as KNOWN by `make test`.
   because the memory model answers the writes before the next reads start.
   The other four reset points are reached and every run after them matches
   the model.
-- Of the fault recovery tests, `dr2_oldest_fault`, `dr3_no_core`,
-  `core_remove`, `abort_redecode` and `fault_log_multi` pass. `repeat_fault`
-  and `watchdog_expiry` fail on the generation field of REPEAT_FAULT
-  completions. `uc3_flips` has not been run against the merged recovery, so
-  the use case 3 figure is not measured.
+- `uc3_flips` has not been run against the merged fault recovery, so the use
+  case 3 figure is not measured. The other fault recovery tests pass.
 - Top-level test `abort_unload` stops on a decoder core assertion
   (`core_unload_stable`) after an RX_MEM ring is aborted during a save and
   restarted.
