@@ -181,9 +181,8 @@ list in the README repeats them.
      - Top-level test ``tx_read_errors`` returns SLVERR and DECERR before
        and after the first egress beat and ``tx_abort`` aborts at random
        beats. Every cut frame ends with TLAST and ``tx_tuser`` set before its
-       completion. ``tx_read_errors`` still fails on the generation field of
-       the completion, and ``tx_abort`` misses its cover point of an abort
-       before the first beat (README known issues).
+       completion. ``tx_abort`` misses its cover point of an abort before the
+       first beat (README known issues).
    * - LR-5
      - One re-decode holds a ring's head for about 17 quarter-frame times, the
        16 reorder entries fill, and two good line frames are dropped.

@@ -66,7 +66,8 @@ def tx_job(vec, name, ring, group=0, tdest=None, allow_abort=False, payload=None
     max_iter = int(vec.rng.integers(0, 256))
     desc = vec.descriptor(code_id, max_iter, bool(vec.rng.integers(0, 2)), False, False, tag, 0,
                           addr_in=in_addr) | tdest << 16
-    use_gen = status == ST_OK
+    # A TX completion reports the generation of the code it took, also on a read error
+    use_gen = status in (ST_OK, ST_DMA_READ_ERROR)
     expect = vec.cpl(status, 0, code_id, False, False, False, tag, ring, 0, 0, 0, 0)
     mask = FULL_256 & ~MASK_CORE & ~MASK_PHASE
     job = vec.emit_job(ring, KIND_TX, group, desc, expect, mask, use_gen, code_id, False,

@@ -177,8 +177,6 @@ as KNOWN by `make test`.
 - Fault injection reaches only the RAM macros, one bit of one macro per clock
   edge. The RAM wrappers' flop arrays have no flip facility, and two faults
   from different sources meet in one cycle only by chance.
-- Top-level test `tx_read_errors` fails: a TX job that ends DMA_READ_ERROR
-  reports the code generation, where the specification gives 0.
 - Top-level test `tx_abort` fails its cover point of an aborted TX job that
   sent no beat, because no queued TX descriptor is consumed at the abort. The
   test needs an abort timed inside a job's payload read.
