@@ -120,6 +120,7 @@ has completed layout yet.
 | one decode of the use case 1 code, ten iterations, start to unload done | at most 6,389 cycles | 5,025 cycles, no stall of any cause | `make test`, decoder-core suite (`uc1_fixed10_0`) |
 | encoder core, use case 1 code (Z = 256), information columns without backpressure | one block column (256 bits) per cycle | 104 columns in 104 cycles, 256 bits per cycle | `make test`, encoder core suite |
 | use case 1 TX frame, PRODUCER write to last egress beat, `tx_tready` always high | none given | 1,106 cycles (worst of three frames) | `make test`, top-level test `tx_uc1_cycles` |
+| use case 3: 400 single-bit flips forced into the SRAM models during a back-to-back stream | no frame marked good with wrong data, every code flip corrected, every message or accumulator flip re-decoded once | fails: 400 flips forced, 108 read, 114 logged, 29 jobs re-decoded, 29 repeat faults, 0 frames marked good with wrong data, 8 flips not explained and one CORE_FAULT completion without a logged fault (see Known issues) | `make test`, top-level test `uc3_flips` |
 | DMA bursts in flight | 32 reads, 16 writes | 32 reads, 16 writes | `make test`, DMA suite |
 | combined line frame at Z = 256: extra `rx_tready` low cycles at the start, beyond the first read's latency L, and later in the frame | at most L + 16, then none | L + 12, then none (3 frames, L from 17 to 61 cycles) | `dv/rx/run_arq.sh`, test `arq_rate` |
 | unload of 128 columns at Z = 256 | about 135 cycles | 136 cycles | `make test`, unload suite |
