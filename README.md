@@ -128,7 +128,7 @@ has completed layout yet.
 | statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 31,938 cells, worst slack +292.8 ps as synthesized | `DESIGN=crn_stats make synth` |
 | encoder core (`crn_enc_core`) at 256 lanes, slow corner, ideal clock | no negative slack | 301,788 cells, 36,780 µm², worst slack +439.3 ps as synthesized (73,200 cells and +501.7 ps at 64 lanes) | `DESIGN=crn_enc_core LANES=256 make synth` |
 | top-level testbench build, CPU time | shorter than before | 4 min 0 s of CPU (9 min 57 s before the test program was compiled at `-O0`); that one file takes 42 s at `-O0` against 529 s at `-O1` | `dv/top/run.sh build` |
-| `make ci` wall time on 8 cores | about 10 minutes | 15 min 17 s (57 min of CPU) on a clean clone, with other builds running beside it; see Known issues | `bash .ci/run` |
+| `make ci` wall time on 8 cores | about 10 minutes | 19 min 25 s for `bash .ci/run` (19 min 20 s in `make ci`, 140 min of CPU) on a clean clone of an otherwise idle machine; see Known issues | `bash .ci/run` |
 | protocol models | no error, counterexamples where expected | 7 of 7 configurations as expected | `make model` |
 | proofs | pass | 5 of 5 pass (the dispatch proof is bounded at depth 16) | `make formal` |
 
@@ -199,10 +199,12 @@ as KNOWN by `make test`.
   later, and M39 survives as an equivalent mutant by reading, not proved with
   eqy. Both are the two waivers (`doc/mutants.rst`).
 - The ten-minute aim of `make ci` is missed. A run of `bash .ci/run` on a
-  clean clone with an empty HOME took 15 min 17 s of wall time and 57 min of
-  CPU on the 8-core machine, while other builds ran beside it. The test step
-  alone took 525 s, the top-level suite being the longest chain (testbench
-  build, then the tests one per core).
+  clean clone with an empty HOME, on an otherwise idle 8-core machine, took
+  19 min 25 s of wall time and 140 min of CPU (684 passed, 0 failed). Lint,
+  test, elab and the mutants' targeted tests run side by side, so the wall
+  time is set by the CPU they need together: the top-level suite (testbench
+  builds, then 50 tests one per core) and the 40 mutant rows, each with its
+  own build.
 - Coverage (`make coverage`) is not set up, so the 90% line and branch target
   is not measured.
 - The dispatch progress proof is bounded at depth 16. The unbounded proof did
