@@ -499,6 +499,56 @@ These tests need a reduced build and are run on it:
      - every STATS counter reads 0 after traffic, the corrected-bit field of
        every completion is 0, CAPABILITY[18] reads 0
 
+Throughput tests
+----------------
+
+These tests measure the transmit path and memory-fed decoding from the ports,
+in cycles, with every read burst answered exactly 200 cycles after its
+address handshake, ``axi_arready`` high and no gap between read beats. They
+live in ``dv/top/crn_tb_tests_perf.svh`` with their vectors in
+``dv/top/gen_perf_vectors.py``, and each prints a line with ``figure:`` that
+gives its measurement. Every frame and output is also checked by the common
+and TX checks above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and checks
+   * - ``tx_b2b``
+     - six use case 1 TX jobs posted at once on a 16-entry ring, ``tx_tready``
+       always high. Prints each frame's beats and idle cycles and the idle
+       cycles before the next frame, then the sum over every gap. Fails when
+       the egress is idle for any cycle from the first beat of the first
+       frame to the last beat of the last, because the target is 64 bits in
+       every cycle.
+   * - ``tx_b2b_alternate``
+     - the same with eight jobs alternating between the ``uc1`` code (512
+       beats) and ``z64_crc`` (22 beats, CRC, shortened and punctured), both
+       committed before the first job, so that every frame changes the
+       active code. Each gap is printed with the code it leads to.
+   * - ``tx_abort_overlap``
+     - six use case 1 TX jobs with 50% ``tx_tready``. Once the frame of job 1
+       is on the egress, the test waits for the payload read of job 2, waits
+       a random 0 to 300 cycles more while frame 1 still has at least eight
+       beats to go, and aborts the ring. Frame 1 must end with ``TLAST``, cut
+       with ``tx_tuser`` and a zero discard beat or whole with OK, never
+       whole with ABORTED. Every consumed job completes exactly once, jobs
+       after job 1 complete ABORTED with no beat and the generation of their
+       code, no job past CONSUMER completes, and nothing leaves the egress
+       until the restart. The restarted ring then runs a ``uc1`` and a
+       ``z64_crc`` job to the model. The test fails when job 2's payload is
+       not read while frame 1 is on the egress, and then aborts at half of
+       frame 1 to check the rest.
+   * - ``uc1_mem_throughput``
+     - use case 1 from memory: 16 RX_MEM frames of the ``uc1`` code on an
+       RX_MEM ring, ten fixed iterations, four cores, every descriptor posted
+       ahead. Prints information throughput in Gb/s at 600 MHz over the
+       completions of frames 4 to 16, as ``uc1_throughput`` does, and fails
+       below 10 Gb/s.
+
+Run one with ``dv/top/run.sh TEST``, for example ``dv/top/run.sh tx_b2b``.
+
 Cover points
 ------------
 

@@ -17,6 +17,8 @@ function automatic logic [63:0] default_cycle_limit(input string name);
         "abort_redecode", "fault_log_multi": return 64'd400000;
     "all_buffers_faulted": return 64'd600000;
     "redecode_line_rate": return 64'd2000000;
+    "tx_b2b", "tx_b2b_alternate", "tx_abort_overlap", "uc1_mem_throughput":
+      return perf_cycle_limit(name);
     default: return tx_cycle_limit(name);
   endcase
 endfunction
@@ -471,6 +473,7 @@ task automatic run_test(input string name);
       found = 1'b0;
       run_test_rx(name, found);
       if (!found) run_test_tx(name, found);
+      if (!found) run_test_perf(name, found);
       if (!found) fail($sformatf("unknown test %s", name));
     end
   endcase

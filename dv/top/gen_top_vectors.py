@@ -464,12 +464,14 @@ BUILDERS = {
 
 
 def main():
+    from gen_perf_vectors import PERF_BUILDERS
     from gen_review_vectors import REVIEW_BUILDERS
     from gen_rx_vectors import RX_BUILDERS
     from gen_tx_vectors import TX_BUILDERS
     BUILDERS.update(REVIEW_BUILDERS)
     BUILDERS.update(RX_BUILDERS)
     BUILDERS.update(TX_BUILDERS)
+    BUILDERS.update(PERF_BUILDERS)
     if len(sys.argv) != 4 or sys.argv[1] not in BUILDERS:
         print(__doc__)
         print("tests: " + " ".join(BUILDERS))

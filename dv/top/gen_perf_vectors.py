@@ -1,0 +1,77 @@
+#!/usr/bin/env python3
+# Throughput vectors of the transmit path and of memory frames
+
+"""Vector builders of the back-to-back TX, TX abort overlap and memory-fed
+use case 1 tests.
+
+gen_top_vectors.py adds PERF_BUILDERS to its own table. Run alone from the
+repository root for a quick look at one file:
+    python3 dv/top/gen_perf_vectors.py TEST SEED OUTFILE
+"""
+
+import os
+import sys
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+
+import gen_top_vectors as top  # noqa: E402
+from gen_tx_vectors import checker_line, tx_job  # noqa: E402
+
+TX_RING = 4
+MEM_RING = 1
+B2B_FRAMES = 6
+ALTERNATE_CODES = ("uc1", "z64_crc")
+ALTERNATE_FRAMES = 8
+OVERLAP_FIRST = 6
+OVERLAP_SECOND = 2
+MEM_FRAMES = 16
+
+
+def build_tx_b2b(vec):
+    checker_line(vec)
+    for _ in range(B2B_FRAMES):
+        tx_job(vec, "uc1", TX_RING, tdest=3)
+
+
+def build_tx_b2b_alternate(vec):
+    # Both codes resident before the first job, so each change is a code switch only
+    checker_line(vec)
+    for name in ALTERNATE_CODES:
+        vec.code(name)
+    for index in range(ALTERNATE_FRAMES):
+        tx_job(vec, ALTERNATE_CODES[index % 2], TX_RING, tdest=index % 8)
+
+
+def build_tx_abort_overlap(vec):
+    # Group 0 is aborted in the middle, group 1 runs after the restart
+    checker_line(vec)
+    for _ in range(OVERLAP_FIRST):
+        tx_job(vec, "uc1", TX_RING, tdest=2, allow_abort=True)
+    for index in range(OVERLAP_SECOND):
+        tx_job(vec, "uc1" if index == 0 else "z64_crc", TX_RING, tdest=2, group=1)
+
+
+def build_uc1_mem_throughput(vec):
+    for _ in range(MEM_FRAMES):
+        vec.mem_job("uc1", MEM_RING, flip=0.002, max_iter=10, et=False)
+
+
+PERF_BUILDERS = {
+    "tx_b2b": build_tx_b2b,
+    "tx_b2b_alternate": build_tx_b2b_alternate,
+    "tx_abort_overlap": build_tx_abort_overlap,
+    "uc1_mem_throughput": build_uc1_mem_throughput,
+}
+
+
+def main():
+    if len(sys.argv) != 4 or sys.argv[1] not in PERF_BUILDERS:
+        print(__doc__)
+        print("tests: " + " ".join(PERF_BUILDERS))
+        return 2
+    top.BUILDERS.update(PERF_BUILDERS)
+    return top.main()
+
+
+if __name__ == "__main__":
+    sys.exit(main())
