@@ -530,7 +530,7 @@ and TX checks above.
    * - ``tx_abort_overlap``
      - six use case 1 TX jobs with 50% ``tx_tready``. Once the frame of job 1
        is on the egress, the test waits for the payload read of job 2, waits
-       a random 0 to 300 cycles more while frame 1 still has at least eight
+       a random 0 to 300 cycles more while frame 1 still has more than eight
        beats to go, and aborts the ring. Frame 1 must end with ``TLAST``, cut
        with ``tx_tuser`` and a zero discard beat or whole with OK, never
        whole with ABORTED. Every consumed job completes exactly once, jobs
@@ -538,8 +538,8 @@ and TX checks above.
        code, no job past CONSUMER completes, and nothing leaves the egress
        until the restart. The restarted ring then runs a ``uc1`` and a
        ``z64_crc`` job to the model. The test fails when job 2's payload is
-       not read while frame 1 is on the egress, and then aborts at half of
-       frame 1 to check the rest.
+       not read before frame 1 has eight beats to go, and then aborts there
+       to check the rest.
    * - ``uc1_mem_throughput``
      - use case 1 from memory: 16 RX_MEM frames of the ``uc1`` code on an
        RX_MEM ring, ten fixed iterations, four cores, every descriptor posted

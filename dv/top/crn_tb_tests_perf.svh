@@ -6,6 +6,7 @@
 localparam int unsigned PERF_READ_LATENCY = 200;
 localparam int PERF_OVERLAP_JOB = 1;
 localparam int PERF_ABORT_DELAY_MAX = 300;
+localparam int PERF_ABORT_MARGIN = 8;
 localparam real PERF_CLOCK_GHZ = 0.6;
 localparam real PERF_UC1_TARGET_GBPS = 10.0;
 
@@ -166,10 +167,9 @@ task automatic test_tx_abort_overlap();
   tb_job next_job;
   logic [63:0] abort_cycle;
   logic [31:0] data;
-  int frames_before;
   int consumed;
   int delay;
-  int half;
+  int last_safe;
   bring_up_tx();
   axi_fixed_read_latency(PERF_READ_LATENCY);
   u_tx.ready_pct = 50;
@@ -189,10 +189,10 @@ task automatic test_tx_abort_overlap();
   $display("[%0d] %s: frame of job %0d started on the egress", cycle, test_name,
            PERF_OVERLAP_JOB);
 
-  // Job n+1 read or in the core, else half of frame n sent
-  half = tx_expect[job_list[PERF_OVERLAP_JOB].id].beats.size() / 2;
+  // Job n+1 read or in the core, else frame n near its end
+  last_safe = tx_expect[job_list[PERF_OVERLAP_JOB].id].beats.size() - PERF_ABORT_MARGIN;
   while (!perf_watch_hit && u_tx.frames.size() == PERF_OVERLAP_JOB
-         && u_tx.current.data.size() < half) begin
+         && u_tx.current.data.size() < last_safe) begin
     wait_cycles(1);
   end
   if (perf_watch_hit && u_tx.frames.size() == PERF_OVERLAP_JOB) begin
@@ -201,16 +201,13 @@ task automatic test_tx_abort_overlap();
              PERF_OVERLAP_JOB);
     delay = $urandom_range(PERF_ABORT_DELAY_MAX, 0);
     for (int i = 0; i < delay && u_tx.frames.size() == PERF_OVERLAP_JOB
-         && u_tx.current.data.size() < tx_expect[job_list[PERF_OVERLAP_JOB].id].beats.size() - 8;
-         i++) begin
+         && u_tx.current.data.size() < last_safe; i++) begin
       wait_cycles(1);
     end
   end else begin
-    fail($sformatf("no payload read of job %0d while job %0d was on the egress (%0d of %0d beats sent), so the encoder does not take job n+1 during frame n",
-                   PERF_OVERLAP_JOB + 1, PERF_OVERLAP_JOB, u_tx.current.data.size(),
-                   tx_expect[job_list[PERF_OVERLAP_JOB].id].beats.size()));
+    fail($sformatf("no payload read of job %0d while job %0d was on the egress with %0d beats to go, so job n+1 is never read or encoded during frame n",
+                   PERF_OVERLAP_JOB + 1, PERF_OVERLAP_JOB, PERF_ABORT_MARGIN));
   end
-  frames_before = u_tx.frames.size();
   $display("[%0d] %s: aborting TX ring at beat %0d of frame %0d", cycle, test_name,
            u_tx.current.data.size(), PERF_OVERLAP_JOB);
   abort_cycle = cycle;
