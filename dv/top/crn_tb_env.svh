@@ -61,6 +61,7 @@ class tb_frame;
 endclass
 
 localparam int LOG_EVERY = 8;
+localparam int DROPS_READ_LIMIT = 50000;
 localparam int POLL_CYCLES = 8;
 localparam logic [47:0] DESC_AREA = 48'h0010_0000_0000;
 localparam logic [47:0] CQ_AREA = 48'h0020_0000_0000;
@@ -122,14 +123,16 @@ task automatic end_test();
   $finish;
 endtask
 
-function automatic void report_pending();
+// Jobs still pending and the DROPS of every ring, for a test its watchdog stopped
+task automatic report_pending();
   for (int r = 0; r < NUM_RINGS; r++) begin
     if (ring_pending[r].size() > 0) begin
       $display("[%0d] ring %0d: %0d completed, %0d still pending, oldest job %0d", cycle, r,
                ring_completed[r], ring_pending[r].size(), ring_pending[r][0].id);
     end
   end
-endfunction
+  check_all_drops();
+endtask
 
 // Cover points of a test, failing when one was not reached
 function automatic void require_status(input status_e status);
@@ -710,16 +713,29 @@ task automatic check_ring_counts(input int ring);
 endtask
 
 // DROPS of every ring against the frames the model drops
+//
+// The register reads give up after DROPS_READ_LIMIT cycles, so that a test
+// stopped by its watchdog with the register block hung still ends.
 task automatic check_all_drops();
   logic [31:0] data;
-  for (int r = 0; r < NUM_RINGS; r++) begin
-    u_apb.read(ring_reg(r, RING_DROPS), data);
-    if (data != ring_drops_expected[r]) begin
-      fail($sformatf("ring %0d: DROPS %0d, the model drops %0d frames", r, data,
-                     ring_drops_expected[r]));
+  string text = "";
+  bit done = 1'b0;
+  fork
+    begin
+      for (int r = 0; r < NUM_RINGS; r++) begin
+        u_apb.read(ring_reg(r, RING_DROPS), data);
+        text = {text, $sformatf(" %0d/%0d", data, ring_drops_expected[r])};
+        if (data != ring_drops_expected[r]) begin
+          fail($sformatf("ring %0d: DROPS %0d, the model drops %0d frames", r, data,
+                         ring_drops_expected[r]));
+        end
+      end
+      done = 1'b1;
     end
-  end
-  $display("[%0d] %s: DROPS of every ring checked", cycle, test_name);
+    wait_cycles(DROPS_READ_LIMIT);
+  join_any
+  if (!done) fail($sformatf("DROPS not read within %0d cycles", DROPS_READ_LIMIT));
+  $display("[%0d] %s: DROPS of rings 0 to 7 (read/model):%s", cycle, test_name, text);
 endtask
 
 // Jobs and frames of one group
