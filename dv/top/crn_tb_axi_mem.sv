@@ -62,6 +62,7 @@ module crn_tb_axi_mem
     int                    beats;
     int                    beat;
     logic [63:0]           due;
+    logic [63:0]           start;
     logic [1:0]            resp;
     int unsigned           order;
   } burst_t;
@@ -94,6 +95,10 @@ module crn_tb_axi_mem
   int unsigned rd_lat_max = 60;
   int unsigned wr_lat_min = 2;
   int unsigned wr_lat_max = 40;
+
+  // A due B response waits while no read burst is outstanding, for at most
+  // b_hold_max cycles, so that reads and writes are outstanding together
+  int unsigned b_hold_max = 0;
   err_range_t  err_ranges[$];
   err_range_t  delay_ranges[$];
   int unsigned delay_cycles[$];
@@ -107,6 +112,8 @@ module crn_tb_axi_mem
   int unsigned reordered_reads = 0;
   int unsigned reordered_writes = 0;
   int unsigned order_count = 0;
+  int unsigned b_held = 0;
+  int unsigned longest_read = 0;
 
   // Channel state
   burst_t      rd_q[IDS][$];
@@ -235,29 +242,55 @@ module crn_tb_axi_mem
     end
   endfunction
 
+  // Read bursts outstanding that touch an address range
+  function automatic bit read_outstanding_at(input logic [AXI_ADDR_W-1:0] lo,
+                                             input logic [AXI_ADDR_W-1:0] hi);
+    if (r_active && r_cur.addr <= hi && r_cur.addr + AXI_ADDR_W'(r_cur.beats * BEAT_BYTES) > lo)
+      return 1'b1;
+    for (int id = 0; id < IDS; id++) begin
+      foreach (rd_q[id][i]) begin
+        if (rd_q[id][i].addr <= hi && rd_q[id][i].addr + AXI_ADDR_W'(rd_q[id][i].beats * BEAT_BYTES) > lo)
+          return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // A due B response, unless the hold keeps it back
+  function automatic bit b_due(input burst_t burst);
+    if (burst.due > cycle) return 1'b0;
+    if (b_hold_max == 0 || reads_outstanding() > 0) return 1'b1;
+    return burst.due + 64'(b_hold_max) <= cycle;
+  endfunction
+
   // Pick a ready burst at random among IDs, in order within an ID
   function automatic int ready_id(input bit read);
     int candidates[$];
-    int chosen;
+    bit held = 1'b0;
     for (int id = 0; id < IDS; id++) begin
       if (read && rd_q[id].size() > 0 && rd_q[id][0].due <= cycle) candidates.push_back(id);
-      if (!read && b_q[id].size() > 0 && b_q[id][0].due <= cycle) candidates.push_back(id);
+      if (!read && b_q[id].size() > 0) begin
+        if (b_due(b_q[id][0])) candidates.push_back(id);
+        else if (b_q[id][0].due <= cycle) held = 1'b1;
+      end
     end
+    if (held) b_held++;
     if (candidates.size() == 0) return -1;
-    chosen = candidates[$urandom_range(candidates.size() - 1)];
+    return candidates[$urandom_range(candidates.size() - 1)];
+  endfunction
 
-    // Count a burst served ahead of an older one
-    foreach (candidates[i]) begin
-      if (read && rd_q[candidates[i]][0].order < rd_q[chosen][0].order) begin
+  // Count a burst served while an older one of another ID still waits
+  function automatic void count_reorder(input bit read, input int chosen);
+    for (int id = 0; id < IDS; id++) begin
+      if (read && rd_q[id].size() > 0 && rd_q[id][0].order < rd_q[chosen][0].order) begin
         reordered_reads++;
-        break;
+        return;
       end
-      if (!read && b_q[candidates[i]][0].order < b_q[chosen][0].order) begin
+      if (!read && b_q[id].size() > 0 && b_q[id][0].order < b_q[chosen][0].order) begin
         reordered_writes++;
-        break;
+        return;
       end
     end
-    return chosen;
   endfunction
 
   // Drain buffered write beats into accepted bursts
@@ -337,6 +370,7 @@ module crn_tb_axi_mem
             + 64'(read_delay(axi_araddr, burst.beats));
         burst.resp = burst_resp(axi_araddr, burst.beats, 1'b0);
         burst.order = order_count++;
+        burst.start = cycle;
         if (burst.resp != AXI_RESP_OKAY) error_responses++;
         rd_q[axi_arid].push_back(burst);
         read_bursts++;
@@ -351,6 +385,7 @@ module crn_tb_axi_mem
         burst.beats = int'(axi_awlen) + 1;
         burst.beat = 0;
         burst.due = '0;
+        burst.start = cycle;
         burst.resp = burst_resp(axi_awaddr, burst.beats, 1'b1);
         burst.order = order_count++;
         if (burst.resp != AXI_RESP_OKAY) error_responses++;
@@ -369,12 +404,16 @@ module crn_tb_axi_mem
       // Read data, one burst at a time
       if (axi_rvalid && axi_rready) begin
         r_cur.beat++;
-        if (r_cur.beat == r_cur.beats) r_active = 1'b0;
+        if (r_cur.beat == r_cur.beats) begin
+          r_active = 1'b0;
+          if (cycle - r_cur.start > 64'(longest_read)) longest_read = int'(cycle - r_cur.start);
+        end
       end
       if (!(axi_rvalid && !axi_rready)) begin
         if (!r_active) begin
           automatic int id = ready_id(1'b1);
           if (id >= 0) begin
+            count_reorder(1'b1, id);
             r_cur = rd_q[id].pop_front();
             r_active = 1'b1;
           end
@@ -404,6 +443,7 @@ module crn_tb_axi_mem
       if (!(axi_bvalid && !axi_bready)) begin
         automatic int id = ready_id(1'b0);
         if (id >= 0 && !chance(b_gap_pct)) begin
+          count_reorder(1'b0, id);
           axi_bvalid <= 1'b1;
           axi_bid <= AXI_ID_W'(id);
           axi_bresp <= b_q[id][0].resp;

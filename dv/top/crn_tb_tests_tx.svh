@@ -436,15 +436,47 @@ endtask
 task automatic test_tx_abort();
   tb_job job_list[$];
   tb_frame frame_list[$];
+  tb_job again[$];
+  tb_job first;
+  logic [47:0] payload;
   int cut_beat;
+  int silent_before;
+  int waited = 0;
   bring_up_tx();
   u_tx.ready_pct = 10;
   select_group(0, job_list, frame_list);
   setup_rings_for(job_list, 4, 4);
   start_service();
-  post_jobs(job_list);
 
-  // Abort at a random beat of the second frame
+  // Abort while the first job's payload read is outstanding. The long read
+  // latency keeps it outstanding, so the job has sent no beat.
+  u_mem.rd_lat_min = 1500;
+  u_mem.rd_lat_max = 1500;
+  u_mem.ar_ready_pct = 100;
+  first = job_list[0];
+  payload = first.desc[175:128];
+  post_jobs(job_list);
+  while (!u_mem.read_outstanding_at(payload, payload + 48'd31) && waited < 20000) begin
+    wait_cycles(1);
+    waited++;
+  end
+  wait_cycles(100);
+  $display("[%0d] %s: aborting TX ring with the payload read of job %0d outstanding, %0d beats sent",
+           cycle, test_name, first.id, u_tx.frames.size() + (u_tx.in_frame() ? 1 : 0));
+  if (waited >= 20000) fail($sformatf("TX job %0d: no payload read in 20000 cycles", first.id));
+  silent_before = tx_silent_ends;
+  abort_and_restart(TX_RING, 0);
+  if (!first.done || first.status_seen != int'(ST_ABORTED) || tx_silent_ends == silent_before) begin
+    fail($sformatf("TX job %0d aborted during its payload read: done %0d, status %s, expected ABORTED with no beat sent",
+                   first.id, first.done, status_name(8'(first.status_seen))));
+  end
+  u_mem.rd_lat_min = 4;
+  u_mem.rd_lat_max = 60;
+  u_mem.ar_ready_pct = 70;
+
+  // Abort at a random beat of a frame of the jobs posted again
+  foreach (job_list[i]) if (!job_list[i].done) again.push_back(job_list[i]);
+  post_jobs(again);
   cut_beat = $urandom_range(20, 1);
   while (u_tx.frames.size() < 1 && cycle < 64'd400000) wait_cycles(1);
   while (!(u_tx.in_frame() && u_tx.current.data.size() >= cut_beat) && cycle < 64'd400000) begin
@@ -457,6 +489,12 @@ task automatic test_tx_abort();
   require_status(ST_ABORTED);
   require_count("frame cut by abort", tx_cut_frames);
   require_count("aborted job with no beat sent", tx_silent_ends);
+
+  // A job whose last beat was offered completes OK, also when the abort follows it
+  if (tx_complete_aborted > 0) begin
+    fail($sformatf("%0d TX jobs sent their whole frame and completed ABORTED, expected OK",
+                   tx_complete_aborted));
+  end
 
   // The restarted ring runs the second group to completion
   run_more(1);
