@@ -3,7 +3,7 @@
 BUILD ?= build
 SEED ?= 1
 
-.PHONY: ci lint test elab formal model mutants mutants-ci montecarlo vectors synth pnr clean
+.PHONY: ci lint test elab formal model mutants mutants-ci montecarlo vectors soak synth pnr clean
 
 ci:
 	@scripts/ci.sh $(BUILD) $(SEED)
@@ -28,6 +28,9 @@ model:
 
 montecarlo:
 	@python3 dv/model/montecarlo.py --out $(BUILD)/montecarlo.txt
+
+soak:
+	@scripts/soak.sh $(SOAK_SEEDS)
 
 mutants:
 	@scripts/mutants.sh $(BUILD)/mutants $(UNITS)
