@@ -17,6 +17,8 @@ function automatic logic [63:0] default_cycle_limit(input string name);
         "abort_redecode", "fault_log_multi": return 64'd400000;
     "all_buffers_faulted": return 64'd600000;
     "redecode_line_rate": return 64'd2000000;
+    "desc_wait": return 64'd300000;
+    "unload_fault", "save_fault": return 64'd200000;
     default: return tx_cycle_limit(name);
   endcase
 endfunction
@@ -455,10 +457,12 @@ task automatic run_test(input string name);
       run_group(0);
     end
     "random_traffic": begin
-      bring_up();
+      bring_up_tx();
       axi_harsh();
       u_rx.pause_pct = 4;
+      u_tx.ready_pct = 70;
       run_group(0, 3, 3);
+      finish_tx_checks();
     end
     "drops": test_drops();
     "dr1_full_cq": test_dr1_full_cq();
@@ -471,6 +475,7 @@ task automatic run_test(input string name);
       found = 1'b0;
       run_test_rx(name, found);
       if (!found) run_test_tx(name, found);
+      if (!found) run_test_unload(name, found);
       if (!found) fail($sformatf("unknown test %s", name));
     end
   endcase
@@ -490,6 +495,7 @@ task automatic check_cover(input string name);
         require_count("completion queue wrap", phase_zero_count);
         require_count("read data out of order across IDs", u_mem.reordered_reads);
         require_count("B response out of order across IDs", u_mem.reordered_writes);
+        require_count("TX frame checked", tx_frames_checked);
       end
     end
     "decode_fail": begin

@@ -309,20 +309,6 @@ def build_small_codes(vec):
                          whole=index % 2 == 1, max_iter=12)
 
 
-def build_random_traffic(vec):
-    names = ["z16_mb3", "z20_shift19", "z24_adjacent", "z32_short_crc", "z64_crc", "mb32_e640"]
-    for name in names:
-        vec.code(name)
-    for _ in range(64):
-        ring = int(vec.rng.integers(0, 4))
-        name = names[int(vec.rng.integers(0, len(names)))]
-        vec.line_job(name, ring, flip=float(vec.rng.choice([0.0, 0.005, 0.02, 0.05])),
-                     erase=float(vec.rng.choice([0.0, 0.02, 0.1])),
-                     et=bool(vec.rng.integers(0, 2)), whole=bool(vec.rng.integers(0, 2)),
-                     save=bool(vec.rng.integers(0, 4) == 0),
-                     max_iter=int(vec.rng.integers(1, 25)))
-
-
 def build_decode_fail(vec):
     for index in range(6):
         vec.line_job("z64_crc", 0, flip=0.12, et=True, save=index % 2 == 0, max_iter=8,
@@ -446,7 +432,6 @@ BUILDERS = {
     "reset_regs": None,
     "single_line": build_single_line,
     "small_codes": build_small_codes,
-    "random_traffic": build_random_traffic,
     "decode_fail": build_decode_fail,
     "all_erasure": build_all_erasure,
     "length_errors": build_length_errors,
@@ -467,9 +452,11 @@ def main():
     from gen_review_vectors import REVIEW_BUILDERS
     from gen_rx_vectors import RX_BUILDERS
     from gen_tx_vectors import TX_BUILDERS
+    from gen_unload_vectors import UNLOAD_BUILDERS
     BUILDERS.update(REVIEW_BUILDERS)
     BUILDERS.update(RX_BUILDERS)
     BUILDERS.update(TX_BUILDERS)
+    BUILDERS.update(UNLOAD_BUILDERS)
     if len(sys.argv) != 4 or sys.argv[1] not in BUILDERS:
         print(__doc__)
         print("tests: " + " ".join(BUILDERS))

@@ -21,7 +21,9 @@ KNOWN=$ROOT/dv/top/known_failures.txt
 TEST_LINES=$(sed -e 's/#.*//' -e 's/[[:space:]]\+/ /g' -e 's/^ //' -e 's/ $//' "$ROOT/dv/top/tests.txt" | grep -v '^$')
 TESTS=$(cut -d' ' -f1 <<<"$TEST_LINES" | tr '\n' ' ')
 
-TB_FILES="-f dv/chk/chk.f dv/top/crn_tb_binds.sv dv/top/crn_tb_apb.sv dv/top/crn_tb_axi_mem.sv dv/top/crn_tb_rx_src.sv
+# The probe package comes first, because tests and probes both use it
+TB_FILES="dv/top/crn_tb_probe_pkg.sv dv/top/crn_tb_start_probe.sv dv/top/crn_tb_core_probe.sv
+dv/top/crn_tb_probe_binds.sv -f dv/chk/chk.f dv/top/crn_tb_binds.sv dv/top/crn_tb_apb.sv dv/top/crn_tb_axi_mem.sv dv/top/crn_tb_rx_src.sv
 dv/top/crn_tb_tx_sink.sv dv/top/crn_tb_top.sv"
 
 # Build of one test, default when the line names none

@@ -1,0 +1,391 @@
+// Descriptor wait and unload fault tests
+
+// Lint sees partly read register words as unused
+/* verilator lint_off UNUSEDSIGNAL */
+
+localparam int DESC_WAIT_STEPS = 3;
+localparam int DESC_WAIT_LATENCY[DESC_WAIT_STEPS] = '{20, 100, 200};
+localparam int PROBE_WAIT_LIMIT = 100000;
+
+int          unload_test_go = 0;
+bit          unload_test_done = 1'b0;
+
+// Line frame waits, from the first beat presented to the first beat taken
+bit          line_mid_frame = 1'b0;
+bit          line_waiting = 1'b0;
+logic [63:0] line_presented = '0;
+int unsigned line_waits[$];
+
+always @(posedge clk or negedge rst_n) begin
+  if (!rst_n) begin
+    line_mid_frame = 1'b0;
+    line_waiting = 1'b0;
+  end else begin
+    if (rx_tvalid && !line_mid_frame && !line_waiting) begin
+      line_waiting = 1'b1;
+      line_presented = cycle;
+    end
+    if (rx_tvalid && rx_tready) begin
+      if (!line_mid_frame) begin
+        line_waits.push_back(int'(cycle - line_presented));
+        line_waiting = 1'b0;
+      end
+      line_mid_frame = !rx_tlast;
+    end
+  end
+end
+
+// Line frame descriptor wait against 2L + 80 at three read latencies
+//
+// Each frame is presented right after its descriptor is posted, so it waits
+// for the descriptor read. Frames go one at a time, so no frame waits for a
+// core buffer.
+task automatic test_desc_wait();
+  tb_job job_list[$];
+  tb_frame frame_list[$];
+  bring_up();
+  axi_fast();
+  u_mem.rd_lat_min = DESC_WAIT_LATENCY[0];
+  u_mem.rd_lat_max = DESC_WAIT_LATENCY[0];
+  u_rx.frame_gap_pct = 0;
+  select_group(0, job_list, frame_list);
+  setup_rings_for(job_list, 4, 4);
+  start_service();
+  for (int step = 0; step < DESC_WAIT_STEPS; step++) begin
+    int latency = DESC_WAIT_LATENCY[step];
+    int longest = 0;
+    int bound;
+    select_group(step, job_list, frame_list);
+    u_mem.rd_lat_min = latency;
+    u_mem.rd_lat_max = latency;
+    u_mem.longest_read = 0;
+    line_waits.delete();
+
+    // Single frames at offsets from their PRODUCER write
+    for (int i = 0; i < job_list.size() - 2; i++) begin
+      tb_job single[$];
+      tb_frame frame[$];
+      int offsets[4] = '{0, 1, latency / 2, latency};
+      single.push_back(job_list[i]);
+      frame.push_back(frame_list[i]);
+      post_jobs(single);
+      wait_cycles(offsets[i % 4]);
+      send_frames(frame);
+      wait_jobs(single);
+    end
+
+    // Two descriptors in one PRODUCER write, their frames back to back
+    begin
+      tb_job pair[$];
+      tb_frame frames_of_pair[$];
+      for (int i = job_list.size() - 2; i < job_list.size(); i++) begin
+        pair.push_back(job_list[i]);
+        frames_of_pair.push_back(frame_list[i]);
+      end
+      post_jobs(pair);
+      send_frames(frames_of_pair);
+      wait_jobs(pair);
+    end
+    while (!u_rx.idle()) wait_cycles(8);
+
+    foreach (line_waits[i]) if (line_waits[i] > longest) longest = line_waits[i];
+    bound = 2 * int'(u_mem.longest_read) + 80;
+    $display("[%0d] %s: figure: read latency %0d set, L %0d measured, longest descriptor wait %0d cycles over %0d frames, bound 2L + 80 = %0d",
+             cycle, test_name, latency, u_mem.longest_read, longest, line_waits.size(), bound);
+    if (line_waits.size() != job_list.size()) begin
+      fail($sformatf("%0d frame waits measured at latency %0d, expected %0d", line_waits.size(),
+                     latency, job_list.size()));
+    end
+    if (longest > bound) begin
+      fail($sformatf("a line frame waited %0d cycles for its descriptor at L = %0d, bound %0d",
+                     longest, u_mem.longest_read, bound));
+    end
+  end
+  stop_service();
+  check_ring_counts(0);
+  require_status(ST_OK);
+endtask
+
+// Index of the first generate or array bracket of a path that names neither
+// the core nor the tile, -1 when there is none
+function automatic int buffer_index_of(input string path);
+  for (int i = 1; i < path.len(); i++) begin
+    if (path[i] == "[") begin
+      int start = i - 1;
+      int value = 0;
+      string word;
+      while (start > 0 && path[start - 1] != ".") start--;
+      word = path.substr(start, i - 1);
+      if (crn_macro_pkg::contains(word, "core") || crn_macro_pkg::contains(word, "g_col")) continue;
+      for (int j = i + 1; j < path.len() && path[j] != "]"; j++) begin
+        value = value * 10 + int'(path[j]) - int'("0");
+      end
+      return value;
+    end
+  end
+  return -1;
+endfunction
+
+// Channel store tiles of one buffer of a core that take flips, and the
+// address of a column in them. A store without a buffer index in its paths
+// keeps the three buffers one after another in its address space.
+function automatic void chan_tiles(input int core, input int buffer, input int column,
+                                   output int tiles[$], output int address);
+  address = column;
+  tiles.delete();
+  foreach (ram_macros[RAM_CHAN][i]) begin
+    int macro = ram_macros[RAM_CHAN][i];
+    int index = buffer_index_of(crn_macro_pkg::macros[macro].path);
+    if (macro_core[macro] != core) continue;
+    if (index < 0) begin
+      tiles.push_back(macro);
+      address = buffer * (crn_macro_pkg::macros[macro].depth / (CHAN_BUFS + 1)) + column;
+    end else if (index == buffer) begin
+      tiles.push_back(macro);
+    end
+  end
+endfunction
+
+// Start record of a job, waiting for it
+task automatic wait_start(input tb_job job, output int core, output int buffer);
+  int waited = 0;
+  core = -1;
+  buffer = -1;
+  while (core < 0 && waited < PROBE_WAIT_LIMIT) begin
+    foreach (crn_tb_probe_pkg::starts[i]) begin
+      if (crn_tb_probe_pkg::starts[i].ring == job.ring
+          && crn_tb_probe_pkg::starts[i].index == job.desc_index) begin
+        core = crn_tb_probe_pkg::starts[i].core;
+        buffer = crn_tb_probe_pkg::starts[i].buffer;
+      end
+    end
+    @(posedge clk);
+    waited++;
+  end
+  if (core < 0) fail($sformatf("job %0d never started on a core", job.id));
+endtask
+
+// Fault log records of a job by kind
+function automatic int records_of(input tb_job job, input fault_kind_e kind);
+  int count = 0;
+  foreach (log_records[i]) begin
+    if (log_records[i].kind == kind && log_records[i].ring == job.ring
+        && log_records[i].index == job.desc_index) count++;
+  end
+  return count;
+endfunction
+
+// Flip a bit of the last column word of a job's channel buffer at a stream event
+//
+// save 0 flips once the decode has ended, before the unload reads the column.
+// save 1 flips once the unload's first pass has taken every column, before
+// the save pass reads it again.
+task automatic flip_for_unload(input tb_job job, input bit save, output flip_record_t record);
+  int core;
+  int buffer;
+  int column = codes[job.code_id].nb - 1;
+  int tiles[$];
+  int address;
+  int macro;
+  int decodes_before;
+  int passes_before;
+  bit reached = 1'b0;
+  wait_start(job, core, buffer);
+  if (core < 0) return;
+  decodes_before = crn_tb_probe_pkg::done_count[core];
+  passes_before = crn_tb_probe_pkg::unload_starts[core];
+  foreach (ram_macros[RAM_CHAN][i]) begin
+    int chan = ram_macros[RAM_CHAN][i];
+    if (macro_core[chan] == core) begin
+      $display("[%0d] %s: core %0d channel tile %s, %0d x %0d", cycle, test_name, core,
+               crn_macro_pkg::macros[chan].path, crn_macro_pkg::macros[chan].depth,
+               crn_macro_pkg::macros[chan].width);
+    end
+  end
+  chan_tiles(core, buffer, column, tiles, address);
+  if (tiles.size() == 0) begin
+    fail($sformatf("no channel store tile of core %0d buffer %0d", core, buffer));
+    return;
+  end
+  macro = tiles[$urandom_range(tiles.size() - 1)];
+
+  // Wait for the stream event, one cycle at a time
+  for (int waited = 0; waited < PROBE_WAIT_LIMIT && !reached; waited++) begin
+    @(posedge clk);
+    if (!save) reached = crn_tb_probe_pkg::done_count[core] > decodes_before;
+    else reached = crn_tb_probe_pkg::unload_starts[core] == passes_before + 1
+        && crn_tb_probe_pkg::columns_taken[core] >= column + 1;
+  end
+  if (!reached) begin
+    fail($sformatf("job %0d: core %0d never reached the %s", job.id, core,
+                   save ? "end of the unload's first pass" : "end of the decode"));
+    return;
+  end
+  $display("[%0d] %s: job %0d on core %0d buffer %0d, unload passes %0d, columns taken %0d, flipping column %0d at address %0d of %s",
+           cycle, test_name, job.id, core, buffer, crn_tb_probe_pkg::unload_starts[core],
+           crn_tb_probe_pkg::columns_taken[core], column, address,
+           crn_macro_pkg::macros[macro].path);
+  if (crn_tb_probe_pkg::unload_starts[core] - passes_before != (save ? 1 : 0)) begin
+    fail($sformatf("job %0d: %0d unload passes started before the flip, expected %0d", job.id,
+                   crn_tb_probe_pkg::unload_starts[core] - passes_before, save ? 1 : 0));
+  end
+  force_flip(macro, address, flip_bit_of(macro), 20000, record);
+  $display("[%0d] %s: flipped word %s, unload passes %0d", cycle, test_name,
+           record.fate == FATE_READ ? "read" : record.fate == FATE_OVERWRITTEN ? "overwritten"
+                                                                             : "never read",
+           crn_tb_probe_pkg::unload_starts[core] - passes_before);
+  if (record.fate != FATE_READ) begin
+    fail($sformatf("job %0d: flipped channel word not read (fate %0d)", job.id, record.fate));
+  end
+endtask
+
+// One faulted job and a clean one after it, checked against the model and the log
+task automatic test_unload_fault(input bit save);
+  tb_job job_list[$];
+  tb_frame frame_list[$];
+  tb_job job;
+  flip_record_t record;
+  logic [255:0] expected;
+  logic [255:0] mask;
+  logic [31:0] data;
+  bring_up();
+  axi_fast();
+  classify_macros();
+  crn_tb_probe_pkg::clear();
+  select_group(0, job_list, frame_list);
+  job = job_list[job_list.size() - 1];
+  job.defer_check = 1'b1;
+  setup_ring(1, int'(RING_RX_MEM), 4, 4);
+  start_service();
+  post_jobs(job_list);
+  flip_for_unload(job, save, record);
+  wait_jobs(job_list);
+  drain_fault_log();
+  foreach (log_records[i]) $display("[%0d] %s: log %s", cycle, test_name, log_text(log_records[i]));
+
+  // Completion as the model gives it; a read after the decode changes no decision
+  expected = job.expect_entry;
+  mask = job.expect_mask;
+  expected[79:64] = 16'(job.desc_index);
+  expected[82:80] = 3'(job.ring);
+  expected[27:20] = job.generation;
+  mask[31] = 1'b0;
+  if (!save) begin
+    $display("[%0d] %s: corrected bits %0d (model %0d), erasures %0d (model %0d)", cycle,
+             test_name, job.entry_seen[159:128], expected[159:128], job.entry_seen[191:160],
+             expected[191:160]);
+    mask[191:128] = '0;
+  end
+  if (((job.entry_seen ^ expected) & mask) != 0) begin
+    fail($sformatf("job %0d: completion %s differs from the model's %s", job.id,
+                   status_name(job.entry_seen[7:0]), status_name(expected[7:0])));
+    $display("    seen     %064h", job.entry_seen);
+    $display("    expected %064h", expected);
+    $display("    mask     %064h", mask);
+  end
+  check_image("output", job, job.out_addr, job.out_data, job.done_cycle);
+
+  // The log names the job once, as a channel parity event, and no core fault
+  if (records_of(job, FK_CHAN_PARITY) != 1) begin
+    fail($sformatf("ring %0d job %0d index %0d: %0d channel parity records name the job, expected 1",
+                   job.ring, job.id, job.desc_index, records_of(job, FK_CHAN_PARITY)));
+    foreach (log_records[i]) begin
+      if (log_records[i].kind == FK_CHAN_PARITY) begin
+        $display("    channel parity record: ring %0d index %0d core %0d address %0d",
+                 log_records[i].ring, log_records[i].index, log_records[i].core,
+                 log_records[i].address);
+      end
+    end
+  end
+  if (records_of(job, FK_PARITY) + records_of(job, FK_WATCHDOG) != 0) begin
+    fail($sformatf("job %0d: core fault logged for a channel store error", job.id));
+  end
+  reg_read(REG_CORE_FAULTS, data);
+  if (data != 0) fail($sformatf("CORE_FAULTS 0x%08h after a channel parity error", data));
+  if (save) check_saved_copy(job);
+
+  // The ring keeps running
+  select_group(1, job_list, frame_list);
+  post_jobs(job_list);
+  wait_jobs(job_list);
+  stop_service();
+  check_ring_counts(1);
+endtask
+
+// Saved copy: the model's copy with the lanes of the flipped slice erased
+function automatic void check_saved_copy(input tb_job job);
+  tb_code code = codes[job.code_id];
+  int column = code.nb - 1;
+  int changed = 0;
+  int first = -1;
+  int last = -1;
+  int erased = 0;
+  for (int c = 0; c < code.nb; c++) begin
+    logic [255:0] hard = u_mem.peek(job.save_addr + 48'(c * 64));
+    logic [255:0] erase = u_mem.peek(job.save_addr + 48'(c * 64 + 32));
+    logic [255:0] model_hard = job.save_data[2 * c];
+    logic [255:0] model_erase = job.save_data[2 * c + 1];
+    for (int lane = 0; lane < code.z; lane++) begin
+      if (hard[lane] !== model_hard[lane] || erase[lane] !== model_erase[lane]) begin
+        if (c != column) begin
+          fail($sformatf("job %0d saved copy: column %0d lane %0d differs from the model", job.id,
+                         c, lane));
+          return;
+        end
+        changed++;
+        if (first < 0) first = lane;
+        last = lane;
+      end
+    end
+  end
+  if (changed == 0) begin
+    fail($sformatf("job %0d saved copy equals the model, the flipped slice is not erased", job.id));
+    return;
+  end
+
+  // Every lane of one aligned group of 32 erased
+  if (first / 32 != last / 32) begin
+    fail($sformatf("job %0d saved copy: lanes %0d to %0d differ, more than one 64-bit slice",
+                   job.id, first, last));
+    return;
+  end
+  begin
+    logic [255:0] erase = u_mem.peek(job.save_addr + 48'(column * 64 + 32));
+    for (int lane = first / 32 * 32; lane < first / 32 * 32 + 32 && lane < code.z; lane++) begin
+      if (erase[lane]) erased++;
+    end
+    $display("[%0d] %s: saved column %0d: %0d lanes differ from the model in lanes %0d to %0d, %0d of that slice's lanes erased",
+             cycle, test_name, column, changed, first / 32 * 32, first / 32 * 32 + 31, erased);
+    if (erased != 32) fail($sformatf("job %0d saved copy: %0d of 32 lanes of the flipped slice erased",
+                                     job.id, erased));
+  end
+endfunction
+
+task automatic run_test_unload(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "desc_wait": unload_test_go = 1;
+    "unload_fault": unload_test_go = 2;
+    "save_fault": unload_test_go = 3;
+    default: found = 1'b0;
+  endcase
+  if (found) wait (unload_test_done);
+endtask
+
+initial begin
+  wait (unload_test_go == 1);
+  test_desc_wait();
+  unload_test_done = 1'b1;
+end
+
+initial begin
+  wait (unload_test_go == 2);
+  test_unload_fault(1'b0);
+  unload_test_done = 1'b1;
+end
+
+initial begin
+  wait (unload_test_go == 3);
+  test_unload_fault(1'b1);
+  unload_test_done = 1'b1;
+end

@@ -1,0 +1,90 @@
+#!/usr/bin/env python3
+# Unload fault, descriptor wait and mixed traffic vector builders
+
+"""gen_top_vectors.py adds UNLOAD_BUILDERS to its own table."""
+
+from gen_tx_vectors import checker_line, combine_job, merge_pattern, tx_job
+from crn_model import txn
+from crn_model.encoder import to_beats
+
+DESC_WAIT_LATENCIES = (20, 100, 200)
+DESC_WAIT_FRAMES = 6
+
+
+def build_desc_wait(vec):
+    """Short line frames, one group per memory read latency of the sweep."""
+    for group in range(len(DESC_WAIT_LATENCIES)):
+        for _ in range(DESC_WAIT_FRAMES):
+            vec.line_job("z16_mb3", 0, flip=0.01, max_iter=6, group=group)
+
+
+def build_unload_fault(vec):
+    """A clean frame, a use case 1 memory frame that decodes, then a clean frame after them.
+
+    The first frame gives the use case 1 job a nonzero descriptor index.
+    """
+    vec.mem_job("z16_mb3", 1, flip=0.01, group=0)
+    vec.mem_job("uc1", 1, flip=0.002, max_iter=10, et=False, group=0)
+    vec.mem_job("z16_mb3", 1, flip=0.01, group=1)
+
+
+def build_save_fault(vec):
+    """A clean frame, a failing use case 1 memory frame with save, then a clean frame."""
+    vec.mem_job("z16_mb3", 1, flip=0.01, group=0)
+    vec.code("uc1")
+    for _ in range(20):
+        mark = len(vec.lines), vec.jobs, vec.next_addr
+        vec.mem_job("uc1", 1, flip=0.06, max_iter=2, et=False, save=True, group=0)
+        expect = next(line for line in vec.lines[::-1] if line.startswith("x "))
+        if int(expect.split()[1][-2:], 16) != 0:
+            break
+        del vec.lines[mark[0]:]
+        vec.jobs, vec.next_addr = mark[1], mark[2]
+    else:
+        raise RuntimeError("save_fault: no failing use case 1 frame in 20 draws")
+    vec.mem_job("z16_mb3", 1, flip=0.01, group=1)
+
+
+def build_random_traffic(vec):
+    """Line, memory, combined and TX jobs on seven rings in random order."""
+    checker_line(vec)
+    names = ["z16_mb3", "z20_shift19", "z24_adjacent", "z32_short_crc", "z64_crc", "mb32_e640"]
+    for name in names:
+        vec.code(name)
+    for _ in range(64):
+        choice = int(vec.rng.integers(0, 8))
+        name = names[int(vec.rng.integers(0, len(names)))]
+        if choice < 3:
+            ring = int(vec.rng.integers(0, 3))
+            vec.line_job(name, ring, flip=float(vec.rng.choice([0.0, 0.005, 0.02, 0.05])),
+                         erase=float(vec.rng.choice([0.0, 0.02, 0.1])),
+                         et=bool(vec.rng.integers(0, 2)), whole=bool(vec.rng.integers(0, 2)),
+                         save=bool(vec.rng.integers(0, 4) == 0),
+                         max_iter=int(vec.rng.integers(1, 25)))
+        elif choice < 5:
+            vec.mem_job(name, 4, flip=float(vec.rng.choice([0.0, 0.01, 0.03])),
+                        erase=float(vec.rng.choice([0.0, 0.05])),
+                        whole=bool(vec.rng.integers(0, 2)),
+                        save=bool(vec.rng.integers(0, 3) == 0),
+                        max_iter=int(vec.rng.integers(1, 25)))
+        elif choice < 6:
+            _, code = vec.code(name)
+            first_hard, first_erase, retry_hard, retry_erase = merge_pattern(vec, code, 0.05)
+            image = txn.column_words(*txn.derate(code, to_beats(first_hard),
+                                                 to_beats(first_erase)))
+            addr = vec.alloc(len(image))
+            vec.preload(addr, image)
+            combine_job(vec, name, 3, retry_hard, retry_erase, addr, image,
+                        save=bool(vec.rng.integers(0, 2)))
+            vec.admit(3, 0, True)
+        else:
+            ring = 5 + int(vec.rng.integers(0, 2))
+            tx_job(vec, name, ring, tdest=(ring - 5) * 4 + int(vec.rng.integers(0, 4)))
+
+
+UNLOAD_BUILDERS = {
+    "desc_wait": build_desc_wait,
+    "unload_fault": build_unload_fault,
+    "save_fault": build_save_fault,
+    "random_traffic": build_random_traffic,
+}
