@@ -153,10 +153,34 @@ task automatic test_reset_points();
     select_group(p, job_list, frame_list);
     setup_rings_for(job_list, 5, 5);
     start_service();
-    post_jobs(job_list);
-    wait_cycles(64);
-    send_frames(frame_list);
+    if (points[p] == "axi") begin
+      tb_job line_jobs[$];
+      tb_job memory_jobs[$];
+      int waited = 0;
+
+      // Post the memory jobs once a write is outstanding, and hold B
+      // responses until a read is, because this traffic otherwise reads
+      // everything before its first write
+      foreach (job_list[i]) begin
+        if (job_list[i].kind == int'(RING_RX_MEM)) memory_jobs.push_back(job_list[i]);
+        else line_jobs.push_back(job_list[i]);
+      end
+      u_mem.b_hold_max = 2000;
+      post_jobs(line_jobs);
+      wait_cycles(64);
+      send_frames(frame_list);
+      while (u_mem.writes_outstanding() == 0 && waited < RESET_POINT_LIMIT) begin
+        wait_cycles(1);
+        waited++;
+      end
+      post_jobs(memory_jobs);
+    end else begin
+      post_jobs(job_list);
+      wait_cycles(64);
+      send_frames(frame_list);
+    end
     wait_reset_point(points[p], job_list, reached);
+    u_mem.b_hold_max = 0;
     stop_service();
     if (!reached) fail($sformatf("reset point %s never reached", points[p]));
     completed = 0;
@@ -179,6 +203,7 @@ task automatic test_reset_points();
   $display("[%0d] %s: last life, every job must complete and match the model", cycle,
            test_name);
   run_group(points.size(), 5, 5);
+  $display("[%0d] %s: B responses held for %0d cycles in all", cycle, test_name, u_mem.b_held);
 endtask
 
 // True while some job of the list has the first line of an image written and not the last
