@@ -56,7 +56,12 @@ burst type other than INCR, wrong cache or protection bits, a misplaced
 ``WLAST``, partial strobes, and a valid that drops or a payload that changes
 before ready. For every line it records the cycle of the last write and of its
 B response, which the checkers use for ordering. Reads of lines never written
-return ``0xDEADBEEF`` words and are counted.
+return ``0xDEADBEEF`` words and are counted. A read burst or B response counts
+as out of order when an older burst of another ID is still waiting for its
+data or response. A test can hold B responses while no read burst is
+outstanding, for a bounded number of cycles (``b_hold_max``), and the model
+measures the longest time from a read's address handshake to its last data
+beat, which is L in the specification's bounds.
 
 Driver
 ------
@@ -97,7 +102,8 @@ Every test runs these checks on every job.
    ``rx_tready``, ``axi_awvalid``, ``axi_arvalid``, ``axi_wvalid``,
    ``axi_bready``, ``axi_rready``, ``tx_tvalid`` and ``irq`` stay low.
 #. A cycle watchdog ends a hung test as a failure and lists the jobs still in
-   flight.
+   flight. It still reads the DROPS register of every ring and prints it next
+   to the model's count, and a difference is a further failure.
 #. At the end of every test the DROPS register of every ring equals the
    number of frames that the model's admission rule drops
    (``crn_model.admission``). A frame is dropped only when its ring is not
@@ -192,9 +198,14 @@ Tests
        CRC codes)
      - DR-7, DR-12
    * - ``random_traffic``
-     - 64 random frames on four line rings and six codes, four cores, early
-       termination on and off, random iteration limits, harsh memory and
-       stream timing
+     - 64 random jobs on six codes and seven rings: line frames on three
+       RX_LINE rings, memory frames on an RX_MEM ring, combined frames with
+       their first copies on a fourth RX_LINE ring and TX jobs on two TX
+       rings. Four cores, early termination on and off, random iteration
+       limits, harsh memory and stream timing and 70% ``tx_tready``. Every
+       completion, output, saved copy and egress frame is checked against the
+       model, and the test fails unless read data and B responses come back
+       out of order across IDs and TX frames were checked.
      -
    * - ``decode_fail``
      - frames that exhaust their iterations on a CRC code, with save on
@@ -277,8 +288,11 @@ Tests
      - ``rst_n`` asserted at five points of mixed line and memory traffic:
        in the middle of a line frame, with read and write bursts outstanding,
        in the access phase of an APB write, during a decode and between the
-       first and last output line of an unload. Completions before each reset
-       are checked. In the first cycle after each reset an APB read of ID is
+       first and last output line of an unload. For the second point the
+       memory jobs are posted once a write burst is outstanding, and the
+       memory model holds each B response while no read burst is outstanding,
+       for at most 2,000 cycles, so that reads and writes are outstanding
+       together. Completions before each reset are checked. In the first cycle after each reset an APB read of ID is
        made and a line frame for a disabled ring is valid, which must be
        dropped and counted. The registers must be back at their reset values
        and no AXI request may appear before a ring is enabled. A last run
@@ -349,12 +363,38 @@ Tests
    * - ``all_buffers_faulted``
      - eight long decodes fill both channel buffers of the four cores, and
        every one of them is faulted once by flips into its core's
-       accumulators. Faults come in waves on every busy core, and a wave
-       waits until the jobs of the previous one have completed, because a
-       re-decode runs ahead of the frames already loaded on its core. Every
-       job must complete once with the model's output and the retried bit,
-       and four short jobs posted afterwards must complete OK.
+       accumulators. A probe on the dispatcher's start record names the job
+       and buffer of each decode start, and a job is flipped when its first
+       run starts, never on its re-decode. The faults must reach a job in all
+       eight buffers, every job must complete once with the model's output
+       and the retried bit, and four short jobs posted afterwards must
+       complete OK.
      - DR-2
+   * - ``desc_wait``
+     - line frames on one RX_LINE ring, each presented 0, 1, L/2 or L cycles
+       after its descriptor is posted, and two frames back to back after one
+       PRODUCER write, at read latencies of 20, 100 and 200 cycles with
+       ``axi_arready`` always high. For each latency the test prints L as
+       measured on the bus (address handshake to last data beat) and the
+       longest wait from a frame's first beat presented to its first beat
+       taken, and fails when the wait exceeds 2L + 80.
+     -
+   * - ``unload_fault``
+     - a use case 1 memory frame, and one bit of its last column word in the
+       channel store flipped after the decode has ended, so that only the
+       unload reads it. The completion must match the model except for the
+       corrected and erased counts, which are printed, the output must be the
+       model's, the fault log must hold one channel parity record for the job
+       and no core fault, and CORE_FAULTS must stay 0.
+     -
+   * - ``save_fault``
+     - a failing use case 1 memory frame with save, and one bit of its last
+       column word in the channel store flipped after the unload's first pass
+       has taken it, so that only the save pass reads it. The completion and
+       output must match the model, the fault log must hold one channel
+       parity record for the job, and the saved copy must equal the model's
+       except for the 32 lanes of the flipped slice, which must be erased.
+     -
    * - ``redecode_line_rate``
      - 20 back-to-back ``uc1`` line frames on one RX_LINE ring with the bus
        model at full speed, and one core fault by an accumulator flip after a
@@ -413,10 +453,14 @@ original payload.
        harsh memory timing, 60% ``tx_tready``
      -
    * - ``tx_abort``
-     - eight TX jobs with 10% ``tx_tready``, the ring aborted at a random beat
-       of the second frame. Every consumed job completes once, a cut frame
-       ends with ``TLAST`` and ``tx_tuser``, jobs not started send no beat,
-       and the restarted ring runs eight more jobs.
+     - eight TX jobs with 10% ``tx_tready``. The ring is aborted first while
+       the first job's payload read is outstanding (read latency 1,500
+       cycles), so that job must complete ABORTED with no beat sent. After the
+       restart the jobs not yet completed are posted again and the ring is
+       aborted at a random beat of a frame. Every consumed job completes once,
+       a cut frame ends with ``TLAST`` and ``tx_tuser``, jobs not started send
+       no beat, a job whose whole frame was sent must complete OK, and the
+       restarted ring runs eight more jobs.
      - DR-4
    * - ``tx_read_errors``
      - SLVERR and DECERR on the first payload burst (no beat sent) and on the
@@ -613,10 +657,9 @@ not yet compare those two fields for LENGTH_ERROR jobs.
 
 Tests that fail on this release are listed with their reasons in
 ``dv/top/known_failures.txt``. ``run.sh all`` runs them with a shorter cycle
-watchdog and reports them as KNOWN instead of failing the run. Among them are
-``small_codes`` and ``random_traffic``, so the syndrome check of frames marked
-good runs in no passing test of this release, and the CRC check runs only in
-the passing tests that use a code with CRC.
+watchdog and reports them as KNOWN instead of failing the run.
+``small_codes`` and ``random_traffic`` require the syndrome check of a frame
+marked good and the CRC check to have run.
 
 Decoder core testbench
 ----------------------
