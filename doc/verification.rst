@@ -658,6 +658,9 @@ not yet compare those two fields for LENGTH_ERROR jobs.
 Tests that fail on this release are listed with their reasons in
 ``dv/top/known_failures.txt``. ``run.sh all`` runs them with a shorter cycle
 watchdog and reports them as KNOWN instead of failing the run.
+
+``make soak`` runs ``uc3_flips`` and ``random_traffic`` on seeds 2 and 3, two
+at a time, outside CI (``scripts/soak.sh``, other seeds as ``SOAK_SEEDS``).
 ``small_codes`` and ``random_traffic`` require the syndrome check of a frame
 marked good and the CRC check to have run.
 
