@@ -19,6 +19,8 @@ function automatic logic [63:0] default_cycle_limit(input string name);
     "redecode_line_rate": return 64'd2000000;
     "tx_b2b", "tx_b2b_alternate", "tx_abort_overlap", "uc1_mem_throughput":
       return perf_cycle_limit(name);
+    "desc_wait": return 64'd300000;
+    "unload_fault", "save_fault": return 64'd200000;
     default: return tx_cycle_limit(name);
   endcase
 endfunction
@@ -457,10 +459,12 @@ task automatic run_test(input string name);
       run_group(0);
     end
     "random_traffic": begin
-      bring_up();
+      bring_up_tx();
       axi_harsh();
       u_rx.pause_pct = 4;
+      u_tx.ready_pct = 70;
       run_group(0, 3, 3);
+      finish_tx_checks();
     end
     "drops": test_drops();
     "dr1_full_cq": test_dr1_full_cq();
@@ -474,6 +478,7 @@ task automatic run_test(input string name);
       run_test_rx(name, found);
       if (!found) run_test_tx(name, found);
       if (!found) run_test_perf(name, found);
+      if (!found) run_test_unload(name, found);
       if (!found) fail($sformatf("unknown test %s", name));
     end
   endcase
@@ -493,6 +498,7 @@ task automatic check_cover(input string name);
         require_count("completion queue wrap", phase_zero_count);
         require_count("read data out of order across IDs", u_mem.reordered_reads);
         require_count("B response out of order across IDs", u_mem.reordered_writes);
+        require_count("TX frame checked", tx_frames_checked);
       end
     end
     "decode_fail": begin
