@@ -1005,7 +1005,7 @@ start of the frame for at most L + 16 cycles more than the same frame without
 combine, where L is the latency of the first read burst of the first copy
 (from its AR handshake to its first R beat). After that, combining holds
 ``rx_tready`` low for no further cycle, provided every read burst of the first
-copy returns its first beat within 60 cycles of its AR handshake. Each column
+copy returns its first beat within 200 cycles of its AR handshake. Each column
 needs two memory beats, so for Z of 128 or less a combined frame is taken at
 most at one column per two cycles. These figures are measured by the
 ``arq_rate`` test of ``dv/rx/run_arq.sh``.

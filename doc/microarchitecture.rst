@@ -351,6 +351,50 @@ return buffer has room for every beat, so ``RREADY`` stays high. Data returns
 to the client in order as ``dma_rd_data_t`` with ``last`` on the request's
 last beat and ``error`` on every beat of a burst that had SLVERR or DECERR.
 
+Each client has its own return buffer, a ``crn_ram_1r1w`` of one 288-bit
+word per beat (256 data bits and eight SECDED check bits per 64-bit slice).
+A beat leaves the buffer only after the last beat of its burst has arrived,
+so that every beat carries its burst's error. Buffer space is the client's
+credit. It is taken for the whole burst at issue and returned one beat at a
+time as beats are read out, so a client can have at most its buffer depth
+in beats in flight, in at most 16 bursts, and all clients together have at
+most 32 bursts in flight. A corrected or uncorrectable buffer word is logged
+with the buffer entry in address bits [7:0] and the client in bits [9:8].
+
+.. list-table:: Return buffers
+   :header-rows: 1
+
+   * - client
+     - depth (beats)
+     - bits
+     - ASAP7 macros
+   * - ``RD_DESC``
+     - 64
+     - 18,432
+     - 5 x ``fakeregfile_64x64``
+   * - ``RD_FRAME``
+     - 128
+     - 36,864
+     - 5 x ``fakeregfile_128x64``
+   * - ``RD_ARQ``
+     - 256
+     - 73,728
+     - 10 x ``fakeregfile_128x64``
+   * - ``RD_PAYLOAD``
+     - 64
+     - 18,432
+     - 5 x ``fakeregfile_64x64``
+
+The depths are sized for a read latency L of 200 cycles. A client that takes
+R beats a cycle needs about 16 + R x (L + 26) beats to keep its reads going,
+where 26 cycles cover the burst itself and the pipeline. The ARQ combiner
+takes half a beat per cycle at Z = 256 (see ARQ combiner below). A memory
+frame of the use case 1 code is 256 beats, and four cores at ten iterations
+need one every 1,250 cycles. With 64 beats the frame client moves about
+64 beats per round trip, which held 10 Gb/s up to L = 300 and gave 8.8 Gb/s at
+L = 400. With 128 beats a frame loads in about 470 cycles plus L, so the four
+loads of a decode period take well under half of it at L = 200.
+
 .. list-table:: Read client ports (arrays indexed by client)
    :header-rows: 1
 
@@ -643,10 +687,23 @@ issued, and its beats are added to the count when it is taken. A second
 request can wait behind it. If that one is flushed too it is overwritten by
 the next frame's request, because it was never offered.
 
-The return buffer of ``RD_ARQ`` in the read engine holds 64 beats, which is
-32 column words. With Z = 256 the line delivers one column every four cycles,
-so reads stay ahead of the line while each burst returns within about
-60 cycles (the ``arq_rate`` test of ``dv/rx/run_arq.sh`` measures it).
+The combiner reads ahead into the return buffer of ``RD_ARQ`` in the read
+engine, which holds 256 beats. With Z = 256 the line delivers 64 bits a cycle,
+which is one column every four cycles, and every column takes two 256-bit
+beats of first copy, so the combiner uses half a beat per cycle. The engine
+reserves space for a whole burst when it issues the burst, and the beats leave
+the buffer only after the burst's last beat has arrived. To hold line rate,
+the buffer must therefore cover half a beat for every cycle of a burst's round
+trip (the read latency L, 16 cycles for the burst and about 10 cycles of
+pipeline) plus one more burst of 16 beats. For L = 200 that is
+16 + (200 + 26) / 2 = 129 beats. With 128 beats the ``arq_rate`` test held
+line rate up to L = 210 and lost it from L = 220 on, which leaves no room for
+other clients' beats on the read data channel. The buffer has 256 beats
+instead, which is 128 column words and so the whole first copy of the largest
+frame (n_b = 128). A frame's first copy is then issued at its start, and
+later stalls can only come from the next frame's reads, which go out as the
+current frame's beats leave the buffer.
+
 ``crn_arq_combine_chk`` checks that held words and requests are stable until
 taken, that no beat arrives for a frame that expects none, that a column is
 merged only with its first copy and that the discard count cannot wrap.

@@ -568,14 +568,18 @@ cycle watchdog of 50,000 cycles.
      - every case with line gaps and load back-pressure, every column word
        against the model, the idle and error flags after each frame
    * - ``arq_rate``
-     - the use case 1 frame three times at full line rate with read latency
-       from 4 to 60 cycles: ``rx_tready`` low at the start for at most the
-       first burst's latency plus 16 cycles and never later in the frame
+     - the use case 1 frame at full line rate with the read latency fixed at
+       20, 100 and 200 cycles (``+latency=N`` runs all three frames at N):
+       ``rx_tready`` low at the start for at most the first burst's latency
+       plus 16 cycles and never later in the frame
    * - ``arq_abort``
-     - 12 combined frames flushed at random beats (also before the first
+     - 16 combined frames flushed at random beats (also before the first
        beat) with reads outstanding, half of them followed by a frame flushed
        at once so that its request waits behind the reads, then a clean frame
-       that must match the model, and every read drained at the end
+       that must match the model, and every read drained at the end. In every
+       fourth round the address channel is held for 300 cycles from the
+       start, because the return buffer otherwise takes a whole first copy at
+       once and no request would wait
    * - ``arq_error``
      - SLVERR and DECERR on a hard or an erasure beat of the first copy: every
        column still delivered and the error flag set, then a clean frame

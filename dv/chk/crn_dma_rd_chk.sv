@@ -5,7 +5,9 @@ module crn_dma_rd_chk
 #(
     parameter int CLIENTS = RD_CLIENTS,
     parameter int OUTSTANDING = AXI_RD_OUTSTANDING,
-    localparam int OUT_W = $clog2(OUTSTANDING + 1)
+    parameter int CREDIT_W = 9,
+    localparam int OUT_W = $clog2(OUTSTANDING + 1),
+    localparam int BURST_BEATS_W = $clog2(AXI_BURST_MAX + 1)
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -26,7 +28,11 @@ module crn_dma_rd_chk
     input logic                          dma_log_valid,
     input fault_event_t                  dma_log_event,
     input logic                          log_dma_ready,
-    input logic         [     OUT_W-1:0] rd_outstanding
+    input logic         [     OUT_W-1:0] rd_outstanding,
+    input logic         [   CLIENTS-1:0] arb_grant,
+    input logic         [   CLIENTS-1:0] buf_read,
+    input logic         [   CLIENTS-1:0][BURST_BEATS_W-1:0] split_burst_beats,
+    input logic         [   CLIENTS-1:0][     CREDIT_W-1:0] buf_credit
 );
 
   localparam int PAGE_BYTES = 4096;
@@ -99,6 +105,36 @@ module crn_dma_rd_chk
     data_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
       data_hold_q |-> dma_cl_rd_valid[c] && dma_cl_rd_data[c] == data_q);
+
+    // Count the beats granted and not yet read from the return buffer
+    logic [CREDIT_W:0] reserved_q;
+    logic [CREDIT_W:0] budget_q;
+    logic              budget_known_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reserved_q     <= '0;
+        budget_q       <= '0;
+        budget_known_q <= 1'b0;
+      end else begin
+        reserved_q <= reserved_q + (arb_grant[c] ? (CREDIT_W + 1)'(split_burst_beats[c]) : '0) -
+            (CREDIT_W + 1)'(buf_read[c]);
+        budget_q <= (CREDIT_W + 1)'(buf_credit[c]) + reserved_q;
+        budget_known_q <= 1'b1;
+      end
+    end
+
+    credit_covers_burst :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      arb_grant[c] |-> buf_credit[c] >= CREDIT_W'(split_burst_beats[c]));
+
+    // Credit and reserved beats always add up to the buffer depth
+    credit_conserved :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      budget_known_q |-> (CREDIT_W + 1)'(buf_credit[c]) + reserved_q == budget_q);
+
+    read_has_beat :
+    assert property (@(posedge clk) disable iff (!rst_n) buf_read[c] |-> reserved_q != '0);
   end
 
   log_stable :

@@ -79,6 +79,7 @@ module crn_axi_mem_model
   // Throttle knobs the testbench can change
   int ready_percent = READY_PERCENT;
   int valid_percent = VALID_PERCENT;
+  int latency_min = LATENCY_MIN;
   int latency_max = LATENCY_MAX;
 
   // Results
@@ -181,7 +182,7 @@ module crn_axi_mem_model
         entry.addr  = axi_araddr;
         entry.beats = int'(axi_arlen) + 1;
         entry.sent  = 0;
-        entry.due   = now + longint'($urandom_range(latency_max, LATENCY_MIN));
+        entry.due   = now + longint'($urandom_range(latency_max, latency_min));
         read_queue[axi_arid].push_back(entry);
         read_bursts++;
         reads_in_flight++;

@@ -8,7 +8,7 @@ mkdir -p "$build"
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
 echo "dma: building"
-if ! verilator --binary --timing --assert -Wall -j 0 --x-assign unique --x-initial unique --timescale 1ns/1ps \
+if ! verilator --binary --timing --assert -Wall -j "${CRN_JOBS:-0}" --x-assign unique --x-initial unique --timescale 1ns/1ps \
     --top-module tb_crn_dma --Mdir "$build/obj" \
     rtl/lint/waivers.vlt dv/dma/waivers.vlt \
     rtl/crn_pkg.sv rtl/common/crn_secded_enc.sv rtl/common/crn_secded_dec.sv \

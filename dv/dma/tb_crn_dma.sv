@@ -817,7 +817,8 @@ endmodule
 
 bind crn_dma_rd crn_dma_rd_chk #(
     .CLIENTS(CLIENTS),
-    .OUTSTANDING(OUTSTANDING)
+    .OUTSTANDING(OUTSTANDING),
+    .CREDIT_W(CREDIT_W)
 ) u_chk (.*);
 
 bind crn_dma_wr crn_dma_wr_chk #(

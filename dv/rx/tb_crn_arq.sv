@@ -8,8 +8,10 @@ module tb_crn_arq;
   localparam logic [CHAN_SEL_W-1:0] TEST_BUFFER = 2'd1;
   localparam logic [AXI_ADDR_W-1:0] COPY_BASE = 48'h0000_0010_0000;
   localparam logic [AXI_ADDR_W-1:0] COPY_STRIDE = 48'h0000_0001_0000;
-  localparam int RATE_LATENCY_MAX = 60;
+  localparam int RATE_LATENCIES[3] = '{20, 100, 200};
   localparam int START_SLACK = 16;
+  localparam int ABORT_ROUNDS = 16;
+  localparam int HOLD_CYCLES = 300;
 
   logic clk;
   logic rst_n;
@@ -237,7 +239,7 @@ module tb_crn_arq;
   int stall_before;
   int stall_after;
   bit measuring;
-  int rate_latency_max;
+  int rate_latencies[$];
   int queued_cycles;
 
   always @(posedge clk) begin
@@ -458,7 +460,7 @@ module tb_crn_arq;
     foreach (cases[i]) run_frame(i, COPY_BASE + AXI_ADDR_W'(i % 4) * COPY_STRIDE, 1'b1, 1'b0);
   endtask
 
-  // Use-case frame at line rate: stalls only at the start, within the first read's latency
+  // Use-case frame at line rate at each read latency: stalls only at the start, within the first read's latency
   task automatic test_rate();
     int index;
     int latency;
@@ -467,12 +469,13 @@ module tb_crn_arq;
       error("no Z=256, n_b=128 combined case in the vectors");
       return;
     end
-    line_gap_percent      = 0;
-    load_stall_percent    = 0;
-    u_mem.latency_max     = rate_latency_max;
-    u_mem.ready_percent   = 100;
-    u_mem.valid_percent   = 100;
-    for (int round = 0; round < 3; round++) begin
+    line_gap_percent    = 0;
+    load_stall_percent  = 0;
+    u_mem.ready_percent = 100;
+    u_mem.valid_percent = 100;
+    foreach (rate_latencies[round]) begin
+      u_mem.latency_min = rate_latencies[round];
+      u_mem.latency_max = rate_latencies[round];
       first_ar_cycle    = -1;
       first_r_cycle     = -1;
       first_merge_cycle = -1;
@@ -482,8 +485,9 @@ module tb_crn_arq;
       run_frame(index, COPY_BASE + AXI_ADDR_W'(round) * COPY_STRIDE, 1'b1, 1'b0);
       measuring = 1'b0;
       latency   = int'(first_r_cycle - first_ar_cycle);
-      $display("%s: round %0d first read latency %0d cycles, rx ready low %0d cycles at the start, %0d later",
-               test_name, round, latency, stall_before, stall_after);
+      $display("%s: round %0d read latency %0d, first read %0d cycles, rx ready low %0d cycles at the start (L + %0d), %0d later",
+               test_name, round, rate_latencies[round], latency, stall_before,
+               stall_before - latency, stall_after);
       checks++;
       if (first_ar_cycle < 0 || first_r_cycle < 0) error("no first-copy read seen");
       else if (stall_before > latency + START_SLACK)
@@ -506,13 +510,33 @@ module tb_crn_arq;
       error("abort cases missing from the vectors");
       return;
     end
-    for (int round = 0; round < 12; round++) begin
+    for (int round = 0; round < ABORT_ROUNDS; round++) begin
       arq_case_t c;
       int cut;
+      bit hold;
+      int ready_percent;
+      string note;
       c = cases[(round % 3 == 2) ? short_index : index];
       place_copy(c, COPY_BASE);
+
+      // Hold the address channel in some rounds, because the return buffer takes
+      // a whole first copy at once. The flushed frame's request then still
+      // splits when the next two frames start, and the last one must wait.
+      hold = round % 4 == 1;
+      note = "";
+      if (hold) begin
+        note = ", address channel held at the start";
+        ready_percent = u_mem.ready_percent;
+        u_mem.ready_percent = 0;
+        fork
+          begin
+            repeat (HOLD_CYCLES) drive_edge();
+            u_mem.ready_percent = ready_percent;
+          end
+        join_none
+      end
       start_frame(c, 1'b1, COPY_BASE);
-      cut = (round % 4 == 0) ? 0 : $urandom_range(c.beats - 1);
+      cut = (round % 4 <= 1) ? 0 : $urandom_range(c.beats - 1);
 
       // Send part of the frame while draining what comes out, then flush
       tb_arq_ready = 1'b1;
@@ -536,7 +560,8 @@ module tb_crn_arq;
 
       // The next frame must see only its own first copy
       run_frame(short_index, COPY_BASE + 2 * COPY_STRIDE, 1'b1, 1'b0);
-      $display("%s: round %0d flushed after %0d of %0d beats", test_name, round, cut, c.beats);
+      $display("%s: round %0d flushed after %0d of %0d beats%s", test_name, round, cut, c.beats,
+               note);
     end
     wait_reads_drained();
     checks++;
@@ -576,11 +601,17 @@ module tb_crn_arq;
   initial begin
     string path;
     int seed;
+    int one_latency;
     if (!$value$plusargs("test=%s", test_name)) test_name = "merge";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     if (!$value$plusargs("vectors=%s", path)) path = "arq.txt";
-    if (!$value$plusargs("latency=%d", rate_latency_max)) rate_latency_max = RATE_LATENCY_MAX;
+    // Sweep the read latencies, or run three rounds at one given latency
+    if ($value$plusargs("latency=%d", one_latency)) begin
+      rate_latencies = '{one_latency, one_latency, one_latency};
+    end else begin
+      foreach (RATE_LATENCIES[i]) rate_latencies.push_back(RATE_LATENCIES[i]);
+    end
     queued_cycles = 0;
     tb_start           = 1'b0;
     tb_combine         = 1'b0;
@@ -623,5 +654,6 @@ endmodule
 
 bind crn_dma_rd crn_dma_rd_chk #(
     .CLIENTS(CLIENTS),
-    .OUTSTANDING(OUTSTANDING)
+    .OUTSTANDING(OUTSTANDING),
+    .CREDIT_W(CREDIT_W)
 ) u_dma_rd_chk (.*);

@@ -15,7 +15,8 @@ bind crn_code_check crn_code_check_chk u_code_check_chk (.*);
 
 bind crn_dma_rd crn_dma_rd_chk #(
     .CLIENTS(CLIENTS),
-    .OUTSTANDING(OUTSTANDING)
+    .OUTSTANDING(OUTSTANDING),
+    .CREDIT_W(CREDIT_W)
 ) u_dma_rd_chk (.*);
 
 bind crn_dma_wr crn_dma_wr_chk #(

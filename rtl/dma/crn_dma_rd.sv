@@ -5,6 +5,8 @@ module crn_dma_rd
 #(
     parameter int CLIENTS = RD_CLIENTS,
     parameter int BUF_BEATS = 64,
+    parameter int FRAME_BUF_BEATS = 128,
+    parameter int ARQ_BUF_BEATS = 256,
     parameter int CLIENT_BURSTS = 16,
     parameter int OUTSTANDING = AXI_RD_OUTSTANDING
 ) (
@@ -47,9 +49,26 @@ module crn_dma_rd
     output logic         [2:0] dma_log_lost
 );
 
+  // Return buffer depth of each client
+  function automatic int client_buf_beats(input int client);
+    if (client == int'(RD_FRAME)) return FRAME_BUF_BEATS;
+    if (client == int'(RD_ARQ)) return ARQ_BUF_BEATS;
+    return BUF_BEATS;
+  endfunction
+
+  function automatic int deepest_buf_beats();
+    int deepest;
+    deepest = 1;
+    for (int client = 0; client < CLIENTS; client++) begin
+      if (client_buf_beats(client) > deepest) deepest = client_buf_beats(client);
+    end
+    return deepest;
+  endfunction
+
   localparam int CLIENT_W = (CLIENTS > 1) ? $clog2(CLIENTS) : 1;
-  localparam int BUF_W = $clog2(BUF_BEATS);
-  localparam int CREDIT_W = $clog2(BUF_BEATS + 1);
+  localparam int BUF_BEATS_MAX = deepest_buf_beats();
+  localparam int BUF_ADDR_W = $clog2(BUF_BEATS_MAX);
+  localparam int CREDIT_W = $clog2(BUF_BEATS_MAX + 1);
   localparam int BURST_PTR_W = $clog2(CLIENT_BURSTS);
   localparam int BURST_BEATS_W = $clog2(AXI_BURST_MAX + 1);
   localparam int BEAT_IDX_W = $clog2(AXI_BURST_MAX);
@@ -95,6 +114,8 @@ module crn_dma_rd
   assign r_last_beat = axi_rvalid && axi_rready && axi_rlast;
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_split
+    localparam int DEPTH = client_buf_beats(c);
+
     logic [      BEATS_W-1:0] split_left;
     logic [     OFFSET_W-1:0] page_offset;
     logic [       OFFSET_W:0] page_room;
@@ -140,7 +161,7 @@ module crn_dma_rd
 
     // Return buffer space, reserved at issue and freed as beats leave
     always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) buf_credit[c] <= CREDIT_W'(BUF_BEATS);
+      if (!rst_n) buf_credit[c] <= CREDIT_W'(DEPTH);
       else if (arb_grant[c] || buf_read[c])
         buf_credit[c] <= buf_credit[c] - (arb_grant[c] ? CREDIT_W'(burst_beats) : '0) +
             CREDIT_W'(buf_read[c]);
@@ -265,9 +286,12 @@ module crn_dma_rd
   // Per-client return buffer and delivery
   logic [CLIENTS-1:0]            ecc_event_corrected;
   logic [CLIENTS-1:0]            ecc_event_uncorr;
-  logic [CLIENTS-1:0][BUF_W-1:0] ecc_event_addr;
+  logic [CLIENTS-1:0][BUF_ADDR_W-1:0] ecc_event_addr;
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client
+    localparam int DEPTH = client_buf_beats(c);
+    localparam int BUF_W = $clog2(DEPTH);
+
     logic                     r_write;
     logic [        BUF_W-1:0] buf_wr_ptr;
     logic [        BUF_W-1:0] buf_rd_ptr;
@@ -346,7 +370,7 @@ module crn_dma_rd
     logic [ECC_WORD_W-1:0] buf_rdata;
 
     crn_ram_1r1w #(
-        .DEPTH(BUF_BEATS),
+        .DEPTH(DEPTH),
         .WIDTH(ECC_WORD_W)
     ) u_buf (
         .clk        (clk),
@@ -434,7 +458,7 @@ module crn_dma_rd
 
     assign ecc_event_corrected[c] = rd_valid_s2 && rd_corrected_s2;
     assign ecc_event_uncorr[c] = rd_valid_s2 && rd_uncorr_s2;
-    assign ecc_event_addr[c] = rd_addr_s2;
+    assign ecc_event_addr[c] = BUF_ADDR_W'(rd_addr_s2);
 
     // Output queue, never full because space was reserved
     dma_rd_data_t                 out_mem    [OUT_DEPTH];
