@@ -30,10 +30,12 @@ SKIP = re.compile(r"^\s*(//|import|localparam|parameter|input|output|logic|typed
 NEVER = re.compile(r"rst_n|\$")
 
 
-def candidate_lines(files):
+def candidate_lines(files, ranges=None):
     rows = []
     for path in files:
         for number, text in enumerate(path.read_text().splitlines(), start=1):
+            if ranges and not any(first <= number <= last for first, last in ranges):
+                continue
             if SKIP.match(text) or NEVER.search(text) or "<=" in text.split("//")[0] and "if" not in text and "?" not in text and "==" not in text and "+" not in text:
                 continue
             code = text.split("//")[0]
@@ -73,6 +75,7 @@ def main():
     parser.add_argument("--command", default="-", help="targeted test command for CI, - for none")
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--seed", default="caroni")
+    parser.add_argument("--lines", help="draw only from these line ranges, e.g. 10-40,90-120")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
@@ -82,7 +85,10 @@ def main():
     taken = {(row.split("\t")[3], row.split("\t")[4]) for row in existing[1:]}
     next_id = max([int(row.split("\t")[0][1:]) for row in existing[1:]] + [0]) + 1
 
-    rows = candidate_lines([pathlib.Path(f) for f in args.files])
+    ranges = None
+    if args.lines:
+        ranges = [tuple(int(n) for n in part.split("-")) for part in args.lines.split(",")]
+    rows = candidate_lines([pathlib.Path(f) for f in args.files], ranges)
     order = shuffled(rows, args.seed + args.unit)
     want = {"control": (args.count + 1) // 2, "data": args.count // 2}
     added = []
