@@ -390,10 +390,11 @@ R beats a cycle needs about 16 + R x (L + 26) beats to keep its reads going,
 where 26 cycles cover the burst itself and the pipeline. The ARQ combiner
 takes half a beat per cycle at Z = 256 (see ARQ combiner below). A memory
 frame of the use case 1 code is 256 beats, and four cores at ten iterations
-need one every 1,250 cycles. With 64 beats the frame client moves about
-64 beats per round trip, which held 10 Gb/s up to L = 300 and gave 8.8 Gb/s at
-L = 400. With 128 beats a frame loads in about 470 cycles plus L, so the four
-loads of a decode period take well under half of it at L = 200.
+need one about every 1,250 cycles, which is 0.2 beats a cycle. A 64-beat
+buffer moves 64 beats per round trip of about L + 26 cycles, so it keeps up
+only while L stays below about 300 cycles. With 128 beats the frame client
+moves about half a beat a cycle at L = 200, and the four frame loads of one
+decode period take less than half of it.
 
 .. list-table:: Read client ports (arrays indexed by client)
    :header-rows: 1

@@ -31,7 +31,8 @@ the reason is given here. The specification's target is 30 rows across the
 units. Rows M01 to M15 cover the decoder core and the code memory, M16 to M25
 the DMA engine, the unload unit and the control block, M26 to M30 the receive
 path, M31 replaces M20, M36 to M41 cover the dispatcher's fault
-recovery, and M42 to M44 cover the ARQ combiner (``dv/rx/run_arq.sh``).
+recovery, M42 to M44 cover the ARQ combiner (``dv/rx/run_arq.sh``), and M55
+to M59 the return buffer credit and control of the read engine.
 
 Running the mutants
 -------------------
@@ -357,8 +358,76 @@ its four tests.
      - killed
      - ``arq_merge``, case 0 not idle after the frame
 
+Rows M55 to M59 were drawn from the lines of ``rtl/dma/crn_dma_rd.sv`` that
+set each client's buffer depth, split requests and keep buffer credit, and
+that control the return buffer (lines 53 to 66, 116 to 170 and 291 to 384):
+
+.. code-block:: bash
+
+   python3 scripts/mutants.py --unit dma --test dv/dma/run.sh \
+       --command 'dv/dma/run.sh $BUILD $SEED +phases=2' --count 5 \
+       --lines 53-66,116-170,291-384 rtl/dma/crn_dma_rd.sv
+
+The draw numbered them M45 to M49, and they were renumbered into M55 to M59
+before the table was committed. They were run with
+``MUTANT_IDS="M16 M18 M42 M43 M44 M55 M56 M57 M58 M59" scripts/mutants.sh
+--ci build/mutants``, together with the older rows on the read engine and
+the combiner, whose lines moved or whose tests changed. The baselines of
+``dv/dma/run.sh +phases=2`` and of ``arq_merge`` and ``arq_error`` passed.
+M16, M18 and M42 to M44 are killed again (M18 now first by assertion
+``read_has_beat``). M57 first ran into the wall-clock limit, because the DMA
+testbench had no cycle watchdog and a client waited for ever on a request
+that was never taken. The testbench now ends a run after 500,000 cycles, and
+M57 is killed by that watchdog
+(``MUTANT_IDS=M57 scripts/mutants.sh --ci build/mutants``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - kind
+     - fault
+     - result
+     - first failing check
+   * - M55
+     - data
+     - return buffer read pointer counts down
+     - killed
+     - ``read_data``, 16,192 beats differ
+   * - M56
+     - control
+     - burst completion pointer counts down
+     - killed
+     - assertion ``read_has_beat``
+   * - M57
+     - control
+     - burst record queue full when empty
+     - killed
+     - the DMA testbench's cycle watchdog (the first request is never
+       taken)
+   * - M58
+     - data
+     - page room taken also when it equals the burst length
+     - survived
+     - see below
+   * - M59
+     - control
+     - returned beats written for every other client
+     - killed
+     - assertion ``read_has_beat``
+
 Survivors
 ---------
+
+M58 turns ``page_room < burst_beats`` into ``<=`` in the burst length
+choice. When the two are equal both arms give the same length, so the mutant
+is equivalent by reading. It has not been proved. An ``eqy`` run of
+``crn_dma_rd`` reduced to one client with an eight-beat buffer split the
+module into 11,016 partitions and proved about 100 a minute on a loaded
+machine, so it was stopped, and a Yosys ``equiv_simple``/``equiv_induct`` run
+of the full module proved 7,956 of its 20,803 equivalence cells before its
+900-second limit. No third waiver is allowed, so M58 fails
+``make mutants-ci`` until a proof of the row is added.
 
 M17 survived the first run because no test injected a staging-buffer error
 during a write. The DMA testbench now flips one bit and then two bits of a

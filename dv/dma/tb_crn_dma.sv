@@ -6,6 +6,7 @@ module tb_crn_dma;
   localparam int RD_JOBS = 600;
   localparam int WR_JOBS = 300;
   localparam int TIMEOUT = 400000;
+  localparam int WATCHDOG_CYCLES = 500_000;
   localparam int BURST_BEATS = AXI_BURST_MAX;
 
   // Address map of the test
@@ -22,6 +23,17 @@ module tb_crn_dma;
   logic rst_n = 1'b1;
 
   always #1 clk = ~clk;
+
+  // End the run when a client waits forever, for example on a request never taken
+  int watchdog_cycle = 0;
+
+  always @(posedge clk) begin
+    watchdog_cycle <= watchdog_cycle + 1;
+    if (watchdog_cycle == WATCHDOG_CYCLES) begin
+      $display("FAIL tb_crn_dma: cycle watchdog after %0d cycles", WATCHDOG_CYCLES);
+      $finish;
+    end
+  end
 
   // Assert reset before the first edge so that flops start in reset
   initial #0.5 rst_n = 1'b0;
