@@ -385,7 +385,8 @@ with the buffer entry in address bits [7:0] and the client in bits [9:8].
      - 18,432
      - 5 x ``fakeregfile_64x64``
 
-The depths are sized for a read latency L of 200 cycles. A client that takes
+When ``ENABLE_ARQ`` is 0, ``crn_top`` gives the tied-off ``RD_ARQ`` client
+a 64-beat buffer. The depths are sized for a read latency L of 200 cycles. A client that takes
 R beats a cycle needs about 16 + R x (L + 26) beats to keep its reads going,
 where 26 cycles cover the burst itself and the pipeline. The ARQ combiner
 takes half a beat per cycle at Z = 256 (see ARQ combiner below). A memory

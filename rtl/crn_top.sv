@@ -439,7 +439,10 @@ module crn_top
   assign cl_dma_rd_req[RD_PAYLOAD] = enc_rd_req;
   assign enc_rd_data = dma_cl_rd_data[RD_PAYLOAD];
 
-  crn_dma_rd u_dma_rd (
+  // Give the combiner's client a small buffer when the combiner is left out
+  crn_dma_rd #(
+      .ARQ_BUF_BEATS(BUILD_ARQ ? 256 : 64)
+  ) u_dma_rd (
       .clk                (clk),
       .rst_n              (sync_rst_n),
       .cl_dma_rd_req_valid(cl_dma_rd_req_valid),
