@@ -421,13 +421,20 @@ Survivors
 
 M58 turns ``page_room < burst_beats`` into ``<=`` in the burst length
 choice. When the two are equal both arms give the same length, so the mutant
-is equivalent by reading. It has not been proved. An ``eqy`` run of
-``crn_dma_rd`` reduced to one client with an eight-beat buffer split the
-module into 11,016 partitions and proved about 100 a minute on a loaded
-machine, so it was stopped, and a Yosys ``equiv_simple``/``equiv_induct`` run
-of the full module proved 7,956 of its 20,803 equivalence cells before its
-900-second limit. No third waiver is allowed, so M58 fails
-``make mutants-ci`` until a proof of the row is added.
+is equivalent by reading, and it is proved equivalent with Yosys:
+
+.. code-block:: bash
+
+   dv/mutants/equiv_dma_rd.sh M58
+
+The script applies the row to a copy of ``crn_dma_rd.sv``, reads the product
+and the copy at full size with the buffer macros as black boxes, pairs their
+signals with ``equiv_make`` and proves all 20,803 pairs with ``equiv_simple``
+and ``equiv_induct`` in about four minutes. The proof is not an ``eqy`` run.
+``eqy`` splits the 288-bit buffer datapath into per-bit partitions (11,016
+of them even with one client and an eight-beat buffer) and proved about 100
+a minute, so that run was stopped after a few minutes. The mutant runner does not read this proof, so
+``make mutants-ci`` still reports M58 as a survivor.
 
 M17 survived the first run because no test injected a staging-buffer error
 during a write. The DMA testbench now flips one bit and then two bits of a
