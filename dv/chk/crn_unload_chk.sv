@@ -106,9 +106,13 @@ module crn_unload_chk
   beats_complete :
   assert property (@(posedge clk) disable iff (!rst_n) unld_rob_valid |-> beats_due_q == '0);
 
-  // Columns arrive in order after each start
+  // Columns arrive in order after each start, and a core is released only with no column offered
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     logic [COL_W:0] col_expect_q;
+
+    release_no_column :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      unld_core_release[c] |-> !core_unld_valid[c] || unld_core_ready[c]);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) col_expect_q <= '0;

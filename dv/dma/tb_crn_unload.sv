@@ -172,6 +172,17 @@ module tb_crn_unload;
       if (unld_core_release != '0) begin
         release_seen = 1;
         stop_stream  = 1;
+        // A core holds an offered column until it is taken
+        if (core_unld_valid[core] && !unld_core_ready[core]) begin
+          $display("ERROR case %0d core released with column %0d offered and not taken",
+                   case_index, core_unld_col[core]);
+          case_errors++;
+        end
+        if (streaming || done_countdown >= 0) begin
+          $display("ERROR case %0d core released before the done pulse of pass %0d", case_index,
+                   passes);
+          case_errors++;
+        end
         if (unld_core_release != NUM_CORES'(1 << core)) begin
           $display("ERROR release %b for core %0d", unld_core_release, core);
           case_errors++;
@@ -187,17 +198,22 @@ module tb_crn_unload;
     end
   end
 
-  // Core model: stream the columns after every start pulse
+  // Core model: stream the columns after every start pulse, hold an offered column until it is
+  // taken, and pulse done after the last column of each pass
+  bit col_held = 0;
+
   always @(negedge clk) begin
     core_disp_unld_done  = '0;
     core_disp_unld_fault = '0;
     if (rst_n) begin
+      col_held = core_unld_valid[core] && !col_taken;
       if (streaming && col_taken) begin
         col_next++;
         if (col_next == nb) begin
           streaming = 0;
           // A long sweep leaves room to kill inside it
           if (passes == 1) done_countdown = (kill_mode == KILL_SWEEP) ? 40 : $urandom_range(6);
+          else done_countdown = $urandom_range(3);
         end
       end
       // A released core stops its unload
@@ -223,8 +239,8 @@ module tb_crn_unload;
         core_disp_unld_fault[core] = fault != 0;
       end
       if (done_countdown >= 0) done_countdown--;
-      core_unld_valid = '0;
-      if (streaming && (full_rate || $urandom_range(9) != 0)) begin
+      if (!(col_held && streaming)) core_unld_valid = '0;
+      if (streaming && !col_held && (full_rate || $urandom_range(9) != 0)) begin
         core_unld_valid[core] = 1'b1;
         core_unld_col[core]   = COL_W'(col_next);
         core_unld_dec[core]   = col_dec[col_next];

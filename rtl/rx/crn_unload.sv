@@ -104,7 +104,7 @@ module crn_unload
   logic                          pipe_empty;
   logic                          flush_pending_q;
   logic                          erase_pending_q;
-  logic                          core_done_seen_q;
+  logic                          pass_open_q;
   logic                          core_fault_seen_q;
   logic                          crc_result_seen_q;
   logic                          field_ready_q;
@@ -117,6 +117,7 @@ module crn_unload
   logic          [    CRC_W-1:0] crc_value_q;
   logic          [    CRC_W-1:0] crc_field_q;
   logic                          kill_take;
+  logic                          kill_drain;
   logic                          kill_pad;
   logic                          kill_finish;
   logic          [  BEATS_W-1:0] beats_due_q;
@@ -192,7 +193,7 @@ module crn_unload
         UL_START:        state_q <= UL_COLUMNS;
         UL_COLUMNS:      if (cols_done) state_q <= UL_DRAIN;
         UL_DRAIN: begin
-          if (pipe_empty && !flush_pending_q && core_done_seen_q && field_ready_q &&
+          if (pipe_empty && !flush_pending_q && !pass_open_q && field_ready_q &&
               (crc_result_seen_q || !job_q.code.crc_en))
             state_q <= UL_DECIDE;
         end
@@ -206,7 +207,9 @@ module crn_unload
         end
         UL_SAVE_START:   state_q <= UL_SAVE_COLUMNS;
         UL_SAVE_COLUMNS: if (cols_done) state_q <= UL_SAVE_DRAIN;
-        UL_SAVE_DRAIN:   if (pipe_empty && !erase_pending_q) state_q <= UL_RESPONSES;
+        UL_SAVE_DRAIN: begin
+          if (pipe_empty && !erase_pending_q && !pass_open_q) state_q <= UL_RESPONSES;
+        end
         UL_RESPONSES: begin
           if (!req_valid_q && rsp_pending_q == '0 && !unld_dma_wr_valid) state_q <= UL_RECORD;
         end
@@ -231,17 +234,26 @@ module crn_unload
         (core_sel == CORE_W'(c));
   end
 
-  // Status of the core during the unload
+  // Track each pass of the core from its start to its done pulse
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      core_done_seen_q  <= 1'b0;
+      pass_open_q <= 1'b0;
+    end else if ((state_q == UL_START) || (state_q == UL_SAVE_START)) begin
+      pass_open_q <= 1'b1;
+    end else if (core_disp_unld_done[core_index]) begin
+      pass_open_q <= 1'b0;
+    end
+  end
+
+  // Take the fault flag only with the done pulse. The core keeps the flag of a faulted unload
+  // until its next unload starts, so between jobs it still shows the previous job's fault.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       core_fault_seen_q <= 1'b0;
     end else if (state_q == UL_SETUP) begin
-      core_done_seen_q  <= 1'b0;
       core_fault_seen_q <= 1'b0;
-    end else begin
-      if (core_disp_unld_done[core_index]) core_done_seen_q <= 1'b1;
-      if (core_disp_unld_fault[core_index]) core_fault_seen_q <= 1'b1;
+    end else if (core_disp_unld_done[core_index] && core_disp_unld_fault[core_index]) begin
+      core_fault_seen_q <= 1'b1;
     end
   end
 
@@ -266,12 +278,16 @@ module crn_unload
       (32'(out_count_q) + 2 * 32'(pipe_count_q) + 2 <= OUT_DEPTH) && !save_take_q :
       (32'(out_count_q) + 32'(pipe_count_q) + 2 <= OUT_DEPTH);
 
+  // A killed job takes and drops the rest of the core's columns, because the core holds an
+  // offered column until it is taken and only ends its pass after the last one
+  assign kill_drain = (state_q == UL_KILL) && pass_open_q;
+
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_ready
-    assign unld_core_ready[c] = col_phase && take_room && !disp_unld_kill &&
+    assign unld_core_ready[c] = ((col_phase && take_room) || kill_drain) && !disp_unld_kill &&
         (core_sel == CORE_W'(c));
   end
 
-  assign col_take = core_unld_valid[core_index] && unld_core_ready[core_index];
+  assign col_take = core_unld_valid[core_index] && unld_core_ready[core_index] && !kill_drain;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -508,7 +524,7 @@ module crn_unload
       (beats_due_q != '0) && (32'(out_count_q) < OUT_DEPTH);
   assign kill_finish = (state_q == UL_KILL) && pipe_empty && !flush_pending_q &&
       !erase_pending_q && (beats_due_q == '0) && !req_valid_q && (rsp_pending_q == '0) &&
-      !unld_dma_wr_valid;
+      !unld_dma_wr_valid && !pass_open_q;
   assign unld_disp_killed = kill_finish;
 
   // Write requests, output at the start and the saved copy after the decision. An empty output is
