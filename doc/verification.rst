@@ -683,7 +683,12 @@ Fault recovery is tested at the dispatcher level by ``dv/rx/tb_crn_recovery.sv``
 with models of four cores, the unload unit and the reorder buffer around
 ``crn_dispatch``. Each core model keeps all three channel buffers, answers copy
 reads two cycles later, checks at every start that the buffer holds the job's
-own column words, and faults on a planned decode. You run every test with
+own column words, and faults on a planned decode. The unload model runs the
+information pass and, for a failed job with save, the save pass, pulses the
+core's done at the end of each pass with a planned parity fault, and answers a
+kill after six cycles with ``unld_disp_killed`` and no record. It flags a kill
+of a job that is neither aborted nor faulted, and a fault that is not killed.
+You run every test with
 ``dv/rx/run_recovery.sh [BUILD] [SEED] [TEST...]``.
 Each test starts from reset, has a cycle watchdog, and ends by checking that
 every job completed exactly once and that every buffer is free.
@@ -724,3 +729,19 @@ every job completed exactly once and that every buffer is free.
    * - ``abort_wait``
      - abort while a ninth line frame waits for a buffer behind eight decodes
      - all nine ABORTED
+   * - ``unload_fault``
+     - the unload of the information finds a parity fault, once for one job
+       and on both decodes for another, then once with cores 1 to 3 removed
+     - OK with retried on another core, REPEAT_FAULT, NO_CORE, three faults
+       counted and logged with one repeat, then a job after the cores return
+       is OK
+   * - ``save_fault``
+     - the save pass of a failed job finds a parity fault, once for one job
+       and on both decodes for another
+     - DECODE_FAIL with retried after both passes run again, REPEAT_FAULT,
+       and a third failed job DECODE_FAIL with one save pass
+   * - ``abort_unload``
+     - abort in the information pass and in a save pass, each with a second
+       job waiting for the unload
+     - all four ABORTED through unload kills, then an OK job and a failed job
+       with its save pass, every core in service

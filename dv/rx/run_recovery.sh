@@ -10,7 +10,7 @@ build=$(cd "${1:-build/recovery}" && pwd)
 seed=${2:-1}
 time_limit=${CRN_RX_TIME_LIMIT:-300}
 shift 2 2>/dev/null || shift $#
-tests=${*:-"fault_first repeat_fault all_faulted fault_limit fault_limit_loading dr3 watchdog abort abort_wait"}
+tests=${*:-"fault_first repeat_fault all_faulted fault_limit fault_limit_loading dr3 watchdog abort abort_wait unload_fault save_fault abort_unload"}
 cd "$root"
 
 passed=0

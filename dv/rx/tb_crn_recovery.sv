@@ -8,6 +8,8 @@ module tb_crn_recovery;
   localparam int SLOTS = CHAN_BUFS + 1;
   localparam int MAX_JOBS = 32;
   localparam int UNLOAD_CYCLES = 20;
+  localparam int SAVE_CYCLES = 30;
+  localparam int KILL_CYCLES = 6;
   localparam int TEST_CYCLES = 40_000;
   localparam logic [GEN_W-1:0] GEN = GEN_W'(1);
 
@@ -24,6 +26,9 @@ module tb_crn_recovery;
   int          dec_cycles      [MAX_JOBS];
   int          faults_planned  [MAX_JOBS];
   int          attempts        [MAX_JOBS];
+  int          info_faults     [MAX_JOBS];
+  int          save_faults     [MAX_JOBS];
+  logic        save_job        [MAX_JOBS];
   logic [7:0]  fault_limit;
   logic [23:0] watchdog;
   logic [NUM_CORES_MAX-1:0] core_remove;
@@ -40,6 +45,9 @@ module tb_crn_recovery;
   int          log_events;
   int          log_repeats;
   int          copy_jobs;
+  int          kills;
+  int          unload_passes   [MAX_JOBS];
+  fault_event_t last_event;
 
   // Cycle watchdog over each whole test
   longint      cycle;
@@ -96,6 +104,8 @@ module tb_crn_recovery;
   logic         [NC-1:0]                        core_disp_done_valid;
   core_result_t [NC-1:0]                        core_disp_result;
   logic         [NC-1:0]                        core_disp_unld_done;
+  logic         [NC-1:0]                        core_disp_unld_fault;
+  logic                                         unld_disp_killed;
   logic         [NC-1:0]                        disp_core_kill;
   logic                                         disp_unld_valid;
   logic                                         unld_disp_ready;
@@ -113,8 +123,7 @@ module tb_crn_recovery;
   assign unused = ^{disp_ring_pop, disp_rob_alloc, disp_code_job_start, disp_code_job_id,
                     disp_code_job_gen, disp_ingr_rsp_code, disp_dma_rd_req_valid,
                     disp_dma_rd_req, disp_dma_rd_ready, disp_regs_busy, disp_regs_core_left,
-                    disp_stats_fault,
-                    disp_unld_kill, disp_code_lookup_id, disp_log_event, disp_rob_rec.core};
+                    disp_stats_fault, disp_code_lookup_id, disp_rob_rec.core};
 
   assign ring_aborting = {{(NUM_RINGS - 1) {1'b0}}, abort};
 
@@ -183,7 +192,7 @@ module tb_crn_recovery;
       .core_disp_done_valid  (core_disp_done_valid),
       .core_disp_result      (core_disp_result),
       .core_disp_unld_done   (core_disp_unld_done),
-      .core_disp_unld_fault  ('0),
+      .core_disp_unld_fault  (core_disp_unld_fault),
       .core_disp_unld_mem    ('{default: MEM_ACC}),
       .core_disp_unld_addr   ('0),
       .disp_core_kill        (disp_core_kill),
@@ -191,7 +200,7 @@ module tb_crn_recovery;
       .unld_disp_ready       (unld_disp_ready),
       .disp_unld_job         (disp_unld_job),
       .disp_unld_kill        (disp_unld_kill),
-      .unld_disp_killed      (1'b0),
+      .unld_disp_killed      (unld_disp_killed),
       .regs_disp_core_return (core_return),
       .regs_disp_core_remove (core_remove),
       .disp_regs_in_service  (disp_regs_in_service),
@@ -290,7 +299,7 @@ module tb_crn_recovery;
         end else if (decoding_q[c] && left_q[c] > 0) begin
           left_q[c] <= left_q[c] - 1;
         end
-        if (core_disp_unld_done[c]) busy_q[c] <= 1'b0;
+        if (unld_release[c]) busy_q[c] <= 1'b0;
       end
     end
   end
@@ -306,37 +315,126 @@ module tb_crn_recovery;
       if (u_dispatch.copy_start) copy_jobs++;
       if (disp_log_valid) begin
         log_events++;
+        last_event = disp_log_event;
         if (disp_log_event.repeat_fault) log_repeats++;
       end
     end
   end
 
-  // Unload model, one job at a time, record then release
-  logic      unld_busy_q;
-  unld_job_t unld_job_q;
-  int        unld_left_q;
-  logic      unld_rec_valid;
+  // Unload model: the information, a save pass for a failed job with save, then the record.
+  // The core reports each pass done, with a planned parity fault. A kill ends the job
+  // KILL_CYCLES later without a record, and either end releases the core.
+  typedef enum {
+    UM_IDLE,
+    UM_INFO,
+    UM_INFO_END,
+    UM_SAVE,
+    UM_SAVE_END,
+    UM_RECORD,
+    UM_KILL
+  } unload_model_e;
 
-  assign unld_disp_ready = !unld_busy_q;
-  assign unld_rec_valid = unld_busy_q && unld_left_q == 0;
+  unload_model_e unld_state_q;
+  unld_job_t     unld_job_q;
+  int            unld_left_q;
+  int            unld_id;
+  logic          unld_rec_valid;
+  logic          unld_kill_take;
+  logic [NC-1:0] unld_release;
+  int            kills_idle;
+
+  assign unld_id = job_of(unld_job_q.rob_index);
+  assign unld_disp_ready = unld_state_q == UM_IDLE;
+  assign unld_rec_valid = unld_state_q == UM_RECORD;
   assign rob_disp_ready = !unld_rec_valid;
+  assign unld_kill_take = disp_unld_kill && unld_state_q != UM_IDLE &&
+      unld_state_q != UM_KILL && unld_state_q != UM_RECORD;
+  assign unld_disp_killed = unld_state_q == UM_KILL && unld_left_q == 0;
+
+  always_comb begin
+    unld_release = '0;
+    if (unld_rec_valid || unld_disp_killed) unld_release[unld_job_q.core] = 1'b1;
+  end
+
+  // Pulse the core's pass done, with a fault when one is planned for this attempt
+  task automatic end_pass(input int faults);
+    core_disp_unld_done[unld_job_q.core]  <= 1'b1;
+    core_disp_unld_fault[unld_job_q.core] <= attempts[unld_id] <= faults;
+  endtask
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      unld_busy_q <= 1'b0;
+      unld_state_q <= UM_IDLE;
       unld_left_q <= 0;
       core_disp_unld_done <= '0;
+      core_disp_unld_fault <= '0;
     end else begin
       core_disp_unld_done <= '0;
-      if (disp_unld_valid && unld_disp_ready) begin
-        unld_busy_q <= 1'b1;
-        unld_job_q  <= disp_unld_job;
-        unld_left_q <= UNLOAD_CYCLES;
-      end else if (unld_busy_q && unld_left_q > 0) begin
-        unld_left_q <= unld_left_q - 1;
-      end else if (unld_rec_valid) begin
-        unld_busy_q <= 1'b0;
-        core_disp_unld_done[unld_job_q.core] <= 1'b1;
+      core_disp_unld_fault <= '0;
+
+      // Kills: only an aborted or faulted job may be ended
+      if (disp_unld_kill && unld_state_q == UM_IDLE) kills_idle++;
+      if (unld_kill_take) begin
+        kills++;
+        if (!ring_aborting[unld_job_q.job.ring] &&
+            !(core_disp_unld_done[unld_job_q.core] && core_disp_unld_fault[unld_job_q.core])) begin
+          errors++;
+          $display("[%0t] %s: kill of job %0d, which is neither aborted nor faulted", $time,
+                   test_name, unld_id);
+        end
+      end else if (unld_state_q != UM_IDLE && unld_state_q != UM_KILL &&
+                   core_disp_unld_done[unld_job_q.core] &&
+                   core_disp_unld_fault[unld_job_q.core]) begin
+        errors++;
+        $display("[%0t] %s: unload fault of job %0d without a kill", $time, test_name, unld_id);
+      end
+
+      if (unld_kill_take) begin
+        unld_state_q <= UM_KILL;
+        unld_left_q  <= KILL_CYCLES;
+      end else begin
+        case (unld_state_q)
+          UM_IDLE: begin
+            if (disp_unld_valid) begin
+              unld_state_q <= UM_INFO;
+              unld_job_q   <= disp_unld_job;
+              unld_left_q  <= UNLOAD_CYCLES;
+              unload_passes[job_of(disp_unld_job.rob_index)]++;
+            end
+          end
+          UM_INFO: begin
+            if (unld_left_q > 0) begin
+              unld_left_q <= unld_left_q - 1;
+            end else begin
+              end_pass(info_faults[unld_id]);
+              unld_state_q <= UM_INFO_END;
+            end
+          end
+          UM_INFO_END: begin
+            if (save_job[unld_id]) begin
+              unld_state_q <= UM_SAVE;
+              unld_left_q  <= SAVE_CYCLES;
+              unload_passes[unld_id]++;
+            end else begin
+              unld_state_q <= UM_RECORD;
+            end
+          end
+          UM_SAVE: begin
+            if (unld_left_q > 0) begin
+              unld_left_q <= unld_left_q - 1;
+            end else begin
+              end_pass(save_faults[unld_id]);
+              unld_state_q <= UM_SAVE_END;
+            end
+          end
+          UM_SAVE_END: unld_state_q <= UM_RECORD;
+          UM_RECORD: unld_state_q <= UM_IDLE;
+          UM_KILL: begin
+            if (unld_left_q > 0) unld_left_q <= unld_left_q - 1;
+            else unld_state_q <= UM_IDLE;
+          end
+          default: unld_state_q <= UM_IDLE;
+        endcase
       end
     end
   end
@@ -348,7 +446,8 @@ module tb_crn_recovery;
     end else begin
       rob_fill_done <= 1'b0;
       if (unld_rec_valid) begin
-        complete(job_of(unld_job_q.rob_index), ST_OK, unld_job_q.retried, int'(unld_job_q.core));
+        complete(unld_id, save_job[unld_id] ? ST_DECODE_FAIL : ST_OK, unld_job_q.retried,
+                 int'(unld_job_q.core));
         rob_fill_done  <= 1'b1;
         rob_fill_index <= unld_job_q.rob_index;
       end else if (disp_rob_valid) begin
@@ -453,10 +552,16 @@ module tb_crn_recovery;
     log_events = 0;
     log_repeats = 0;
     copy_jobs = 0;
+    kills = 0;
+    kills_idle = 0;
     for (int i = 0; i < MAX_JOBS; i++) begin
       dec_cycles[i] = 100;
       faults_planned[i] = 0;
       attempts[i] = 0;
+      info_faults[i] = 0;
+      save_faults[i] = 0;
+      save_job[i] = 1'b0;
+      unload_passes[i] = 0;
       done_count[i] = 0;
       first_core[i] = -1;
       done_core[i] = -1;
@@ -682,6 +787,154 @@ module tb_crn_recovery;
     abort = 1'b0;
   endtask
 
+  function automatic int total_faults();
+    int count;
+    count = 0;
+    for (int c = 0; c < NC; c++) count += int'(disp_regs_fault_counts[8*c+:8]);
+    return count;
+  endfunction
+
+  task automatic expect_count(string what, int got, int want);
+    if (got != want) begin
+      errors++;
+      $display("%s: %0d %s, expected %0d", test_name, got, what, want);
+    end
+  endtask
+
+  // Wait until the unload model holds a job in the given pass
+  task automatic wait_unload(int id, unload_model_e pass, int cycles_in);
+    int waited;
+    waited = 0;
+    while (!(unld_state_q == pass && unld_id == id && unld_left_q <= cycles_in) &&
+           waited < TEST_CYCLES) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= TEST_CYCLES) begin
+      errors++;
+      $display("%s: job %0d never reached unload pass %s", test_name, id, pass.name());
+    end
+  endtask
+
+  // A parity fault found by the unload of the information is recovered like a decode fault
+  task automatic test_unload_fault();
+    reset_all();
+    info_faults[0] = 1;
+    info_faults[1] = 2;
+    send_line(0, 0);
+    send_line(1, 0);
+    wait_jobs(2);
+    expect_job(0, ST_OK, 1'b1);
+    expect_job(1, ST_REPEAT_FAULT, 1'b0);
+    if (done_core[0] == first_core[0]) begin
+      errors++;
+      $display("%s: re-decode ran on the faulted core %0d", test_name, first_core[0]);
+    end
+    expect_count("decodes of job 0", attempts[0], 2);
+    expect_count("decodes of job 1", attempts[1], 2);
+    expect_count("unload kills", kills, 3);
+    expect_count("core faults counted", total_faults(), 3);
+    expect_count("fault events logged", log_events, 3);
+    expect_count("repeat faults logged", log_repeats, 1);
+    if (last_event.kind != FK_PARITY || last_event.source != MEM_ACC) begin
+      errors++;
+      $display("%s: logged kind %s source %s, expected FK_PARITY MEM_ACC", test_name,
+               last_event.kind.name(), last_event.source.name());
+    end
+
+    // With no other core in service the job completes NO_CORE
+    pulse_remove(4'b1110);
+    info_faults[2] = 1;
+    send_line(2, 0);
+    wait_jobs(3);
+    expect_job(2, ST_NO_CORE, 1'b0);
+    pulse_return(4'b1110);
+    send_line(3, 0);
+    wait_jobs(4);
+    expect_job(3, ST_OK, 1'b0);
+  endtask
+
+  // A parity fault found while the saved copy of a failed frame is written is recovered like
+  // any core fault, and the re-decode writes the output and the saved copy again
+  task automatic test_save_fault();
+    reset_all();
+    save_job[0] = 1'b1;
+    save_faults[0] = 1;
+    save_job[1] = 1'b1;
+    save_faults[1] = 2;
+    save_job[2] = 1'b1;
+    send_line(0, 0);
+    send_line(1, 0);
+    send_line(2, 0);
+    wait_jobs(3);
+    expect_job(0, ST_DECODE_FAIL, 1'b1);
+    expect_job(1, ST_REPEAT_FAULT, 1'b0);
+    expect_job(2, ST_DECODE_FAIL, 1'b0);
+    if (done_core[0] == first_core[0]) begin
+      errors++;
+      $display("%s: re-decode ran on the faulted core %0d", test_name, first_core[0]);
+    end
+    expect_count("unload passes of job 0", unload_passes[0], 4);
+    expect_count("unload passes of job 1", unload_passes[1], 4);
+    expect_count("unload passes of job 2", unload_passes[2], 2);
+    expect_count("unload kills", kills, 3);
+    expect_count("core faults counted", total_faults(), 3);
+  endtask
+
+  function automatic int unload_waiting();
+    int count;
+    count = 0;
+    for (int c = 0; c < NC; c++) begin
+      for (int s = 0; s < SLOTS; s++) if (u_dispatch.buf_state_q[c][s] == BUF_UNLOAD_WAIT) count++;
+    end
+    return count;
+  endfunction
+
+  // Abort during the unload of the information and during a save pass, with a job waiting
+  // for the unload each time, then the ring runs again
+  task automatic test_abort_unload();
+    reset_all();
+    dec_cycles[1] = 90;
+    dec_cycles[3] = 90;
+    send_line(0, 0);
+    send_line(1, 0);
+    wait_unload(0, UM_INFO, UNLOAD_CYCLES / 2);
+    expect_count("jobs waiting for the unload", unload_waiting(), 1);
+    abort = 1'b1;
+    wait_jobs(2);
+    expect_job(0, ST_ABORTED, 1'b0);
+    expect_job(1, ST_ABORTED, 1'b0);
+    abort = 1'b0;
+    expect_count("unload kills", kills, 2);
+
+    save_job[2] = 1'b1;
+    save_job[3] = 1'b1;
+    send_line(2, 0);
+    send_line(3, 0);
+    wait_unload(2, UM_SAVE, SAVE_CYCLES / 2);
+    expect_count("jobs waiting for the unload", unload_waiting(), 1);
+    abort = 1'b1;
+    wait_jobs(4);
+    expect_job(2, ST_ABORTED, 1'b0);
+    expect_job(3, ST_ABORTED, 1'b0);
+    abort = 1'b0;
+    expect_count("unload kills", kills, 4);
+
+    // The ring runs again, a save pass included
+    save_job[5] = 1'b1;
+    send_line(4, 0);
+    send_line(5, 0);
+    wait_jobs(6);
+    expect_job(4, ST_OK, 1'b0);
+    expect_job(5, ST_DECODE_FAIL, 1'b0);
+    expect_count("unload passes of job 5", unload_passes[5], 2);
+    expect_count("unload kills", kills, 4);
+    if (disp_regs_in_service[NC-1:0] != '1) begin
+      errors++;
+      $display("%s: in service %b after the aborts", test_name, disp_regs_in_service);
+    end
+  endtask
+
   initial begin
     string only;
     errors = 0;
@@ -724,6 +977,18 @@ module tb_crn_recovery;
     if (only == "all" || only == "abort_wait") begin
       test_name = "abort_wait";
       test_abort_wait();
+    end
+    if (only == "all" || only == "unload_fault") begin
+      test_name = "unload_fault";
+      test_unload_fault();
+    end
+    if (only == "all" || only == "save_fault") begin
+      test_name = "save_fault";
+      test_save_fault();
+    end
+    if (only == "all" || only == "abort_unload") begin
+      test_name = "abort_unload";
+      test_abort_unload();
     end
     if (errors == 0) $display("PASS recovery_%s", only);
     else $display("FAIL recovery_%s (%0d errors)", only, errors);
