@@ -1113,6 +1113,22 @@ entry. A second fault, on the re-decode, completes the job with REPEAT_FAULT.
 A code entry that cannot be corrected completes the job with CODE_ECC_ERROR
 and is not re-decoded.
 
+The unload reads the decisions of every column again, and the message sweep
+runs beside its first pass, so a core fault can also be found after the
+decode has ended. It is always found before the job's completion entry is
+written, and the job is recovered like any other core fault. The unload stops,
+and the job is decoded once more on another core, which writes the output
+again. The job then completes with the status of the re-decode and the retried
+bit, with REPEAT_FAULT when the fault hit a re-decode, or with NO_CORE when no
+other core is in service. The same holds when the fault is found while the
+saved copy of a failed frame is written. The re-decode then writes the output
+and, if the frame fails again, the saved copy. A fault in the save pass is
+re-decoded rather than ignored, so that every saved copy comes from a core
+whose RAMs read clean to the end, and software sees one rule for every fault
+before the completion entry. Bytes that the stopped unload had written stay in
+memory until the re-decode overwrites them, and the rest of a write already
+issued is filled with zero bytes.
+
 Each core fault increments the core's count in CORE_FAULTS. When the count
 reaches a nonzero FAULT_LIMIT, or when software writes CORE_CMD[11:8], the
 core leaves service and IRQ_STATUS[18] is set. A decode already running on
@@ -1136,10 +1152,21 @@ while a copy waits for a target.
 Abort reaches a job in every recovery state. A job waiting for a copy
 completes with ABORTED at once, a job being copied completes with ABORTED when
 its copy ends, and a re-decode is stopped and completes with ABORTED. Its
-buffers are freed in each case.
+buffers are freed in each case. An abort also stops an unload, whether it
+writes the output or the saved copy, and the job completes with ABORTED. The
+rest of the write already issued is filled with zero bytes, and the record is
+written only after every write of the job has its response, so a ring that
+reports STOPPED has no write of its jobs outstanding. The output and the saved
+copy of such a job are incomplete.
 
 A channel store parity error marks the lanes of its 64-bit slice as erased, is
-logged, and the decode continues. A single error in a code entry or a shared
+logged, and the decode continues. The unload reads the channel store as well,
+for the counts in the completion entry and for the saved copy. A parity error
+found there is logged in the same way and does not stop the job, and its
+status is unchanged. The lanes of the slice count as erased positions, not as
+corrected bits, and are written as erased in the saved copy. The channel
+buffer holds the only copy of the frame, so a re-decode would read the same
+word, and an erased slice correctly marks those positions as unknown. A single error in a code entry or a shared
 RAM word is corrected, written back and logged. A double error in a code entry
 completes the job with CODE_ECC_ERROR, and in a shared RAM with ECC_ERROR.
 
@@ -1200,6 +1227,12 @@ The outcome where two requests meet on one resource is fixed as follows.
    * - a core fault and an abort of the job's ring in one cycle
      - the job completes ABORTED. A parity fault still counts against the
        core, a watchdog expiry does not
+   * - an abort while the job's output or saved copy is written
+     - the unload stops and the job completes ABORTED after every write of
+       the job has its response. The output and the saved copy are incomplete
+   * - a core fault found by the unload, in the output or the save pass
+     - the job is re-decoded as for a fault in the decode, and completes with
+       the re-decode's status and the retried bit, REPEAT_FAULT or NO_CORE
    * - a re-decode or move copy and a new frame waiting for the same free
        buffer
      - the copy takes the buffer, and the new frame waits

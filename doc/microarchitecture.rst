@@ -334,10 +334,14 @@ buffer is ``BUF_LOADED`` one cycle later. While any buffer waits for a copy,
 admission places no new frame.
 
 An unload that reports a parity fault, or whose ring aborts, is ended with a
-one-cycle ``disp_unld_kill``. The unload answers with ``unld_disp_killed``
-once the job has ended without a record, and the dispatcher then re-decodes
-the job or writes its record. Until the unload unit has these ports they are
-tied off, and such a job completes through the unload as before.
+one-cycle ``disp_unld_kill``. The core reports a parity fault of the unload
+with its done pulse at the end of a pass, in the output pass or in the save
+pass, and the unload waits for that pulse in both passes, so the kill always
+comes before the record. The unload answers with ``unld_disp_killed`` once the
+job has ended without a record, and the dispatcher then puts the buffer in
+``BUF_COPY_WAIT`` for a first fault, or in ``BUF_DONE`` with REPEAT_FAULT or
+ABORTED. A parity fault found together with an abort still counts against the
+core.
 
 DMA clients
 -----------
@@ -398,8 +402,8 @@ that clips, shifts and counts each column is placed in ``crn_unload_pack``.
 An empty output (every information bit shortened, no CRC, information only)
 is not requested from the write client.
 
-The dispatcher can end the job being unloaded with a kill, for example on an
-abort or a watchdog expiry during the unload.
+The dispatcher ends the job being unloaded with a kill when its ring is
+aborted or when the core reports a parity fault of the unload.
 
 .. list-table::
    :header-rows: 1
@@ -417,16 +421,21 @@ abort or a watchdog expiry during the unload.
 A kill takes effect from the cycle the job is accepted until the cycle before
 its record is taken. A kill in the cycle the record is taken, or while the
 unit is idle, is ignored, and the job ends with ``unld_disp_done`` as usual.
-From the kill cycle on, ``unld_core_ready`` is low, so no further column is
-taken. Columns already in the packing pipeline drain into the output queue.
+In the kill cycle ``unld_core_ready`` is low, and no further column enters the
+packing pipeline. Columns already in the pipeline drain into the output queue.
+The core holds an offered column until it is taken and ends its pass only
+after its last column, so from the next cycle the unit takes the rest of the
+pass and drops it, and waits for the core's done pulse.
 Every write request already issued, including one still waiting for
 ``dma_unld_wr_req_ready``, gets exactly its beats, the missing ones as zero
 beats, and the unit waits for every write response. It then releases the core
 and pulses ``unld_disp_killed`` in the same cycle, writes no record, and is
 ready for the next job in the following cycle. A write error seen after a
 kill is discarded. The time from the kill to ``unld_disp_killed`` is bounded by
-the write path, at most the beats still owed (up to 2 n_b plus the output
-beats) plus the write response latency.
+the core's remaining columns and message sweep and by the write path, at most
+the beats still owed (up to 2 n_b plus the output beats) plus the write
+response latency. The core is released only after its done pulse, with no
+column offered.
 
 Control and rings
 -----------------
