@@ -31,7 +31,8 @@ the reason is given here. The specification's target is 30 rows across the
 units. Rows M01 to M15 cover the decoder core and the code memory, M16 to M25
 the DMA engine, the unload unit and the control block, M26 to M30 the receive
 path, M31 replaces M20, M36 to M41 cover the dispatcher's fault
-recovery, and M42 to M44 cover the ARQ combiner (``dv/rx/run_arq.sh``).
+recovery, M42 to M44 cover the ARQ combiner (``dv/rx/run_arq.sh``), and M45
+to M49 cover the unload kill.
 
 Running the mutants
 -------------------
@@ -356,6 +357,49 @@ its four tests.
      - combiner idle flag inverted
      - killed
      - ``arq_merge``, case 0 not idle after the frame
+
+Rows M45 to M49 were drawn from the unload kill lines only: the kill take,
+the column drain, the zero padding and the kill finish of ``crn_unload.sv``
+(lines 165, 166, 211, 217, 233, 241, 243, 283, 286, 290 and 523 to 527), and
+the kill request, kill tracking and killed pulse of ``crn_disp_cores.sv``
+(lines 211, 212, 225, 226, 232, 239, 240 and 253). Each file was copied under
+the build folder with every other line left blank, so that the line numbers
+stay, and ``scripts/mutants.py`` was run on the copy with ``--unit unload
+--count 6`` and ``--unit recovery --count 4``. Every kill line is a control
+line, so the unload draw gave three rows, and the last of the four recovery
+rows was left out to stay in M45 to M49. They were run with
+``OMP_NUM_THREADS=1 MUTANT_IDS="M19 M31 M45 M46 M47 M48 M49" scripts/mutants.sh
+--ci build/mutants unload recovery``, together with M19 and M31, whose lines
+moved when the kill drain was added. The four baselines passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - fault
+     - result
+     - first failing check
+   * - M45
+     - a kill is taken only while the unit is idle
+     - killed
+     - assertion ``no_record_after_kill`` in the unload checker
+   * - M46
+     - the kill finishes only with a write beat pending
+     - killed
+     - ``+kill=3``, the case's cycle limit (neither killed nor done)
+   * - M47
+     - the kill finishes only with a save beat pending
+     - killed
+     - ``+kill=3``, the case's cycle limit (neither killed nor done)
+   * - M48
+     - the dispatcher takes the kill as finished while it is still running
+     - killed
+     - recovery ``abort_unload``, a record written while the job's unload runs
+   * - M49
+     - a kill is requested for a core whose buffer is not in the unload
+     - killed
+     - recovery ``abort_unload``, a kill of a job that is neither aborted nor
+       faulted
 
 Survivors
 ---------

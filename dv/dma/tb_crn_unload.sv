@@ -126,6 +126,7 @@ module tb_crn_unload;
 
   kill_mode_e kill_mode = KILL_NONE;
   bit killed_seen = 0;
+  bit kill_at_record = 0;
   bit stop_stream = 0;
   int kills_done = 0;
   int kills_ignored = 0;
@@ -162,6 +163,8 @@ module tb_crn_unload;
         end
         check_record();
       end
+      // A kill is ignored only in the cycle the record is taken
+      if (disp_unld_kill) kill_at_record = unld_rob_valid && rob_unld_ready;
       if (unld_disp_killed) begin
         killed_seen = 1;
         if (rsp_delay.size() != 0 || answered != requests.size()) begin
@@ -409,6 +412,11 @@ module tb_crn_unload;
       end
     end else if (record_seen && done_seen) begin
       kills_ignored++;
+      if (!kill_at_record) begin
+        $display("ERROR case %0d kill in pass %0d ignored before the record was taken", case_index,
+                 kill_pass);
+        case_errors++;
+      end
       check_memory(disp_unld_job.job.desc.addr_out[AXI_ADDR_W-1:0],
                    disp_unld_job.job.desc.addr_save[AXI_ADDR_W-1:0]);
     end else begin
@@ -542,6 +550,7 @@ module tb_crn_unload;
       release_seen = 0;
       done_seen = 0;
       killed_seen = 0;
+      kill_at_record = 0;
       stop_stream = 0;
       case_errors = 0;
       passes = 0;

@@ -372,6 +372,14 @@ module tb_crn_recovery;
       core_disp_unld_done <= '0;
       core_disp_unld_fault <= '0;
 
+      // No other record for a job while its unload runs
+      if (disp_rob_valid && rob_disp_ready && unld_state_q != UM_IDLE &&
+          unld_job_q.rob_index == disp_rob_index) begin
+        errors++;
+        $display("[%0t] %s: record of job %0d written while its unload runs", $time, test_name,
+                 unld_id);
+      end
+
       // Kills: only an aborted or faulted job may be ended
       if (disp_unld_kill && unld_state_q == UM_IDLE) kills_idle++;
       if (unld_kill_take) begin
