@@ -126,6 +126,7 @@ module tb_crn_unload;
 
   kill_mode_e kill_mode = KILL_NONE;
   bit killed_seen = 0;
+  bit kill_at_record = 0;
   bit stop_stream = 0;
   int kills_done = 0;
   int kills_ignored = 0;
@@ -162,6 +163,8 @@ module tb_crn_unload;
         end
         check_record();
       end
+      // A kill is ignored only in the cycle the record is taken
+      if (disp_unld_kill) kill_at_record = unld_rob_valid && rob_unld_ready;
       if (unld_disp_killed) begin
         killed_seen = 1;
         if (rsp_delay.size() != 0 || answered != requests.size()) begin
@@ -172,6 +175,17 @@ module tb_crn_unload;
       if (unld_core_release != '0) begin
         release_seen = 1;
         stop_stream  = 1;
+        // A core holds an offered column until it is taken
+        if (core_unld_valid[core] && !unld_core_ready[core]) begin
+          $display("ERROR case %0d core released with column %0d offered and not taken",
+                   case_index, core_unld_col[core]);
+          case_errors++;
+        end
+        if (streaming || done_countdown >= 0) begin
+          $display("ERROR case %0d core released before the done pulse of pass %0d", case_index,
+                   passes);
+          case_errors++;
+        end
         if (unld_core_release != NUM_CORES'(1 << core)) begin
           $display("ERROR release %b for core %0d", unld_core_release, core);
           case_errors++;
@@ -187,17 +201,22 @@ module tb_crn_unload;
     end
   end
 
-  // Core model: stream the columns after every start pulse
+  // Core model: stream the columns after every start pulse, hold an offered column until it is
+  // taken, and pulse done after the last column of each pass
+  bit col_held = 0;
+
   always @(negedge clk) begin
     core_disp_unld_done  = '0;
     core_disp_unld_fault = '0;
     if (rst_n) begin
+      col_held = core_unld_valid[core] && !col_taken;
       if (streaming && col_taken) begin
         col_next++;
         if (col_next == nb) begin
           streaming = 0;
           // A long sweep leaves room to kill inside it
           if (passes == 1) done_countdown = (kill_mode == KILL_SWEEP) ? 40 : $urandom_range(6);
+          else done_countdown = $urandom_range(3);
         end
       end
       // A released core stops its unload
@@ -223,8 +242,8 @@ module tb_crn_unload;
         core_disp_unld_fault[core] = fault != 0;
       end
       if (done_countdown >= 0) done_countdown--;
-      core_unld_valid = '0;
-      if (streaming && (full_rate || $urandom_range(9) != 0)) begin
+      if (!(col_held && streaming)) core_unld_valid = '0;
+      if (streaming && !col_held && (full_rate || $urandom_range(9) != 0)) begin
         core_unld_valid[core] = 1'b1;
         core_unld_col[core]   = COL_W'(col_next);
         core_unld_dec[core]   = col_dec[col_next];
@@ -393,6 +412,11 @@ module tb_crn_unload;
       end
     end else if (record_seen && done_seen) begin
       kills_ignored++;
+      if (!kill_at_record) begin
+        $display("ERROR case %0d kill in pass %0d ignored before the record was taken", case_index,
+                 kill_pass);
+        case_errors++;
+      end
       check_memory(disp_unld_job.job.desc.addr_out[AXI_ADDR_W-1:0],
                    disp_unld_job.job.desc.addr_save[AXI_ADDR_W-1:0]);
     end else begin
@@ -526,6 +550,7 @@ module tb_crn_unload;
       release_seen = 0;
       done_seen = 0;
       killed_seen = 0;
+      kill_at_record = 0;
       stop_stream = 0;
       case_errors = 0;
       passes = 0;
