@@ -1037,10 +1037,21 @@ payload is empty (S = K without CRC) nothing is read. Codeword positions go
 out in position order, so TDATA bit i of beat j carries the (64j + i)-th
 transmitted position.
 
-Every TX ring shares one encoder, which runs one job at a time and takes the
-next job from the TX rings in rotation. A TX descriptor is consumed only when
-the encoder is free to start its job, so jobs of one ring are encoded and sent
-in descriptor order. Frames on the egress never interleave.
+Every TX ring shares one encoder, which takes jobs from the TX rings in
+rotation and works on several of them at once. While the egress sends the
+frame of one job, the jobs taken after it can have their descriptor consumed,
+their code looked up, their code table built, their payload read and their
+columns encoded. Jobs pass every step in the order they were taken, so jobs of
+one ring are encoded and sent in descriptor order, and frames on the egress
+never interleave. A TX descriptor is consumed when the encoder takes its job,
+which can be long before the job's first beat is sent.
+
+The encoder keeps the column-ordered tables of two codes. A job whose code and
+generation match neither needs a table build, which runs while earlier jobs
+are encoded and sent and waits only until one of the two tables is no longer
+read by a job in progress. With ``tx_tready`` held high, the first beat of a
+frame follows the last beat of the previous frame in the next cycle, as long as
+the next job's payload has been read and its columns encoded in time.
 
 A TX completion entry holds the fields below. Every other field is 0.
 
@@ -1090,6 +1101,28 @@ whose last beat has been offered on the egress (``tx_tvalid`` with TLAST and
 without ``tx_tuser``) completes OK even if its ring is aborted before the
 record enters the reorder buffer. This is an exception to the abort row of
 the table under Meeting requests.
+
+An abort of a TX ring reaches the ring's jobs in the order they reach the
+egress, and each of them is judged when the egress comes to it:
+
+* a job whose last beat was queued before the abort completes OK with its
+  whole frame;
+* the job on the egress that has not queued its last beat is cut and
+  completes ABORTED. If it has sent at least one beat, its discard beat
+  follows at once;
+* every later job of that ring that the encoder has already taken sends no
+  beat and completes ABORTED, whether the abort found it waiting for its table
+  build, in its payload read or in the core. Its payload is still read in
+  full and its columns are encoded and dropped, so its completion is written
+  only after that;
+* a job of that ring that ended with BAD_DESCRIPTOR or CODE_INVALID keeps its
+  status, and one that ended with CODE_ECC_ERROR completes ABORTED.
+
+Jobs of other TX rings keep their place in the job order and complete as if
+no abort had happened. Their frames follow once the columns of the aborted
+jobs ahead of them have been dropped. A read error is judged in the same way
+when the job reaches the egress, so a read error of a job in its payload read
+never cuts the frame of the job ahead of it.
 
 Faults and recovery
 -------------------
@@ -1184,6 +1217,11 @@ The outcome where two requests meet on one resource is fixed as follows.
    * - abort and a job completing in the same cycle
      - a job whose record has entered the reorder buffer keeps its status,
        any other completes ABORTED. Either way it completes exactly once
+   * - abort of a TX ring while one of its jobs is on the egress and later
+       ones are in their table build, payload read or the core
+     - the job on the egress is cut and completes ABORTED unless its last
+       beat was already queued, and every later job of the ring sends nothing
+       and completes ABORTED, as described under Transmit jobs
    * - ring index or configuration write while the ring runs
      - refused with ``PSLVERR``, no change
    * - CQ_HEAD write and a completion write

@@ -39,8 +39,8 @@ Unit ownership
      - ``crn_shift``, ``crn_layer_seq``, ``crn_ram_1p``, ``crn_ram_1r1w``,
        ``crn_rst_sync``
    * - encoder
-     - ``crn_encoder``, ``crn_enc_in``, ``crn_enc_table``, ``crn_enc_core``,
-       ``crn_enc_out``, ``crn_tx_reject``
+     - ``crn_encoder``, ``crn_enc_in``, ``crn_enc_pack``, ``crn_enc_table``,
+       ``crn_enc_core``, ``crn_enc_out``, ``crn_tx_reject``
 
 Shared wrappers
 ---------------
@@ -704,17 +704,21 @@ stays idle.
      - work
    * - ``crn_enc_in``
      - picks TX rings in rotation, pops the descriptor and allocates its
-       reorder entry, looks up the code, starts a table build when needed,
-       reads the payload through ``RD_PAYLOAD`` in one request, runs CRC-32
-       on it with ``crn_crc32``, and cuts Z-bit information columns
+       reorder entry, looks up the code, picks a table bank and starts a
+       build when needed, requests the payload through ``RD_PAYLOAD`` in one
+       request, and hands the job to the packer and the egress
+   * - ``crn_enc_pack``
+     - job queue of four, payload beats with CRC-32 (``crn_crc32``) and
+       shortened zeros, and Z-bit information columns for the core
    * - ``crn_enc_table``
-     - column-ordered copy of the active code, eight 128-entry slot RAMs
-       (``crn_ram_1r1w``) and a fill count per column
+     - column-ordered copies of two codes, eight 256-entry slot RAMs
+       (``crn_ram_1r1w``, one 128-entry bank per code) and a fill count per
+       bank and column
    * - ``crn_enc_core``
      - row sums, eight rotators and the parity chain
    * - ``crn_enc_out``
-     - rate matcher, 64-bit gearbox, egress queue, abort and error cuts, and
-       the completion record
+     - job queue of four, rate matcher, 64-bit gearbox, egress queue, abort
+       and error cuts, and a completion queue of two records
 
 .. list-table:: ``crn_enc_core`` ports
    :header-rows: 1
@@ -772,39 +776,65 @@ parity lanes at or above Z are zero. The output queue holds four columns, and
 a column is accepted or a parity column produced only when the queue has room,
 so the pipeline itself never stalls. A job costs k_b + m_b + 5 core cycles,
 and the next job's first column is accepted after the last parity column is
-queued.
+queued. At Z = 256 the egress needs four cycles per column, so the output
+queue of four columns hides those five cycles.
 
-The table is rebuilt when a job's code id or generation differs from the
-cached copy. The build clears the fill counts, requests the code's pool words
+Jobs flow through the encoder in the order they were taken, and each unit
+starts its part of the next job as soon as it has finished its part of the
+current one. The intake takes a job in about eight cycles when its table is
+ready, so while the egress sends frame n, job n + 1 can be in the core, job
+n + 2 in its payload read and job n + 3 in the intake. The egress queue of
+four jobs and the packer's queue of four bound how far the intake runs ahead.
+
+The table keeps two banks, each tagged by the intake with a code id and
+generation, and each with a count of the jobs that use it. A job holds its
+bank from the lookup until its last information column has been read by the
+core. When neither tag matches, the intake waits for a bank with no user,
+preferring the one used less recently, clears its tag and starts the build.
+The build clears that bank's fill counts, requests the code's pool words
 through the encoder port of the code store, keeping at most two words
 requested or queued, and places one entry per cycle. An entry of layer l in
-column j below k_b is written into slot RAM fill(j) at address j as (l, s),
-and fill(j) is incremented. A build takes one cycle per entry plus the pool
-latency. An uncorrectable entry completes the job CODE_ECC_ERROR and leaves
-the cache invalid. Builds run only between jobs, after the previous job's last
-information column has been read, so a job never sees two generations.
+column j below k_b is written into slot RAM fill(j) at address (bank, j) as
+(l, s), and fill(j) is incremented. A build takes one cycle per entry plus the
+pool latency and runs while the core reads the other bank, so a code change
+costs egress time only when the build is longer than the frames ahead of it.
+An uncorrectable entry completes the job CODE_ECC_ERROR and leaves the bank
+untagged. The packer sends the bank of the job whose columns it cuts beside
+each column, and the core's table read uses it.
 
 The intake reads the whole payload with one ``RD_PAYLOAD`` request, and the
 DMA engine keeps bursts in flight as far as the client's 64-beat return
-buffer allows. Payload beats are masked past the payload length, fed to
-``crn_crc32`` with their byte counts, and queued as 256-bit information beats.
-The beat that holds the CRC position waits for the CRC result, about ten
-cycles after the last payload beat, and the shortened zeros follow. Columns
-are cut from a window of two queued beats with a bit offset that advances by
-Z per column.
+buffer allows. The next job's request is made as soon as the engine takes it,
+so its beats queue behind the current job's. The packer's beat former works
+through the jobs of its queue one after the other. Payload beats are masked
+past the payload length, fed to ``crn_crc32`` with their byte counts, and
+queued as 256-bit information beats. The beat that holds the CRC position
+waits for the CRC result, about ten cycles after the last payload beat, and
+the shortened zeros follow. Columns are cut from a window of two queued beats
+with a bit offset that advances by Z per column. The last column of a job
+takes every beat of the job, so the next job starts at offset 0.
 
 The egress stage keeps the first min(K - S, N - P) positions of the
 information columns and the first N - P of the parity columns, as a kept
 prefix of each column. It packs the kept lanes into a 320-bit buffer behind
 the bits it holds and sends a 64-bit beat whenever 64 bits are ready or the
-job's last bits are in. TLAST goes on beat ceil(E/64) - 1, counted from 0, and
-bits past E are zero because the buffer is zero past its fill. Two beats are
-queued in front of the port, so ``tx_tready`` reaches only the queue. An abort
-of the job's ring, or a column flagged with a read error, cuts the frame: held
-bits are dropped, the discard beat is queued if a beat was already sent, the
-job's remaining columns are drained from the core, and the record is filled
-once the egress queue is empty. Records of jobs that were not encoded go to
-the reorder buffer in job order through the same stage.
+job's last bits are in. Columns that keep no lane pass at one per cycle. TLAST
+goes on beat ceil(E/64) - 1, counted from 0, and bits past E are zero because
+the buffer is zero past its fill. The last beat empties the buffer, and in
+the same cycle the next job's first column is taken, with the kept lanes of
+its first two columns worked out while the job waited in a staging register,
+so the next frame's first beat follows at once. Two beats are queued in front
+of the port, each with its TDEST, so ``tx_tready`` reaches only the queue.
+
+An abort of the job's ring, or a column flagged with a read error, cuts the
+frame: held bits are dropped, the discard beat is queued if a beat was already
+sent, and the job's remaining columns are drained from the core. A job whose
+ring is aborted when the egress comes to it is cut before its first beat in
+the same way. Records go into the completion queue when a frame ends, and a
+record whose job sent beats leaves for the reorder buffer only after its
+frame's last beat has left the port, counted by the beats with TLAST that
+have left. Records of jobs that were not encoded go through the same queue in
+job order.
 
 At Z = 256 a column is 256 bits, four egress beats, so the egress port and
 not the core sets the rate of a frame. Below Z = 64 a column is less than a

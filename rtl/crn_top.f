@@ -50,6 +50,7 @@ rtl/tx/crn_enc_pkg.sv
 rtl/tx/crn_enc_core.sv
 rtl/tx/crn_enc_table.sv
 rtl/tx/crn_enc_in.sv
+rtl/tx/crn_enc_pack.sv
 rtl/tx/crn_enc_out.sv
 rtl/tx/crn_encoder.sv
 rtl/tx/crn_tx_reject.sv

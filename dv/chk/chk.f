@@ -27,5 +27,6 @@ dv/chk/crn_stats_counter_chk.sv
 dv/chk/crn_unload_chk.sv
 dv/chk/crn_enc_core_chk.sv
 dv/chk/crn_enc_in_chk.sv
+dv/chk/crn_enc_pack_chk.sv
 dv/chk/crn_enc_out_chk.sv
 dv/chk/crn_enc_table_chk.sv

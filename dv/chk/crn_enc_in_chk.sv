@@ -4,26 +4,27 @@ module crn_enc_in_chk
   import crn_pkg::*;
   import crn_enc_pkg::*;
 #(
-    parameter int LANES = LANES_MAX,
-    localparam int FIFO_COUNT_W = 3
+    localparam int USERS_W = 3
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic     [   NUM_RINGS-1:0] enc_ring_pop,
-    input logic     [   NUM_RINGS-1:0] enc_rob_alloc,
-    input logic                        in_dma_rd_req_valid,
-    input logic                        dma_in_rd_req_ready,
-    input dma_req_t                    in_dma_rd_req,
-    input logic                        in_out_job_valid,
-    input logic                        out_in_job_ready,
-    input enc_job_t                    in_out_job,
-    input logic                        in_core_valid,
-    input logic                        core_in_ready,
-    input logic     [       LANES-1:0] in_core_col,
-    input logic     [FIFO_COUNT_W-1:0] fifo_count_q,
-    input logic     [FIFO_COUNT_W-1:0] fifo_pops,
-    input logic                        in_tbl_build_valid,
-    input logic                        tbl_in_build_done
+    input logic                                      clk,
+    input logic                                      rst_n,
+    input logic      [NUM_RINGS-1:0]                 enc_ring_pop,
+    input logic      [NUM_RINGS-1:0]                 enc_rob_alloc,
+    input logic                                      in_dma_rd_req_valid,
+    input logic                                      dma_in_rd_req_ready,
+    input dma_req_t                                  in_dma_rd_req,
+    input logic                                      in_out_job_valid,
+    input logic                                      out_in_job_ready,
+    input enc_job_t                                  in_out_job,
+    input logic                                      in_pack_job_valid,
+    input logic                                      pack_in_job_ready,
+    input enc_pack_t                                 in_pack_job,
+    input logic                                      in_tbl_build_valid,
+    input logic      [ENC_BANK_W-1:0]                in_tbl_build_bank,
+    input logic                                      tbl_in_build_done,
+    input logic                                      pack_in_release_valid,
+    input logic      [ENC_BANK_W-1:0]                pack_in_release_bank,
+    input logic      [ ENC_BANKS-1:0][USERS_W-1:0]   bank_users_q
 );
 
   // One job at a time, allocated as it is popped
@@ -47,23 +48,35 @@ module crn_enc_in_chk
       in_out_job
   ));
 
-  a_column_stable :
+  a_pack_job_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      in_core_valid && !core_in_ready |=> in_core_valid && $stable(
-      in_core_col
+      in_pack_job_valid && !pack_in_job_ready |=> in_pack_job_valid && $stable(
+      in_pack_job
   ));
 
-  // Beat queue
-  a_fifo_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_count_q <= FIFO_COUNT_W'(4));
+  // An encoded job enters the packer and the egress queue together
+  a_pack_with_egress :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (in_pack_job_valid && pack_in_job_ready) == (in_out_job_valid && out_in_job_ready &&
+      in_out_job.encode));
 
-  a_fifo_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) fifo_pops <= fifo_count_q);
-
-  // A build is never asked for while one runs
+  // A build is never asked for while one runs, and never into a bank in use
   a_build_done_alone :
   assert property (@(posedge clk) disable iff (!rst_n) in_tbl_build_valid |-> !tbl_in_build_done);
 
+  a_build_bank_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      in_tbl_build_valid |-> bank_users_q[in_tbl_build_bank] == '0);
+
+  // Releases match claims
+  a_release_claimed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pack_in_release_valid |-> bank_users_q[pack_in_release_bank] != '0);
+
+  a_users_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_users_q[0] <= USERS_W'(6) && bank_users_q[1] <= USERS_W'(6));
+
 endmodule
 
-bind crn_enc_in crn_enc_in_chk #(.LANES(LANES)) u_enc_in_chk (.*);
+bind crn_enc_in crn_enc_in_chk u_enc_in_chk (.*);

@@ -29,7 +29,10 @@ module crn_enc_out_chk
     input logic     [     BUF_W-1:0] buf_q,
     input logic     [TX_BEATS_W-1:0] beats_sent_q,
     input logic     [TX_BEATS_W-1:0] beats_total,
-    input enc_job_t                  job_q
+    input enc_job_t                  job_q,
+    input logic     [FILL_W-1:0]     fill_after,
+    input logic     [           2:0] lasts_gone_q,
+    input logic     [           1:0] cpl_count_q
 );
 
   logic [STREAM_W-1:0] tail_mask;
@@ -59,9 +62,17 @@ module crn_enc_out_chk
       out_rob_index
   ));
 
-  // The completion waits for the last beat to leave
-  a_rob_after_egress :
-  assert property (@(posedge clk) disable iff (!rst_n) out_rob_valid |-> tx_count_q == '0);
+  // Every popped last beat has a record waiting or about to be queued
+  a_lasts_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) lasts_gone_q <= 3'd3);
+
+  a_cpl_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) cpl_count_q <= 2'd2);
+
+  // The last beat of a frame empties the gearbox, so the next frame starts aligned
+  a_last_empties :
+  assert property (@(posedge clk) disable iff (!rst_n) emit && emit_last |-> fill_after == '0);
+
 
   // Queues and gearbox
   a_tx_queue_bound :

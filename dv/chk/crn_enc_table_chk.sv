@@ -2,24 +2,28 @@
 
 module crn_enc_table_chk
   import crn_pkg::*;
+  import crn_enc_pkg::*;
 (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       busy_q,
-    input logic       in_tbl_build_valid,
-    input logic       core_tbl_rd_en,
+    input logic                  clk,
+    input logic                  rst_n,
+    input logic                  busy_q,
+    input logic [ENC_BANK_W-1:0] bank_q,
+    input logic                  in_tbl_build_valid,
+    input logic                  core_tbl_rd_en,
+    input logic [ENC_BANK_W-1:0] pack_tbl_rd_bank,
     input logic       code_enc_rsp_valid,
     input logic [1:0] rsp_count_q,
     input logic [1:0] credit_used_q,
     input logic       rsp_pop
 );
 
-  // Builds start only while idle, and never under core reads
+  // Builds start only while idle, and the core never reads the bank being built
   a_build_when_idle :
   assert property (@(posedge clk) disable iff (!rst_n) in_tbl_build_valid |-> !busy_q);
 
-  a_no_read_during_build :
-  assert property (@(posedge clk) disable iff (!rst_n) core_tbl_rd_en |-> !busy_q);
+  a_no_read_of_build_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      core_tbl_rd_en && busy_q |-> pack_tbl_rd_bank != bank_q);
 
   // Responses always find room
   a_credit_bound :

@@ -41,12 +41,16 @@ module crn_enc_out
 
   localparam int BUF_W = LANES + STREAM_W;
   localparam int FILL_W = $clog2(BUF_W + 1);
-  localparam int JOB_DEPTH = 2;
+  localparam int JOB_DEPTH = 4;
   localparam int JOB_PTR_W = $clog2(JOB_DEPTH);
   localparam int JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
   localparam int TX_DEPTH = 2;
   localparam int TX_PTR_W = $clog2(TX_DEPTH);
   localparam int TX_COUNT_W = $clog2(TX_DEPTH + 1);
+  localparam int CPL_DEPTH = 2;
+  localparam int CPL_PTR_W = $clog2(CPL_DEPTH);
+  localparam int CPL_COUNT_W = $clog2(CPL_DEPTH + 1);
+  localparam int LASTS_W = 3;
   localparam int BEAT_SHIFT = $clog2(STREAM_W);
   localparam int TX_BEATS_W = LEN_W - BEAT_SHIFT + 1;
 
@@ -55,15 +59,28 @@ module crn_enc_out
     OUT_RUN   = 3'd1,
     OUT_CUT   = 3'd2,
     OUT_DRAIN = 3'd3,
-    OUT_WAIT  = 3'd4,
-    OUT_FILL  = 3'd5
+    OUT_DONE  = 3'd4
   } out_state_e;
 
   typedef struct packed {
     logic                last;
     logic                user;
+    logic [RING_W-1:0]   dest;
     logic [STREAM_W-1:0] data;
   } tx_beat_t;
+
+  // Next job with the kept lanes of its first two columns
+  typedef struct packed {
+    enc_job_t       job;
+    logic [Z_W-1:0] keep_first;
+    logic [Z_W-1:0] keep_second;
+  } next_job_t;
+
+  typedef struct packed {
+    logic                  beat;
+    logic [ROB_ADDR_W-1:0] index;
+    cpl_rec_t              rec;
+  } cpl_entry_t;
 
   // Job queue
   enc_job_t   [  JOB_DEPTH-1:0] job_fifo_q;
@@ -72,6 +89,13 @@ module crn_enc_out
   logic       [JOB_COUNT_W-1:0] job_count_q;
   logic                         job_push;
   logic                         job_pop;
+  enc_job_t                     job_head;
+  logic                         next_valid_q;
+  next_job_t                    next_q;
+  logic                         next_pop;
+  logic                         job_load;
+  logic                         job_skip;
+  logic                         chain_take;
 
   // Frame state
   out_state_e                   state_q;
@@ -81,11 +105,14 @@ module crn_enc_out
   logic       [      LEN_W-1:0] col_pos_q;
   logic       [        Z_W-1:0] keep_q;
   logic       [        Z_W-1:0] keep_next;
+  logic       [        Z_W-1:0] keep_now;
   logic                         all_in_q;
   logic                         last_seen_q;
   logic       [ TX_BEATS_W-1:0] beats_sent_q;
   logic       [ TX_BEATS_W-1:0] beats_total;
   logic                         aborting;
+  logic                         finish;
+  logic                         frame_done;
   logic                         unused_fields;
 
   // Gearbox
@@ -97,6 +124,7 @@ module crn_enc_out
   logic                         emit;
   logic                         emit_last;
   logic                         col_take;
+  logic                         any_take;
   logic                         cut_now;
 
   // Egress queue
@@ -108,6 +136,17 @@ module crn_enc_out
   logic                         tx_push;
   logic                         tx_pop;
   tx_beat_t                     tx_in;
+
+  // Completion queue
+  cpl_entry_t [  CPL_DEPTH-1:0] cpl_fifo_q;
+  logic       [  CPL_PTR_W-1:0] cpl_rd_q;
+  logic       [  CPL_PTR_W-1:0] cpl_wr_q;
+  logic       [CPL_COUNT_W-1:0] cpl_count_q;
+  logic                         cpl_room;
+  logic                         cpl_push;
+  logic                         cpl_pop;
+  cpl_entry_t                   cpl_in;
+  logic       [    LASTS_W-1:0] lasts_gone_q;
 
   // Kept lanes of a column: positions below the limit, at most Z
   function automatic logic [Z_W-1:0] keep_of(input logic [LEN_W-1:0] limit,
@@ -121,7 +160,8 @@ module crn_enc_out
   // Queue jobs
   assign out_in_job_ready = job_count_q < JOB_COUNT_W'(JOB_DEPTH);
   assign job_push = in_out_job_valid && out_in_job_ready;
-  assign job_pop = state_q == OUT_IDLE && job_count_q != '0;
+  assign job_pop = job_count_q != '0 && (!next_valid_q || next_pop);
+  assign job_head = job_fifo_q[job_rd_q];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,24 +179,56 @@ module crn_enc_out
     if (job_push) job_fifo_q[job_wr_q] <= in_out_job;
   end
 
+  // Stage the next job so that its frame can follow the current one at once
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) next_valid_q <= 1'b0;
+    else if (job_pop) next_valid_q <= 1'b1;
+    else if (next_pop) next_valid_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (job_pop) begin
+      next_q.job         <= job_head;
+      next_q.keep_first  <= keep_of(job_head.info_limit, '0, job_head.z);
+      next_q.keep_second <= keep_of((job_head.k_b > COL_W'(1)) ? job_head.info_limit :
+                                    job_head.parity_limit, LEN_W'(job_head.z), job_head.z);
+    end
+  end
+
   // Frame control
   assign aborting = ring_aborting[job_q.ring];
   assign beats_total = TX_BEATS_W'((job_q.length + LEN_W'(STREAM_W - 1)) >> BEAT_SHIFT);
   assign fill_after = !emit ? fill_q :
       (fill_q >= FILL_W'(STREAM_W)) ? fill_q - FILL_W'(STREAM_W) : '0;
   assign tx_room = tx_count_q < TX_COUNT_W'(TX_DEPTH);
+  assign cpl_room = cpl_count_q < CPL_COUNT_W'(CPL_DEPTH);
   assign emit = state_q == OUT_RUN && !cut_now && tx_room &&
       (fill_q >= FILL_W'(STREAM_W) || (all_in_q && fill_q != '0));
   assign emit_last = beats_sent_q == beats_total - 1'b1;
   assign cut_now = state_q == OUT_RUN &&
       (aborting || (core_out_valid && core_out_error && !all_in_q));
+
+  // Columns that keep no lane pass without waiting for the gearbox
   assign col_take = state_q == OUT_RUN && !cut_now && core_out_valid && !all_in_q &&
-      fill_after < FILL_W'(STREAM_W);
+      (fill_after < FILL_W'(STREAM_W) || keep_q == '0);
+
+  // Last beat of a frame queued, its record follows once its columns are all in
+  assign finish = emit && emit_last;
+  assign frame_done = finish && (all_in_q || (col_take && core_out_last)) && cpl_room;
+
+  // The next frame starts in the cycle after the last beat, and its first
+  // column is taken beside that beat, so the port never idles between frames.
+  assign job_load = next_valid_q && next_q.job.encode && (state_q == OUT_IDLE || frame_done);
+  assign job_skip = next_valid_q && !next_q.job.encode && state_q == OUT_IDLE && cpl_room;
+  assign next_pop = job_load || job_skip;
+  assign chain_take = job_load && state_q == OUT_RUN && all_in_q && core_out_valid &&
+      !ring_aborting[next_q.job.ring];
+  assign any_take = col_take || chain_take;
 
   always_comb begin
     out_core_ready = 1'b0;
     if (state_q == OUT_RUN) begin
-      out_core_ready = col_take || (!aborting && core_out_error && !all_in_q);
+      out_core_ready = any_take || (!aborting && core_out_error && !all_in_q);
     end else if (state_q == OUT_DRAIN) begin
       out_core_ready = !last_seen_q;
     end
@@ -182,22 +254,18 @@ module crn_enc_out
       all_in_q     <= 1'b0;
       last_seen_q  <= 1'b0;
       beats_sent_q <= '0;
+    end else if (job_load) begin
+      state_q      <= OUT_RUN;
+      status_q     <= next_q.job.status;
+      col_index_q  <= chain_take ? NB_W'(1) : '0;
+      col_pos_q    <= chain_take ? LEN_W'(next_q.job.z) : '0;
+      keep_q       <= chain_take ? next_q.keep_second : next_q.keep_first;
+      all_in_q     <= chain_take && core_out_last;
+      last_seen_q  <= chain_take && core_out_last;
+      beats_sent_q <= '0;
     end else begin
       case (state_q)
-        OUT_IDLE: begin
-          if (job_pop) begin
-            state_q <= job_fifo_q[job_rd_q].encode ? OUT_RUN : OUT_FILL;
-            status_q     <= (job_fifo_q[job_rd_q].status == ST_CODE_ECC_ERROR &&
-                             ring_aborting[job_fifo_q[job_rd_q].ring]) ? ST_ABORTED :
-                             job_fifo_q[job_rd_q].status;
-            col_index_q <= '0;
-            col_pos_q <= '0;
-            keep_q <= keep_of(job_fifo_q[job_rd_q].info_limit, '0, job_fifo_q[job_rd_q].z);
-            all_in_q <= 1'b0;
-            last_seen_q <= 1'b0;
-            beats_sent_q <= '0;
-          end
-        end
+        OUT_IDLE: ;
         OUT_RUN: begin
           if (cut_now) begin
             state_q     <= OUT_CUT;
@@ -215,7 +283,8 @@ module crn_enc_out
             end
             if (emit) begin
               beats_sent_q <= beats_sent_q + 1'b1;
-              if (emit_last) state_q <= OUT_DRAIN;
+              if (frame_done) state_q <= OUT_IDLE;
+              else if (finish) state_q <= OUT_DRAIN;
             end
           end
         end
@@ -223,25 +292,24 @@ module crn_enc_out
           if (beats_sent_q == '0 || tx_room) state_q <= OUT_DRAIN;
         end
         OUT_DRAIN: begin
-          if (last_seen_q || (core_out_valid && core_out_last)) state_q <= OUT_WAIT;
-        end
-        OUT_WAIT: begin
-          if (tx_count_q == '0) state_q <= OUT_FILL;
+          if (last_seen_q || (core_out_valid && core_out_last)) state_q <= OUT_DONE;
         end
         default: begin
-          if (rob_out_ready) state_q <= OUT_IDLE;
+          if (cpl_room) state_q <= OUT_IDLE;
         end
       endcase
     end
   end
 
   always_ff @(posedge clk) begin
-    if (job_pop) job_q <= job_fifo_q[job_rd_q];
+    if (job_load) job_q <= next_q.job;
   end
 
   // Pack kept lanes behind the bits already held
+  assign keep_now = chain_take ? next_q.keep_first : keep_q;
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_keep
-    assign keep_mask[lane] = Z_W'(lane) < keep_q;
+    assign keep_mask[lane] = Z_W'(lane) < keep_now;
   end
 
   assign col_placed = BUF_W'(core_out_col & keep_mask) << fill_after;
@@ -249,10 +317,10 @@ module crn_enc_out
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fill_q <= '0;
-    end else if (state_q != OUT_RUN) begin
+    end else if (state_q != OUT_RUN || cut_now) begin
       fill_q <= '0;
-    end else if (!cut_now) begin
-      fill_q <= fill_after + (col_take ? FILL_W'(keep_q) : '0);
+    end else begin
+      fill_q <= fill_after + (any_take ? FILL_W'(keep_now) : '0);
     end
   end
 
@@ -262,8 +330,8 @@ module crn_enc_out
       buf_q <= '0;
     end else if (state_q != OUT_RUN || cut_now) begin
       buf_q <= '0;
-    end else if (emit || col_take) begin
-      buf_q <= (emit ? buf_q >> STREAM_W : buf_q) | (col_take ? col_placed : '0);
+    end else if (emit || any_take) begin
+      buf_q <= (emit ? buf_q >> STREAM_W : buf_q) | (any_take ? col_placed : '0);
     end
   end
 
@@ -271,6 +339,7 @@ module crn_enc_out
   always_comb begin
     tx_push = 1'b0;
     tx_in   = '0;
+    tx_in.dest = job_q.dest;
     if (emit) begin
       tx_push    = 1'b1;
       tx_in.data = buf_q[STREAM_W-1:0];
@@ -304,21 +373,61 @@ module crn_enc_out
   assign tx_tdata  = tx_fifo_q[tx_rd_q].data;
   assign tx_tlast  = tx_fifo_q[tx_rd_q].last;
   assign tx_tuser  = tx_fifo_q[tx_rd_q].user;
-  assign tx_tdest  = job_q.dest;
+  assign tx_tdest  = tx_fifo_q[tx_rd_q].dest;
 
-  // Completion record after the last beat has left
+  // Completion record of a frame, or of a job that was not encoded
   always_comb begin
-    out_rob_rec            = '0;
-    out_rob_rec.status     = status_q;
-    out_rob_rec.code_id    = job_q.code_id;
-    out_rob_rec.generation = job_q.generation;
-    out_rob_rec.tag        = job_q.tag;
-    out_rob_rec.desc_index = job_q.desc_index;
-    out_rob_rec.ring       = job_q.ring;
+    cpl_push                  = 1'b0;
+    cpl_in                    = '0;
+    cpl_in.index              = {job_q.ring, job_q.slot};
+    cpl_in.beat               = beats_sent_q != '0 || emit;
+    cpl_in.rec.status         = status_q;
+    cpl_in.rec.code_id        = job_q.code_id;
+    cpl_in.rec.generation     = job_q.generation;
+    cpl_in.rec.tag            = job_q.tag;
+    cpl_in.rec.desc_index     = job_q.desc_index;
+    cpl_in.rec.ring           = job_q.ring;
+    if (job_skip) begin
+      cpl_push              = 1'b1;
+      cpl_in.index          = {next_q.job.ring, next_q.job.slot};
+      cpl_in.beat           = 1'b0;
+      cpl_in.rec.status     = (next_q.job.status == ST_CODE_ECC_ERROR &&
+                               ring_aborting[next_q.job.ring]) ? ST_ABORTED : next_q.job.status;
+      cpl_in.rec.code_id    = next_q.job.code_id;
+      cpl_in.rec.generation = next_q.job.generation;
+      cpl_in.rec.tag        = next_q.job.tag;
+      cpl_in.rec.desc_index = next_q.job.desc_index;
+      cpl_in.rec.ring       = next_q.job.ring;
+    end else if (frame_done || (state_q == OUT_DONE && cpl_room)) begin
+      cpl_push = 1'b1;
+    end
   end
 
-  assign out_rob_valid = state_q == OUT_FILL;
-  assign unused_fields = ^job_q;
-  assign out_rob_index = {job_q.ring, job_q.slot};
+  // A record leaves only after the last beat of its frame has left the port
+  assign cpl_pop = out_rob_valid && rob_out_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cpl_rd_q     <= '0;
+      cpl_wr_q     <= '0;
+      cpl_count_q  <= '0;
+      lasts_gone_q <= '0;
+    end else begin
+      if (cpl_push) cpl_wr_q <= cpl_wr_q + 1'b1;
+      if (cpl_pop) cpl_rd_q <= cpl_rd_q + 1'b1;
+      cpl_count_q  <= cpl_count_q + CPL_COUNT_W'(cpl_push) - CPL_COUNT_W'(cpl_pop);
+      lasts_gone_q <= lasts_gone_q + LASTS_W'(tx_pop && tx_tlast) -
+          LASTS_W'(cpl_pop && cpl_fifo_q[cpl_rd_q].beat);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cpl_push) cpl_fifo_q[cpl_wr_q] <= cpl_in;
+  end
+
+  assign out_rob_valid = cpl_count_q != '0 && (!cpl_fifo_q[cpl_rd_q].beat || lasts_gone_q != '0);
+  assign out_rob_index = cpl_fifo_q[cpl_rd_q].index;
+  assign out_rob_rec   = cpl_fifo_q[cpl_rd_q].rec;
+  assign unused_fields = ^{job_q, next_q.job};
 
 endmodule

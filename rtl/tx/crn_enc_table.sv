@@ -8,8 +8,9 @@ module crn_enc_table
     input logic rst_n,
 
     // Build requests from the intake
-    input  logic         in_tbl_build_valid,
-    input  code_params_t in_tbl_build_code,
+    input  logic                          in_tbl_build_valid,
+    input  logic         [ENC_BANK_W-1:0] in_tbl_build_bank,
+    input  code_params_t                  in_tbl_build_code,
     output logic         tbl_in_build_done,
     output logic         tbl_in_build_ecc,
 
@@ -23,6 +24,7 @@ module crn_enc_table
     // Core reads
     input  logic                      core_tbl_rd_en,
     input  logic      [    COL_W-1:0] core_tbl_rd_col,
+    input  logic      [ENC_BANK_W-1:0] pack_tbl_rd_bank,
     output enc_slot_t [ENC_SLOTS-1:0] tbl_core_slots
 );
 
@@ -33,9 +35,11 @@ module crn_enc_table
   localparam int SLOT_DATA_W = LAYER_W + SHIFT_W;
   localparam int WORD_IDX_W = $clog2(ENTRIES_PER_WORD);
   localparam int WORDS_W = ENTRY_CNT_W - WORD_IDX_W + 1;
+  localparam int TABLE_DEPTH = ENC_BANKS * COL_MAX;
 
   // Build state
   logic                                           busy_q;
+  logic        [ ENC_BANK_W-1:0]                  bank_q;
   logic        [      COL_W-1:0]                  k_b_q;
   logic        [POOL_WORD_W-1:0]                  req_word_q;
   logic        [    WORDS_W-1:0]                  req_left_q;
@@ -59,7 +63,7 @@ module crn_enc_table
   logic                                           entry_bad;
   logic                                           entry_last;
   logic                                           entry_info;
-  logic        [    COL_MAX-1:0][     FILL_W-1:0] fill_q;
+  logic        [  ENC_BANKS-1:0][COL_MAX-1:0][FILL_W-1:0] fill_q;
   logic        [     FILL_W-1:0]                  entry_slot;
   logic        [  ENC_SLOTS-1:0]                  slot_wr_en;
   logic        [SLOT_DATA_W-1:0]                  slot_wdata;
@@ -80,6 +84,7 @@ module crn_enc_table
       layer_q        <= '0;
       ecc_q          <= 1'b0;
       fill_q         <= '0;
+      bank_q         <= '0;
     end else if (in_tbl_build_valid && !busy_q) begin
       busy_q <= 1'b1;
       req_left_q     <= WORDS_W'(({1'b0, in_tbl_build_code.count} + (ENTRY_CNT_W + 1)'(ENTRIES_PER_WORD - 1)) >>
@@ -88,7 +93,8 @@ module crn_enc_table
       entry_pos_q <= '0;
       layer_q <= '0;
       ecc_q <= 1'b0;
-      fill_q <= '0;
+      bank_q <= in_tbl_build_bank;
+      fill_q[in_tbl_build_bank] <= '0;
     end else begin
       if (req_take) req_left_q <= req_left_q - 1'b1;
       if (entry_valid) begin
@@ -96,7 +102,7 @@ module crn_enc_table
         entry_pos_q    <= entry_pos_q + 1'b1;
         if (entry.eol) layer_q <= layer_q + 1'b1;
         if (entry_bad) ecc_q <= 1'b1;
-        if (entry_info && !entry_bad) fill_q[entry.col] <= entry_slot + 1'b1;
+        if (entry_info && !entry_bad) fill_q[bank_q][entry.col] <= entry_slot + 1'b1;
         if (entry_last) busy_q <= 1'b0;
       end
     end
@@ -147,7 +153,7 @@ module crn_enc_table
   assign entry_bad = rsp_q[rsp_rd_q].uncorrectable[entry_pos_q];
   assign entry_last = entries_left_q == ENTRY_CNT_W'(1);
   assign entry_info = entry.col < k_b_q;
-  assign entry_slot = fill_q[entry.col];
+  assign entry_slot = fill_q[bank_q][entry.col];
   assign rsp_pop = entry_valid && (entry_pos_q == '1 || entry_last);
   assign slot_wdata = {layer_q, entry.shift};
 
@@ -155,22 +161,23 @@ module crn_enc_table
     assign slot_wr_en[k] = entry_valid && entry_info && !entry_bad && entry_slot == FILL_W'(k);
 
     crn_ram_1r1w #(
-        .DEPTH(COL_MAX),
+        .DEPTH(TABLE_DEPTH),
         .WIDTH(SLOT_DATA_W)
     ) u_slot_ram (
         .clk        (clk),
         .ram_rd_en  (core_tbl_rd_en),
-        .ram_rd_addr(core_tbl_rd_col),
+        .ram_rd_addr({pack_tbl_rd_bank, core_tbl_rd_col}),
         .ram_rdata  (slot_rdata[k]),
         .ram_wr_en  (slot_wr_en[k]),
-        .ram_wr_addr(entry.col),
+        .ram_wr_addr({bank_q, entry.col}),
         .ram_wdata  (slot_wdata)
     );
 
     // Slots past the column's degree are empty
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) slot_valid_s1[k] <= 1'b0;
-      else if (core_tbl_rd_en) slot_valid_s1[k] <= fill_q[core_tbl_rd_col] > FILL_W'(k);
+      else if (core_tbl_rd_en)
+        slot_valid_s1[k] <= fill_q[pack_tbl_rd_bank][core_tbl_rd_col] > FILL_W'(k);
     end
 
     assign tbl_core_slots[k].valid = slot_valid_s1[k];

@@ -56,72 +56,98 @@ module crn_encoder
     output logic                tx_tlast
 );
 
-  logic                         in_tbl_build_valid;
-  code_params_t                 in_tbl_build_code;
-  logic                         tbl_in_build_done;
-  logic                         tbl_in_build_ecc;
-  logic                         in_core_valid;
-  logic                         core_in_ready;
-  enc_geom_t                    in_core_geom;
-  logic                         in_core_error;
-  logic         [    LANES-1:0] in_core_col;
-  logic                         core_tbl_rd_en;
-  logic         [    COL_W-1:0] core_tbl_rd_col;
-  enc_slot_t    [ENC_SLOTS-1:0] tbl_core_slots;
-  logic                         core_out_valid;
-  logic                         out_core_ready;
-  logic         [    LANES-1:0] core_out_col;
-  logic                         core_out_last;
-  logic                         core_out_error;
-  logic                         in_out_job_valid;
-  logic                         out_in_job_ready;
-  enc_job_t                     in_out_job;
+  logic                           in_tbl_build_valid;
+  logic         [ ENC_BANK_W-1:0] in_tbl_build_bank;
+  code_params_t                   in_tbl_build_code;
+  logic                           tbl_in_build_done;
+  logic                           tbl_in_build_ecc;
+  logic                           in_pack_job_valid;
+  logic                           pack_in_job_ready;
+  enc_pack_t                      in_pack_job;
+  logic                           pack_in_release_valid;
+  logic         [ ENC_BANK_W-1:0] pack_in_release_bank;
+  logic                           pack_core_valid;
+  logic                           core_pack_ready;
+  enc_geom_t                      pack_core_geom;
+  logic                           pack_core_error;
+  logic         [      LANES-1:0] pack_core_col;
+  logic         [ ENC_BANK_W-1:0] pack_tbl_rd_bank;
+  logic                           core_tbl_rd_en;
+  logic         [      COL_W-1:0] core_tbl_rd_col;
+  enc_slot_t    [  ENC_SLOTS-1:0] tbl_core_slots;
+  logic                           core_out_valid;
+  logic                           out_core_ready;
+  logic         [      LANES-1:0] core_out_col;
+  logic                           core_out_last;
+  logic                           core_out_error;
+  logic                           in_out_job_valid;
+  logic                           out_in_job_ready;
+  enc_job_t                       in_out_job;
 
-  // Job intake, payload and CRC
-  crn_enc_in #(
-      .LANES(LANES)
-  ) u_in (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .ring_desc_valid    (ring_desc_valid),
-      .ring_desc_job      (ring_desc_job),
-      .enc_ring_pop       (enc_ring_pop),
-      .ring_type          (ring_type),
-      .ring_accepting     (ring_accepting),
-      .rob_free           (rob_free),
-      .rob_tail_slot      (rob_tail_slot),
-      .enc_rob_alloc      (enc_rob_alloc),
-      .enc_code_lookup_id (enc_code_lookup_id),
-      .code_enc_valid     (code_enc_valid),
-      .code_enc_params    (code_enc_params),
-      .enc_code_job_start (enc_code_job_start),
-      .enc_code_job_id    (enc_code_job_id),
-      .enc_code_job_gen   (enc_code_job_gen),
-      .in_tbl_build_valid (in_tbl_build_valid),
-      .in_tbl_build_code  (in_tbl_build_code),
-      .tbl_in_build_done  (tbl_in_build_done),
-      .tbl_in_build_ecc   (tbl_in_build_ecc),
-      .in_dma_rd_req_valid(enc_dma_rd_req_valid),
-      .dma_in_rd_req_ready(dma_enc_rd_req_ready),
-      .in_dma_rd_req      (enc_dma_rd_req),
-      .dma_in_rd_valid    (dma_enc_rd_valid),
-      .in_dma_rd_ready    (enc_dma_rd_ready),
-      .dma_in_rd_data     (dma_enc_rd_data),
-      .in_core_valid      (in_core_valid),
-      .core_in_ready      (core_in_ready),
-      .in_core_geom       (in_core_geom),
-      .in_core_error      (in_core_error),
-      .in_core_col        (in_core_col),
-      .in_out_job_valid   (in_out_job_valid),
-      .out_in_job_ready   (out_in_job_ready),
-      .in_out_job         (in_out_job)
+  // Job intake, table banks and payload requests
+  crn_enc_in u_in (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ring_desc_valid      (ring_desc_valid),
+      .ring_desc_job        (ring_desc_job),
+      .enc_ring_pop         (enc_ring_pop),
+      .ring_type            (ring_type),
+      .ring_accepting       (ring_accepting),
+      .rob_free             (rob_free),
+      .rob_tail_slot        (rob_tail_slot),
+      .enc_rob_alloc        (enc_rob_alloc),
+      .enc_code_lookup_id   (enc_code_lookup_id),
+      .code_enc_valid       (code_enc_valid),
+      .code_enc_params      (code_enc_params),
+      .enc_code_job_start   (enc_code_job_start),
+      .enc_code_job_id      (enc_code_job_id),
+      .enc_code_job_gen     (enc_code_job_gen),
+      .in_tbl_build_valid   (in_tbl_build_valid),
+      .in_tbl_build_bank    (in_tbl_build_bank),
+      .in_tbl_build_code    (in_tbl_build_code),
+      .tbl_in_build_done    (tbl_in_build_done),
+      .tbl_in_build_ecc     (tbl_in_build_ecc),
+      .in_dma_rd_req_valid  (enc_dma_rd_req_valid),
+      .dma_in_rd_req_ready  (dma_enc_rd_req_ready),
+      .in_dma_rd_req        (enc_dma_rd_req),
+      .in_pack_job_valid    (in_pack_job_valid),
+      .pack_in_job_ready    (pack_in_job_ready),
+      .in_pack_job          (in_pack_job),
+      .pack_in_release_valid(pack_in_release_valid),
+      .pack_in_release_bank (pack_in_release_bank),
+      .in_out_job_valid     (in_out_job_valid),
+      .out_in_job_ready     (out_in_job_ready),
+      .in_out_job           (in_out_job)
   );
 
-  // Column-ordered table of the active code
+  // Payload, CRC and information columns
+  crn_enc_pack #(
+      .LANES(LANES)
+  ) u_pack (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .in_pack_job_valid    (in_pack_job_valid),
+      .pack_in_job_ready    (pack_in_job_ready),
+      .in_pack_job          (in_pack_job),
+      .pack_in_release_valid(pack_in_release_valid),
+      .pack_in_release_bank (pack_in_release_bank),
+      .dma_pack_rd_valid    (dma_enc_rd_valid),
+      .pack_dma_rd_ready    (enc_dma_rd_ready),
+      .dma_pack_rd_data     (dma_enc_rd_data),
+      .pack_core_valid      (pack_core_valid),
+      .core_pack_ready      (core_pack_ready),
+      .pack_core_geom       (pack_core_geom),
+      .pack_core_error      (pack_core_error),
+      .pack_core_col        (pack_core_col),
+      .pack_tbl_rd_bank     (pack_tbl_rd_bank)
+  );
+
+  // Column-ordered tables, one bank per code in use
   crn_enc_table u_table (
       .clk               (clk),
       .rst_n             (rst_n),
       .in_tbl_build_valid(in_tbl_build_valid),
+      .in_tbl_build_bank (in_tbl_build_bank),
       .in_tbl_build_code (in_tbl_build_code),
       .tbl_in_build_done (tbl_in_build_done),
       .tbl_in_build_ecc  (tbl_in_build_ecc),
@@ -132,6 +158,7 @@ module crn_encoder
       .code_enc_rsp      (code_enc_rsp),
       .core_tbl_rd_en    (core_tbl_rd_en),
       .core_tbl_rd_col   (core_tbl_rd_col),
+      .pack_tbl_rd_bank  (pack_tbl_rd_bank),
       .tbl_core_slots    (tbl_core_slots)
   );
 
@@ -141,11 +168,11 @@ module crn_encoder
   ) u_core (
       .clk            (clk),
       .rst_n          (rst_n),
-      .in_core_valid  (in_core_valid),
-      .core_in_ready  (core_in_ready),
-      .in_core_geom   (in_core_geom),
-      .in_core_error  (in_core_error),
-      .in_core_col    (in_core_col),
+      .in_core_valid  (pack_core_valid),
+      .core_in_ready  (core_pack_ready),
+      .in_core_geom   (pack_core_geom),
+      .in_core_error  (pack_core_error),
+      .in_core_col    (pack_core_col),
       .core_tbl_rd_en (core_tbl_rd_en),
       .core_tbl_rd_col(core_tbl_rd_col),
       .tbl_core_slots (tbl_core_slots),
