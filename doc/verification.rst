@@ -544,6 +544,40 @@ bound checker asserts the last-row identity of the dual diagonal on every
 frame. A cycle watchdog ends the run after 5,000 cycles without an output
 column.
 
+``dv/enc/run.sh`` then runs the transmit path testbench, which you can also
+run alone as ``dv/enc/run_encoder.sh [BUILD] [SEED] [TESTS]``. It tests
+``crn_encoder`` at 64 lanes with its bound checkers, behind models of two TX
+rings, the reorder buffer port, the code table and pool (two cycles of pool
+latency), a payload memory with random latency and an egress sink. The
+generator ``dv/enc/gen_encoder_vectors.py`` writes each job's payload image
+and expected egress beats from the reference model. The testbench checks
+that records arrive in the order the jobs were taken, with their index, tag,
+status and generation, that every OK record follows its whole frame, and that
+a cut frame is a prefix of the expected one followed by the discard beat.
+
+.. list-table:: Transmit path tests
+   :header-rows: 1
+
+   * - test
+     - jobs and settings
+   * - ``codes``
+     - two jobs of every team code that fits 64 lanes, egress ready 70%,
+       records taken 80% of cycles, read latency 4 to 60 cycles
+   * - ``errors``
+     - read errors on a random payload beat of three jobs, a job with an
+       invalid code, and OK jobs between them
+   * - ``abort``
+     - twelve jobs on two rings, and an abort of one ring at the third beat
+       of one of its frames. At least one frame must be cut and one job must
+       end without a beat
+   * - ``alternate``, ``b2b``
+     - two codes alternating, and one code back to back, with the egress
+       always ready and a read latency of 200 cycles. Each reports its idle
+       egress cycles between frames
+
+Every test ends after 400,000 cycles at most, and fails if a record is
+missing then.
+
 ARQ combiner testbench
 ----------------------
 

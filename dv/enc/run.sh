@@ -1,9 +1,10 @@
 #!/usr/bin/env bash
-# Build and run the encoder core unit test
+# Build and run the encoder core and transmit path tests
 set -u
 build=${1:-build/enc}
 seed=${2:-1}
 only=${3:-}
+parts=${4:-core encoder}
 mkdir -p "$build"
 root=$(cd "$(dirname "$0")/../.." && pwd)
 echo "enc: generating vectors"
@@ -24,9 +25,27 @@ fi
 echo "enc: running"
 "$build/obj/Vtb_crn_enc_core" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" \
   +vectors="$build/enc_vectors.txt" | tee "$build/run.log"
+passed=0
+failed=0
 if grep -q "^PASS tb_crn_enc_core" "$build/run.log"; then
-  echo "1 passed, 0 failed"
+  passed=1
 else
-  echo "0 passed, 1 failed"
-  exit 1
+  failed=1
 fi
+
+# Transmit path around the core
+line="0 passed, 0 failed"
+if [[ " $parts " == *" encoder "* ]]; then
+  echo "enc: transmit path"
+  "$root/dv/enc/run_encoder.sh" "$build/encoder" "$seed" | tee "$build/encoder.log"
+  line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$build/encoder.log" | tail -1)
+fi
+if [ -z "$line" ]; then
+  echo "FAIL tb_crn_encoder (no result line)"
+  failed=$((failed + 1))
+else
+  passed=$((passed + $(cut -d' ' -f1 <<<"$line")))
+  failed=$((failed + $(cut -d' ' -f3 <<<"$line")))
+fi
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,105 @@
+#!/usr/bin/env python3
+# Transmit path vectors from the reference model
+"""Write jobs for tb_crn_encoder: codes with their pool entries, payload images and
+expected egress beats, all from dv/model/crn_model.
+
+Lines: "code <id> <z> <nb> <mb> <base> <count> <s> <p> <crc> <r> <x> <bad>" then
+"e <entry>" per pool entry, where bad is the entry that reads uncorrectable or -1; "job <ring> <code id> <tag in hex> <dest> <status> <error beat> <payload beats>
+<egress beats>" then "m <256-bit beat>" and "b <64-bit beat>" lines. Status 0 is OK,
+7 DMA_READ_ERROR (the payload beat given is answered with an error), 5 CODE_INVALID,
+6 CODE_ECC_ERROR (the code has an uncorrectable entry).
+"""
+
+import argparse
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "model"))
+
+from crn_model.code import read_code  # noqa: E402
+from crn_model.encoder import egress_beats  # noqa: E402
+from crn_model.transmit import payload_image  # noqa: E402
+
+CASES = os.path.join(HERE, "..", "tests", "cases")
+BEAT_BYTES = 32
+ST_OK = 0
+ST_CODE_INVALID = 5
+ST_CODE_ECC_ERROR = 6
+ST_DMA_READ_ERROR = 7
+INVALID_ID = 15
+
+# Codes that fit 64 lanes, and the jobs of each test as (ring, code, status)
+CODES = ["z16_mb3", "z20_shift19", "z24_adjacent", "z32_short_crc", "z32_short_all",
+         "z32_limits", "z32_punct_max", "z64_crc", "mb32_e640"]
+TESTS = {
+    "codes": [(4, name, ST_OK) for name in CODES for _ in range(2)],
+    "alternate": [(4, "z64_crc" if i % 2 else "mb32_e640", ST_OK) for i in range(8)]
+                 + [(4, "z20_shift19", ST_OK), (4, "z64_crc", ST_OK)],
+    "b2b": [(4, "z64_crc", ST_OK) for _ in range(10)],
+    "abort": [(4 if i % 3 else 5, "mb32_e640" if i % 2 else "z64_crc", ST_OK)
+              for i in range(12)],
+    "errors": [(4, "z64_crc", ST_OK), (4, "mb32_e640", ST_DMA_READ_ERROR),
+               (4, "z64_crc", ST_DMA_READ_ERROR), (4, "z32_short_crc", ST_OK),
+               (4, None, ST_CODE_INVALID), (4, "mb32_e640", ST_OK),
+               (4, "z64_crc", ST_DMA_READ_ERROR), (4, "z16_mb3", ST_OK),
+               (4, "z24_adjacent", ST_CODE_ECC_ERROR), (4, "z16_mb3", ST_OK)],
+}
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", required=True)
+    parser.add_argument("--test", required=True, choices=sorted(TESTS))
+    parser.add_argument("--seed", type=int, default=1)
+    args = parser.parse_args()
+    rng = np.random.default_rng(args.seed)
+
+    lines = []
+    codes = {}
+    base = 0
+    for _, name, status in TESTS[args.test]:
+        if name is None or name in codes:
+            continue
+        code = read_code(os.path.join(CASES, name + ".code"))
+        code.base = base
+        base += -(-code.count // 8) * 8
+        codes[name] = (len(codes), code)
+        r, x = code.dual_diagonal()
+        lines.append(f"code {codes[name][0]} {code.z} {code.nb} {code.mb} {code.base} "
+                     f"{code.count} {code.s} {code.p} {int(code.crc)} {r} {x} "
+                     f"{code.count // 2 if status == ST_CODE_ECC_ERROR else -1}")
+        lines.extend(f"e {word:07x}" for word in code.words())
+
+    for ring, name, status in TESTS[args.test]:
+        tag = int(rng.integers(0, 1 << 32))
+        dest = int(rng.integers(0, 4)) + (4 if ring == 5 else 0)
+        if name is None:
+            lines.append(f"job {ring} {INVALID_ID} {tag:08x} {dest} {status} -1 0 0")
+            continue
+        code_id, code = codes[name]
+        if status == ST_CODE_ECC_ERROR:
+            lines.append(f"job {ring} {code_id} {tag:08x} {dest} {status} -1 0 0")
+            continue
+        payload = rng.integers(0, 2, code.payload_bits, dtype=np.uint8)
+        image = payload_image(code, payload, rng)
+        beats = egress_beats(code, payload)
+        mem_beats = -(-code.payload_bits // 256)
+        error_beat = int(rng.integers(0, mem_beats)) if status == ST_DMA_READ_ERROR else -1
+        lines.append(f"job {ring} {code_id} {tag:08x} {dest} {status} {error_beat} {mem_beats} "
+                     f"{len(beats)}")
+        for index in range(mem_beats):
+            chunk = image[index * BEAT_BYTES:(index + 1) * BEAT_BYTES]
+            lines.append(f"m {int.from_bytes(chunk, 'little'):064x}")
+        lines.extend(f"b {beat:016x}" for beat in beats)
+
+    with open(args.out, "w") as out:
+        out.write("\n".join(lines) + "\nend\n")
+    print(f"{args.test}: {len(TESTS[args.test])} jobs, {len(codes)} codes")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

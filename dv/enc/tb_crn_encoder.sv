@@ -1,0 +1,524 @@
+// Transmit path testbench
+
+// Model state changes at once inside clocked processes
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off UNUSEDSIGNAL */
+module tb_crn_encoder;
+  import crn_pkg::*;
+  import crn_enc_pkg::*;
+
+  localparam int LANES = 64;
+  localparam int TX_RINGS = 2;
+  localparam int FIRST_RING = 4;
+  localparam int CYCLE_LIMIT = 400000;
+  localparam int POOL_LATENCY = 2;
+
+  typedef struct {
+    int          ring;
+    int          code_id;
+    logic [31:0] tag;
+    int          dest;
+    int          status;
+    int          error_beat;
+    logic [255:0] payload[$];
+    logic [63:0] beats[$];
+    logic [47:0] addr;
+  } tb_job_t;
+
+  typedef struct {
+    int          dest;
+    bit          cut;
+    longint      first_cycle;
+    longint      last_cycle;
+    logic [63:0] data[$];
+  } tb_frame_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  longint cycle = 0;
+  always #1 clk = ~clk;
+
+  // Design ports
+  logic         [NUM_RINGS-1:0]                 ring_desc_valid;
+  job_t         [NUM_RINGS-1:0]                 ring_desc_job;
+  logic         [NUM_RINGS-1:0]                 enc_ring_pop;
+  ring_type_e   [NUM_RINGS-1:0]                 ring_type;
+  logic         [NUM_RINGS-1:0]                 ring_accepting;
+  logic         [NUM_RINGS-1:0]                 ring_aborting;
+  logic         [NUM_RINGS-1:0]                 rob_free;
+  logic         [NUM_RINGS-1:0][ROB_SLOT_W-1:0] rob_tail_slot;
+  logic         [NUM_RINGS-1:0]                 enc_rob_alloc;
+  logic                                         enc_rob_valid;
+  logic                                         rob_enc_ready;
+  logic         [ROB_ADDR_W-1:0]                enc_rob_index;
+  cpl_rec_t                                     enc_rob_rec;
+  logic         [CODE_ID_W-1:0]                 enc_code_lookup_id;
+  logic                                         code_enc_valid;
+  code_params_t                                 code_enc_params;
+  logic                                         enc_code_job_start;
+  logic         [CODE_ID_W-1:0]                 enc_code_job_id;
+  logic         [GEN_W-1:0]                     enc_code_job_gen;
+  logic                                         enc_code_req_valid;
+  logic         [POOL_WORD_W-1:0]               enc_code_req_word;
+  logic                                         code_enc_req_ready;
+  logic                                         code_enc_rsp_valid;
+  code_rsp_t                                    code_enc_rsp;
+  logic                                         enc_dma_rd_req_valid;
+  logic                                         dma_enc_rd_req_ready;
+  dma_req_t                                     enc_dma_rd_req;
+  logic                                         dma_enc_rd_valid;
+  logic                                         enc_dma_rd_ready;
+  dma_rd_data_t                                 dma_enc_rd_data;
+  logic                                         tx_tvalid;
+  logic                                         tx_tready;
+  logic         [STREAM_W-1:0]                  tx_tdata;
+  logic                                         tx_tuser;
+  logic         [RING_W-1:0]                    tx_tdest;
+  logic                                         tx_tlast;
+
+  crn_encoder #(
+      .LANES(LANES)
+  ) u_dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ring_desc_valid     (ring_desc_valid),
+      .ring_desc_job       (ring_desc_job),
+      .enc_ring_pop        (enc_ring_pop),
+      .ring_type           (ring_type),
+      .ring_accepting      (ring_accepting),
+      .ring_aborting       (ring_aborting),
+      .rob_free            (rob_free),
+      .rob_tail_slot       (rob_tail_slot),
+      .enc_rob_alloc       (enc_rob_alloc),
+      .enc_rob_valid       (enc_rob_valid),
+      .rob_enc_ready       (rob_enc_ready),
+      .enc_rob_index       (enc_rob_index),
+      .enc_rob_rec         (enc_rob_rec),
+      .enc_code_lookup_id  (enc_code_lookup_id),
+      .code_enc_valid      (code_enc_valid),
+      .code_enc_params     (code_enc_params),
+      .enc_code_job_start  (enc_code_job_start),
+      .enc_code_job_id     (enc_code_job_id),
+      .enc_code_job_gen    (enc_code_job_gen),
+      .enc_code_req_valid  (enc_code_req_valid),
+      .enc_code_req_word   (enc_code_req_word),
+      .code_enc_req_ready  (code_enc_req_ready),
+      .code_enc_rsp_valid  (code_enc_rsp_valid),
+      .code_enc_rsp        (code_enc_rsp),
+      .enc_dma_rd_req_valid(enc_dma_rd_req_valid),
+      .dma_enc_rd_req_ready(dma_enc_rd_req_ready),
+      .enc_dma_rd_req      (enc_dma_rd_req),
+      .dma_enc_rd_valid    (dma_enc_rd_valid),
+      .enc_dma_rd_ready    (enc_dma_rd_ready),
+      .dma_enc_rd_data     (dma_enc_rd_data),
+      .tx_tvalid           (tx_tvalid),
+      .tx_tready           (tx_tready),
+      .tx_tdata            (tx_tdata),
+      .tx_tuser            (tx_tuser),
+      .tx_tdest            (tx_tdest),
+      .tx_tlast            (tx_tlast)
+  );
+
+  // Test state
+  string        test_name;
+  int           errors = 0;
+  int           ready_pct = 100;
+  int           rob_ready_pct = 100;
+  int           lat_min = 4;
+  int           lat_max = 60;
+  tb_job_t      jobs[$];
+  int           ring_queue[TX_RINGS][$];
+  int           taken[$];
+  tb_frame_t    frames[$];
+  tb_frame_t    current;
+  code_params_t params[NUM_CODES];
+  bit           params_valid[NUM_CODES];
+  logic [25:0]  pool[int];
+  bit           pool_bad[int];
+  int           records = 0;
+  int           cut_frames = 0;
+  int           silent_ends = 0;
+  int           aborted = 0;
+  bit           abort_done = 1'b0;
+  int           abort_ring = -1;
+  logic [ROB_SLOT_W-1:0] slots[NUM_RINGS];
+  int           taken_slot[int];
+  int           builds = 0;
+  int           builds_lru = 0;
+  int           recent_codes[$];
+  bit           code_used[int];
+  int           first_word[int];
+
+  function automatic void fail(input string text);
+    errors++;
+    if (errors <= 20) $display("[%0d] ERROR %s", cycle, text);
+  endfunction
+
+  // Read the vectors
+  task automatic load(input string path);
+    int fd = $fopen(path, "r");
+    string key;
+    int values[12];
+    logic [255:0] wide;
+    logic [63:0] narrow;
+    int code_base;
+    int code_entries;
+    if (fd == 0) $fatal(1, "cannot open %s", path);
+    while ($fscanf(fd, "%s", key) == 1 && key != "end") begin
+      case (key)
+        "code": begin
+          void'($fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d", values[0], values[1],
+                        values[2], values[3], values[4], values[5], values[6], values[7],
+                        values[8], values[9], values[10], values[11]));
+          params[values[0]] = '0;
+          params[values[0]].code_id = CODE_ID_W'(values[0]);
+          params[values[0]].generation = GEN_W'(values[0] + 1);
+          params[values[0]].z = Z_W'(values[1]);
+          params[values[0]].n_b = NB_W'(values[2]);
+          params[values[0]].m_b = MB_W'(values[3]);
+          params[values[0]].base = POOL_ENTRY_W'(values[4]);
+          params[values[0]].count = ENTRY_CNT_W'(values[5]);
+          params[values[0]].shorten = POS_W'(values[6]);
+          params[values[0]].puncture = POS_W'(values[7]);
+          params[values[0]].crc_en = values[8] != 0;
+          params[values[0]].parity_row = LAYER_W'(values[9]);
+          params[values[0]].parity_shift = SHIFT_W'(values[10]);
+          params_valid[values[0]] = 1'b1;
+          first_word[values[4] / ENTRIES_PER_WORD] = values[0];
+          code_base = values[4];
+          if (values[11] >= 0) pool_bad[code_base+values[11]] = 1'b1;
+          code_entries = values[5];
+          for (int i = 0; i < code_entries; i++) begin
+            void'($fscanf(fd, "%s %h", key, narrow));
+            pool[code_base+i] = narrow[25:0];
+          end
+        end
+        "job": begin
+          automatic tb_job_t job;
+          void'($fscanf(fd, "%d %d %h %d %d %d %d %d", job.ring, job.code_id, values[0], job.dest,
+                        job.status, job.error_beat, values[1], values[2]));
+          job.tag = 32'(values[0]);
+          job.addr = 48'(jobs.size()) << 16;
+          for (int i = 0; i < values[1]; i++) begin
+            void'($fscanf(fd, "%s %h", key, wide));
+            job.payload.push_back(wide);
+          end
+          for (int i = 0; i < values[2]; i++) begin
+            void'($fscanf(fd, "%s %h", key, narrow));
+            job.beats.push_back(narrow);
+          end
+          ring_queue[job.ring-FIRST_RING].push_back(jobs.size());
+          jobs.push_back(job);
+        end
+        default: $fatal(1, "vectors: unknown key %s", key);
+      endcase
+    end
+    $fclose(fd);
+  endtask
+
+  // Rings: one TX job queue per TX ring. Models that read queues drive
+  // their outputs from the falling edge, because a queue does not wake an
+  // always_comb block.
+  always @(negedge clk) begin
+    ring_desc_valid = '0;
+    ring_desc_job   = '0;
+    ring_type       = '{default: RING_RX_LINE};
+    rob_free        = '1;
+    for (int r = 0; r < TX_RINGS; r++) begin
+      automatic int ring = FIRST_RING + r;
+      ring_type[ring] = RING_TX;
+      rob_tail_slot[ring] = slots[ring];
+      if (ring_queue[r].size() > 0) begin
+        ring_desc_valid[ring] = 1'b1;
+        ring_desc_job[ring].kind = JOB_TX;
+        ring_desc_job[ring].ring = RING_W'(ring);
+        ring_desc_job[ring].slot = slots[ring];
+        ring_desc_job[ring].desc_index = RING_IDX_W'(ring_queue[r][0]);
+        ring_desc_job[ring].desc.tag = jobs[ring_queue[r][0]].tag;
+        ring_desc_job[ring].desc.ctrl.code_id = CODE_ID_W'(jobs[ring_queue[r][0]].code_id);
+        ring_desc_job[ring].desc.ctrl.tx_dest = RING_W'(jobs[ring_queue[r][0]].dest);
+        ring_desc_job[ring].desc.addr_in = 64'(jobs[ring_queue[r][0]].addr);
+      end
+    end
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (r < FIRST_RING || r >= FIRST_RING + TX_RINGS) rob_tail_slot[r] = '0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int r = 0; r < TX_RINGS; r++) begin
+        if (enc_ring_pop[FIRST_RING+r]) begin
+          if (!ring_accepting[FIRST_RING+r]) fail($sformatf("ring %0d popped while stopping", r));
+          taken_slot[ring_queue[r][0]] = int'(slots[FIRST_RING+r]);
+          note_code(jobs[ring_queue[r][0]].code_id);
+          taken.push_back(ring_queue[r].pop_front());
+          slots[FIRST_RING+r] = slots[FIRST_RING+r] + 1'b1;
+        end
+      end
+      if (enc_ring_pop != enc_rob_alloc) fail("pop without its reorder allocation");
+    end
+  end
+
+  // Table builds: at least one per code, at most as many as two tables kept
+  // by least recent use would need
+  function automatic void note_code(input int code_id);
+    int found = -1;
+    if (!params_valid[code_id]) return;
+    code_used[code_id] = 1'b1;
+    foreach (recent_codes[i]) if (recent_codes[i] == code_id) found = i;
+    if (found >= 0) begin
+      recent_codes.delete(found);
+    end else begin
+      builds_lru++;
+      if (recent_codes.size() == 2) recent_codes.delete(1);
+    end
+    recent_codes.push_front(code_id);
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && enc_code_req_valid && code_enc_req_ready && first_word.exists(int'(enc_code_req_word)))
+      builds++;
+  end
+
+  // Code table and pool
+  always @(negedge clk) begin
+    code_enc_valid  = params_valid[enc_code_lookup_id];
+    code_enc_params = params[enc_code_lookup_id];
+  end
+
+  logic [POOL_LATENCY-1:0] rsp_pipe = '0;
+  logic [POOL_WORD_W-1:0] rsp_word[POOL_LATENCY];
+  assign code_enc_req_ready = 1'b1;
+  assign code_enc_rsp_valid = rsp_pipe[POOL_LATENCY-1];
+  always @(negedge clk) begin
+    code_enc_rsp = '0;
+    for (int i = 0; i < ENTRIES_PER_WORD; i++) begin
+      automatic int index = int'(rsp_word[POOL_LATENCY-1]) * ENTRIES_PER_WORD + i;
+      if (pool.exists(index)) code_enc_rsp.entry[i] = pool[index];
+      code_enc_rsp.uncorrectable[i] = pool_bad.exists(index);
+    end
+  end
+  always @(posedge clk) begin
+    rsp_pipe <= {rsp_pipe[POOL_LATENCY-2:0], enc_code_req_valid && code_enc_req_ready};
+    rsp_word[0] <= enc_code_req_word;
+    for (int i = 1; i < POOL_LATENCY; i++) rsp_word[i] <= rsp_word[i-1];
+  end
+
+  // Payload memory: one request at a time, beats after a random latency
+  typedef struct {
+    longint       due;
+    dma_rd_data_t beat;
+  } tb_beat_t;
+  tb_beat_t returns[$];
+  always @(negedge clk) begin
+    dma_enc_rd_req_ready = rst_n && (returns.size() < 64);
+    dma_enc_rd_valid = returns.size() > 0 && returns[0].due <= cycle;
+    dma_enc_rd_data = returns.size() > 0 ? returns[0].beat : '0;
+  end
+  always @(posedge clk) begin
+    if (rst_n && enc_dma_rd_req_valid && dma_enc_rd_req_ready) begin
+      automatic int job = int'(enc_dma_rd_req.addr >> 16);
+      automatic longint due = cycle + longint'($urandom_range(lat_max, lat_min));
+      if (enc_dma_rd_req.addr[15:0] != '0 || job >= jobs.size() ||
+          int'(enc_dma_rd_req.beats) != jobs[job].payload.size()) begin
+        fail($sformatf("payload request %h for %0d beats", enc_dma_rd_req.addr,
+                       enc_dma_rd_req.beats));
+      end else begin
+        foreach (jobs[job].payload[b]) begin
+          automatic tb_beat_t beat;
+          beat.due = due + b;
+          beat.beat.data = jobs[job].payload[b];
+          beat.beat.last = b == jobs[job].payload.size() - 1;
+          beat.beat.error = b == jobs[job].error_beat;
+          returns.push_back(beat);
+        end
+      end
+    end
+    if (dma_enc_rd_valid && enc_dma_rd_ready) void'(returns.pop_front());
+  end
+
+  // Egress sink, with idle cycles between frames and inside frames
+  int gap_worst = 0;
+  int gap_total = 0;
+  int idle_inside = 0;
+  int frames_seen = 0;
+  longint last_end = -1;
+  bit held = 1'b0;
+  logic [STREAM_W+RING_W+1:0] held_payload;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (held && (!tx_tvalid || {tx_tdata, tx_tdest, tx_tlast, tx_tuser} != held_payload))
+        fail("TVALID dropped or payload changed before TREADY");
+      held = tx_tvalid && !tx_tready;
+      held_payload = {tx_tdata, tx_tdest, tx_tlast, tx_tuser};
+      if (tx_tvalid && tx_tready) begin
+        if (current.data.size() == 0) begin
+          current.first_cycle = cycle;
+          if (last_end >= 0) begin
+            if (int'(cycle - last_end) - 1 > gap_worst) gap_worst = int'(cycle - last_end) - 1;
+            gap_total += int'(cycle - last_end) - 1;
+          end
+        end else if (int'(tx_tdest) != current.dest) fail("TDEST changed inside a frame");
+        if (tx_tuser && !tx_tlast) fail("TUSER without TLAST");
+        current.dest = int'(tx_tdest);
+        current.data.push_back(tx_tdata);
+        if (tx_tlast) begin
+          current.cut = tx_tuser;
+          current.last_cycle = cycle;
+          last_end = cycle;
+          frames_seen++;
+          idle_inside += int'(cycle - current.first_cycle) + 1 - current.data.size();
+          frames.push_back(current);
+          current.data.delete();
+        end
+      end
+    end
+    tx_tready <= $urandom_range(99) < ready_pct;
+  end
+
+
+  // Completion records in the order the jobs were taken
+  always @(posedge clk) rob_enc_ready <= $urandom_range(99) < rob_ready_pct;
+
+  function automatic bit prefix_match(input tb_frame_t frame, input tb_job_t job, input int count);
+    if (count > job.beats.size()) return 1'b0;
+    for (int b = 0; b < count; b++) if (frame.data[b] !== job.beats[b]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && enc_rob_valid && rob_enc_ready) begin
+      automatic int id;
+      automatic tb_job_t job;
+      automatic int status = int'(enc_rob_rec.status);
+      if (records >= taken.size()) begin
+        fail("record of a job that was never taken");
+      end else begin
+        id = taken[records];
+        job = jobs[id];
+        if (enc_rob_index != {RING_W'(job.ring), slots_of(id)})
+          fail($sformatf("job %0d: record index %h", id, enc_rob_index));
+        if (enc_rob_rec.tag != job.tag || int'(enc_rob_rec.desc_index) != id)
+          fail($sformatf("job %0d: record of another job (tag %h)", id, enc_rob_rec.tag));
+        check_record(id, job, status);
+      end
+      records++;
+    end
+  end
+
+  function automatic logic [ROB_SLOT_W-1:0] slots_of(input int id);
+    return ROB_SLOT_W'(taken_slot[id]);
+  endfunction
+
+  task automatic check_record(input int id, input tb_job_t job, input int status);
+    bit sent = frames.size() > 0 && frames[0].cut && frames[0].data.size() >= 2 &&
+        prefix_match(frames[0], job, frames[0].data.size() - 1);
+    bit may_abort = abort_done && job.ring == abort_ring;
+    if (status == int'(ST_OK)) begin
+      if (job.status != int'(ST_OK)) fail($sformatf("job %0d: OK, expected status %0d", id, job.status));
+      if (frames.size() == 0) begin
+        fail($sformatf("job %0d: OK with no frame", id));
+        return;
+      end
+      if (frames[0].cut || frames[0].data.size() != job.beats.size() ||
+          !prefix_match(frames[0], job, job.beats.size()))
+        fail($sformatf("job %0d: frame of %0d beats differs from the model's %0d", id,
+                       frames[0].data.size(), job.beats.size()));
+      if (frames[0].dest != job.dest) fail($sformatf("job %0d: TDEST %0d", id, frames[0].dest));
+      if (frames[0].last_cycle >= cycle) fail($sformatf("job %0d: record before the last beat", id));
+      void'(frames.pop_front());
+      return;
+    end
+    if (status == int'(ST_ABORTED) ? !may_abort : status != job.status)
+      fail($sformatf("job %0d: status %0d, expected %0d", id, status, job.status));
+    if (generation_of(job) != int'(enc_rob_rec.generation))
+      fail($sformatf("job %0d: generation %0d", id, enc_rob_rec.generation));
+    if (sent) begin
+      void'(frames.pop_front());
+      cut_frames++;
+    end else begin
+      silent_ends++;
+    end
+    if (status == int'(ST_ABORTED)) aborted++;
+  endtask
+
+  function automatic int generation_of(input tb_job_t job);
+    return job.status == int'(ST_CODE_INVALID) ? 0 : job.code_id + 1;
+  endfunction
+
+  // Abort one ring at a beat inside a frame, then restart it
+  task automatic abort_at(input int ring, input int beat);
+    while (!(current.data.size() >= beat && current.dest >= 4 == (ring == 5)) &&
+           cycle < CYCLE_LIMIT)
+      @(posedge clk);
+    $display("[%0d] %s: aborting ring %0d at beat %0d", cycle, test_name, ring, current.data.size());
+    abort_ring = ring;
+    abort_done = 1'b1;
+    ring_aborting[ring] <= 1'b1;
+    ring_accepting[ring] <= 1'b0;
+    repeat (3000) @(posedge clk);
+    ring_aborting[ring] <= 1'b0;
+    ring_accepting[ring] <= 1'b1;
+  endtask
+
+  initial begin
+    string path;
+    int expected_jobs;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "codes";
+    if (!$value$plusargs("vectors=%s", path)) $fatal(1, "no +vectors");
+    load(path);
+    expected_jobs = jobs.size();
+    ring_aborting = '0;
+    ring_accepting = '1;
+    foreach (slots[r]) slots[r] = ROB_SLOT_W'(r * 3);
+    case (test_name)
+      "codes", "errors": begin
+        ready_pct = 70;
+        rob_ready_pct = 80;
+      end
+      "abort": ready_pct = 90;
+      default: begin
+        lat_min = 200;
+        lat_max = 200;
+      end
+    endcase
+    $display("%s: %0d jobs, egress ready %0d%%, read latency %0d to %0d", test_name, jobs.size(),
+             ready_pct, lat_min, lat_max);
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    if (test_name == "abort") abort_at(5, 3);
+    while (records < expected_jobs - ring_queue[0].size() - ring_queue[1].size() ||
+           ring_queue[0].size() + ring_queue[1].size() > 0) begin
+      @(posedge clk);
+      if (cycle >= CYCLE_LIMIT) break;
+    end
+    repeat (50) @(posedge clk);
+    finish_test(expected_jobs);
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic finish_test(input int expected_jobs);
+    if (cycle >= CYCLE_LIMIT) fail($sformatf("cycle watchdog: %0d of %0d records", records, expected_jobs));
+    if (frames.size() != 0) fail($sformatf("%0d egress frames belong to no record", frames.size()));
+    if (current.data.size() != 0) fail("egress frame without TLAST at the end");
+    if (records != expected_jobs) fail($sformatf("%0d records for %0d jobs", records, expected_jobs));
+    if (builds < code_used.size() || builds > builds_lru)
+      fail($sformatf("%0d table builds for %0d codes, at most %0d expected", builds, code_used.size(),
+                     builds_lru));
+    $display("%s: %0d records, %0d cut frames, %0d ended without a beat, %0d aborted", test_name,
+             records, cut_frames, silent_ends, aborted);
+    $display("%s: %0d table builds for %0d codes", test_name, builds, code_used.size());
+    $display("%s: %0d frames, idle egress cycles between frames after the first: worst %0d, total %0d, inside frames %0d",
+             test_name, frames_seen, gap_worst, gap_total, idle_inside);
+    if (test_name == "abort" && (aborted == 0 || cut_frames == 0 || silent_ends == 0))
+      fail("abort did not reach a frame on the egress and a job behind it");
+    if (test_name == "errors" && (cut_frames == 0 || silent_ends == 0))
+      fail("read errors did not both cut a frame and end a job before its first beat");
+    if (errors == 0) $display("PASS tb_crn_encoder %s", test_name);
+    else $display("FAIL tb_crn_encoder %s (%0d errors)", test_name, errors);
+    $finish;
+  endtask
+
+endmodule
