@@ -575,8 +575,8 @@ a cut frame is a prefix of the expected one followed by the discard beat.
        always ready and a read latency of 200 cycles. Each reports its idle
        egress cycles between frames
 
-Every test ends after 400,000 cycles at most, and fails if a record is
-missing then.
+A cycle watchdog ends every test after 40,000 cycles, about ten times the
+longest test, and the test fails if a record is missing then.
 
 ARQ combiner testbench
 ----------------------

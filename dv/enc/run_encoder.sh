@@ -36,11 +36,12 @@ for test in $tests; do
   fi
   "$build/obj/Vtb_crn_encoder" +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$test" \
     +vectors="$build/$test.txt" >>"$build/$test.log" 2>&1
-  grep -E "^(PASS|FAIL)|ERROR|Assertion|frames, idle|table builds" "$build/$test.log" | head -12
+  grep -E "ERROR|Assertion|frames, idle|table builds" "$build/$test.log" | head -8
   if grep -q "^PASS tb_crn_encoder $test" "$build/$test.log"; then
+    echo "PASS tb_crn_encoder $test"
     passed=$((passed + 1))
   else
-    grep -q "^FAIL" "$build/$test.log" || echo "FAIL tb_crn_encoder $test (see $build/$test.log)"
+    grep -m 1 "^FAIL" "$build/$test.log" || echo "FAIL tb_crn_encoder $test (see $build/$test.log)"
     failed=$((failed + 1))
   fi
 done

@@ -10,7 +10,7 @@ module tb_crn_encoder;
   localparam int LANES = 64;
   localparam int TX_RINGS = 2;
   localparam int FIRST_RING = 4;
-  localparam int CYCLE_LIMIT = 400000;
+  localparam int CYCLE_LIMIT = 40000;
   localparam int POOL_LATENCY = 2;
 
   typedef struct {
@@ -483,6 +483,8 @@ module tb_crn_encoder;
         lat_max = 200;
       end
     endcase
+    void'($value$plusargs("lat_min=%d", lat_min));
+    void'($value$plusargs("lat_max=%d", lat_max));
     $display("%s: %0d jobs, egress ready %0d%%, read latency %0d to %0d", test_name, jobs.size(),
              ready_pct, lat_min, lat_max);
     repeat (5) @(posedge clk);
