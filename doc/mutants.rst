@@ -31,7 +31,9 @@ the reason is given here. The specification's target is 30 rows across the
 units. Rows M01 to M15 cover the decoder core and the code memory, M16 to M25
 the DMA engine, the unload unit and the control block, M26 to M30 the receive
 path, M31 replaces M20, M36 to M41 cover the dispatcher's fault
-recovery, and M42 to M44 cover the ARQ combiner (``dv/rx/run_arq.sh``).
+recovery, M42 to M44 cover the ARQ combiner (``dv/rx/run_arq.sh``), and M65
+to M79 cover the transmit path around the encoder core
+(``dv/enc/run_encoder.sh``).
 
 Running the mutants
 -------------------
@@ -296,7 +298,10 @@ tests (``dv/dma/run.sh``, ``dv/dma/run_unload.sh``, ``dv/ctrl/run.sh`` and
 
 Rows M32 to M35 were drawn from ``rtl/tx/crn_enc_core.sv`` and run with
 ``MUTANT_TIMEOUT=1200`` against the encoder core testbench
-(``dv/enc/run.sh BUILD SEED``), whose baseline passed. Each run simulates
+(``dv/enc/run.sh BUILD SEED``), whose baseline passed. Their targeted command
+runs the core testbench only (``dv/enc/run.sh BUILD SEED "" core``), so that
+the transmit path testbench, which joined the suite later, does not add its
+build to those rows in CI. Each run simulates
 every team code in well under a second after a Verilator build of about a
 minute on an idle machine.
 
@@ -356,6 +361,107 @@ its four tests.
      - combiner idle flag inverted
      - killed
      - ``arq_merge``, case 0 not idle after the frame
+
+Rows M65 to M79 were drawn from the transmit path files around the encoder
+core, four from ``crn_enc_in.sv``, two from ``crn_enc_pack.sv``, four from
+``crn_enc_table.sv`` and five from ``crn_enc_out.sv``, eight on control lines
+and seven on data lines. They were run with ``scripts/mutants.sh --ci`` only,
+against their targeted command, the ``codes``, ``errors`` and ``abort`` tests
+of the transmit path testbench (``dv/enc/run_encoder.sh BUILD SEED "codes
+errors abort"``), whose baseline passed. The run with the whole encoder suite
+(``make mutants``) has not been made, so ``dv/mutants/results.tsv`` holds no
+record of these rows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - kind
+     - fault
+     - result
+     - first failing check
+   * - M65
+     - control
+     - CODE_ECC_ERROR never recorded after a failed build
+     - killed
+     - ``errors``, the job with an uncorrectable entry completes OK
+   * - M66
+     - control
+     - a job's bank claim counted on the other bank
+     - killed
+     - assertion ``a_no_read_of_build_bank``
+   * - M67
+     - data
+     - bank hit when the generation differs
+     - killed
+     - ``codes``, table builds above the two-table bound
+   * - M68
+     - data
+     - picked ring index ANDed instead of ORed
+     - killed
+     - ``codes``, records of another job
+   * - M69
+     - data
+     - beat former's last-beat test inverted
+     - killed
+     - assertion ``a_job_order``
+   * - M70
+     - control
+     - CRC beat taken when either the code has a CRC or the index matches
+     - killed
+     - ``codes``, cycle watchdog (the former waits for a CRC that never comes)
+   * - M71
+     - control
+     - pool words requested only when none are left
+     - killed
+     - ``codes``, cycle watchdog
+   * - M72
+     - data
+     - words left counted up
+     - killed
+     - ``codes``, frames differ from the model (``abort`` also trips the
+       encoder core checker's ``a_last_row``)
+   * - M73
+     - data
+     - layer count never advances during a build
+     - killed
+     - ``codes``, frames differ from the model
+   * - M74
+     - control
+     - slots written only for uncorrectable entries
+     - killed
+     - assertion ``a_last_row`` in the encoder core checker
+   * - M75
+     - control
+     - discard beat of a cut frame never queued
+     - killed
+     - ``errors``, TDEST changes inside a frame (the cut frame has no TLAST)
+   * - M76
+     - control
+     - staged next job never marked valid
+     - killed
+     - ``codes``, cycle watchdog
+   * - M77
+     - control
+     - frames counted as gone on any pop or any TLAST offered
+     - killed
+     - assertion ``a_lasts_bound``
+   * - M78
+     - data
+     - column index counted down
+     - killed
+     - assertion ``a_last_empties``
+   * - M79
+     - data
+     - a column is taken only when the normal and the chained take meet
+     - killed
+     - ``codes``, cycle watchdog
+
+M68 first ended as ERROR, because the run script then printed only the first
+twelve error lines and its verdict line fell outside them. The script now
+prints every test's verdict, and M68 was run again with a fresh baseline,
+which passed, and was killed. Each row took 1.5 to 10 minutes on a shared,
+heavily loaded machine, mostly the Verilator build.
 
 Survivors
 ---------
