@@ -1149,15 +1149,17 @@ order: the dispatcher, cores 0 to 3, the code store, the DMA read engine, the
 DMA write engine and the reorder buffer. A record is stamped with the cycle it
 enters the log, so stamps never decrease, and a record can be stamped later
 than the fault it reports. Each core has its own queue of four events in front
-of the log, so a core can report an event every cycle while other sources are
-logged. An event is lost only when the log is full, when a
-core's queue is full, or when a DMA engine finds a second buffer error
-before its first is logged. Each lost event increments LOG_STATUS[31:16] and
-sets LOG_STATUS[8], both of which LOG_POP[1] clears. IRQ_STATUS[16] is set for
-lost events as well. The code store counts one lost event for each pool word
-it cannot queue, although such a word can report up to eight entries. Events
-that the reorder buffer drops while one of its events is pending are not
-counted.
+of the log, which takes up to two events in a cycle, one from the decode or
+unload and one from a copy read, in that order. The reorder buffer has a queue
+of four events of its own, and its retirement never waits for the log. An
+event is lost only when the log is full, when a core's or the reorder
+buffer's queue is full, when the code store's queue of pool words is full,
+or when a DMA engine finds a second buffer error before its first is logged.
+Each lost event increments LOG_STATUS[31:16] and sets LOG_STATUS[8], both of
+which LOG_POP[1] clears. IRQ_STATUS[16] is set for lost events as well. The
+code store reports one event for each pool entry with an error, so a pool
+word that finds its queue full counts one lost event for each such entry.
+The log records plus LOG_STATUS[31:16] then account for every event.
 
 Every core fault writes one fault log record with the core, the kind
 (parity or watchdog), the memory and word address of a parity error, and the

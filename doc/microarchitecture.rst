@@ -171,8 +171,11 @@ way.
    * - ``core_log_valid``, ``core_log_event``
      - out
      - logic, ``fault_event_t``
-     - channel parity events of decode, unload and copy reads for the fault
-       log
+     - channel parity events of decode and unload for the fault log
+   * - ``core_copy_log_valid``, ``core_copy_log_event``
+     - out
+     - logic, ``fault_event_t``
+     - channel parity events of copy reads for the fault log
    * - ``core_perf_stall``
      - out
      - logic
@@ -202,9 +205,9 @@ of the buffer that the core is decoding or unloading, and a load and a copy
 read of the same buffer in one cycle are dispatcher errors and are asserted
 against. A copy read of a word with a channel parity error returns the lanes
 of each bad 64-bit slice (32 lanes) as erased and logs a channel parity event
-with the buffer and column in its address. The log takes decode and unload
-events first. A copy event waits in a one-deep register, and a second copy
-event that arrives while one waits is dropped.
+with the buffer and column in its address, two cycles after the read, on its
+own event output. A copy event and a decode or unload event can then leave in
+the same cycle.
 
 ``disp_core_kill`` ends whatever the core is doing: a decode, the wait for the
 unload, the column stream and the message parity sweep. No done, unload-done
@@ -552,10 +555,14 @@ frees the job's channel buffer. The fault log sources are, in order, the
 dispatcher, one per core, the code store, the DMA read engine, the DMA write
 engine and the reorder buffer.
 
-A core's ``core_log_valid`` has no ready. The top places a ``crn_log_hold``
-queue of four events in front of each core's log source, and the queue
-reports an event it cannot hold on ``hold_log_lost``. Each log source also has
-a ``log_src_lost`` count (3 bits) of events it dropped in the cycle. The fault
+A core's two event outputs have no ready. The top places a ``crn_log_hold``
+queue of four events in front of each core's log source, with two inputs
+(``INPUTS``) taken in order, decode or unload first, then copy. The queue
+counts the events it cannot hold on ``hold_log_lost``. The reorder buffer has
+its own one-input ``crn_log_hold`` of four events and reports its losses on
+``rob_log_lost``, so its retirement never waits for the log. The code store
+counts every entry of a pool word that finds its queue full. Each log source
+has a ``log_src_lost`` count (4 bits) of events it dropped in the cycle. The fault
 log adds these counts, one cycle later, into the 16-bit saturating count read
 in LOG_STATUS[31:16]. The DMA read engine reports the buffer errors of other
 clients that meet a logged one, and the DMA write engine reports a staging

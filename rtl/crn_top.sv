@@ -100,7 +100,7 @@ module crn_top
   localparam int LOG_DMA_WR = LOG_DMA_RD + 1;
   localparam int LOG_ROB = LOG_DMA_WR + 1;
   localparam int LOG_SOURCES = LOG_ROB + 1;
-  localparam int LOG_LOST_W = 3;
+  localparam int LOG_LOST_W = 4;
   localparam int CORE_LOG_DEPTH = 4;
   localparam int ROB_COUNT_W = ROB_SLOT_W + 1;
   localparam int ROB_CREATE_INGR = 0;
@@ -178,6 +178,7 @@ module crn_top
   dma_rd_data_t                                        disp_rd_data;
   dma_req_t                                            ctrl_wr_req;
   dma_req_t                                            unld_wr_req;
+  logic          [                 2:0]                dma_rd_log_lost;
   logic                                                dma_wr_log_lost;
 
   // Code memory
@@ -228,7 +229,7 @@ module crn_top
   logic          [        GEN_W-1:0]                   enc_code_job_gen;
   dma_req_t                                            enc_rd_req;
   dma_rd_data_t                                        enc_rd_data;
-  logic                                                code_log_lost;
+  logic          [                 3:0]                code_log_lost;
 
   // Register side of the dispatcher
   logic          [NUM_CORES_MAX-1:0]                   regs_disp_core_return;
@@ -309,7 +310,10 @@ module crn_top
   logic                                                unused_core_outputs;
   logic          [    NUM_CORES-1:0]                   core_log_valid;
   fault_event_t  [    NUM_CORES-1:0]                   core_log_event;
-  logic          [    NUM_CORES-1:0]                   core_log_lost;
+  logic          [    NUM_CORES-1:0][             1:0] core_log_lost;
+  logic          [    NUM_CORES-1:0]                   core_copy_log_valid;
+  fault_event_t  [    NUM_CORES-1:0]                   core_copy_log_event;
+  logic                                                rob_log_lost;
 
   // Statistics
   logic                                                regs_stats_snap;
@@ -466,7 +470,7 @@ module crn_top
       .dma_log_valid      (log_src_valid[LOG_DMA_RD]),
       .dma_log_event      (log_src_event[LOG_DMA_RD]),
       .log_dma_ready      (log_src_ready[LOG_DMA_RD]),
-      .dma_log_lost       (log_src_lost[LOG_DMA_RD])
+      .dma_log_lost       (dma_rd_log_lost)
   );
 
   // DMA write clients
@@ -509,6 +513,7 @@ module crn_top
       .dma_log_lost       (dma_wr_log_lost)
   );
 
+  assign log_src_lost[LOG_DMA_RD] = LOG_LOST_W'(dma_rd_log_lost);
   assign log_src_lost[LOG_DMA_WR] = LOG_LOST_W'(dma_wr_log_lost);
 
   // Code table and pool
@@ -793,7 +798,8 @@ module crn_top
       .rob_code_job_gen (rob_code_job_gen),
       .rob_log_valid    (log_src_valid[LOG_ROB]),
       .rob_log_event    (log_src_event[LOG_ROB]),
-      .log_rob_ready    (log_src_ready[LOG_ROB])
+      .log_rob_ready    (log_src_ready[LOG_ROB]),
+      .rob_log_lost     (rob_log_lost)
   );
 
   // Unload
@@ -882,21 +888,25 @@ module crn_top
         .code_seq_rsp         (code_seq_rsp[c]),
         .core_log_valid       (core_log_valid[c]),
         .core_log_event       (core_log_event[c]),
+        .core_copy_log_valid  (core_copy_log_valid[c]),
+        .core_copy_log_event  (core_copy_log_event[c]),
         .core_perf_stall      (core_perf_stall[c]),
         .core_perf_cause      (core_perf_cause[c]),
         .core_perf_distance   (core_perf_distance[c])
     );
   end
 
-  // Hold channel parity events for the log
+  // Hold channel parity events for the log, a decode or unload event ahead of
+  // a copy event of the same cycle
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_log
     crn_log_hold #(
-        .DEPTH(CORE_LOG_DEPTH)
+        .DEPTH (CORE_LOG_DEPTH),
+        .INPUTS(2)
     ) u_log_hold (
         .clk           (clk),
         .rst_n         (sync_rst_n),
-        .src_hold_valid(core_log_valid[c]),
-        .src_hold_event(core_log_event[c]),
+        .src_hold_valid({core_copy_log_valid[c], core_log_valid[c]}),
+        .src_hold_event({core_copy_log_event[c], core_log_event[c]}),
         .hold_log_valid(log_src_valid[LOG_CORE+c]),
         .hold_log_event(log_src_event[LOG_CORE+c]),
         .log_hold_ready(log_src_ready[LOG_CORE+c]),
@@ -906,11 +916,10 @@ module crn_top
     assign log_src_lost[LOG_CORE+c] = LOG_LOST_W'(core_log_lost[c]);
   end
 
-  // The dispatcher holds each event until taken. The reorder buffer has no loss
-  // output, so the events it drops are not counted.
+  // The dispatcher holds each event until taken
   assign log_src_lost[LOG_DISP] = '0;
   assign log_src_lost[LOG_CODE] = LOG_LOST_W'(code_log_lost);
-  assign log_src_lost[LOG_ROB] = '0;
+  assign log_src_lost[LOG_ROB] = LOG_LOST_W'(rob_log_lost);
 
   assign unused_core_outputs = ^{core_perf_stall, core_perf_cause, core_perf_distance,
                                  core_copy_rd_valid};

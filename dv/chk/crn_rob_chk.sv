@@ -33,7 +33,8 @@ module crn_rob_chk
     input logic [    RINGS-1:0][  COUNT_W-1:0] rob_ring_count,
     input logic                                rob_log_valid,
     input logic                                log_rob_ready,
-    input logic                                rob_fill_done
+    input logic                                rob_fill_done,
+    input logic                                read_damaged
 );
 
   localparam int SEQ_W = SLOT_BITS + 2;
@@ -146,8 +147,18 @@ module crn_rob_chk
       retire |-> slot_seq_q[rob_cq_ring][head_q[rob_cq_ring]] == retire_seq_q[rob_cq_ring])
   else $error("retirement out of allocation order");
 
+  // A record with an uncorrectable slice retires with that slice cleared. One
+  // record is read at a time, so one flag covers the record on offer.
+  logic damaged_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) damaged_q <= 1'b0;
+    else if (read_damaged) damaged_q <= 1'b1;
+    else if (retire) damaged_q <= 1'b0;
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
-      retire && !rob_log_valid |-> rob_cq_rec == slot_rec_q[rob_cq_ring][head_q[rob_cq_ring]])
+      retire && !damaged_q |-> rob_cq_rec == slot_rec_q[rob_cq_ring][head_q[rob_cq_ring]])
   else $error("retired record differs from the one filled");
 
   // Offer held until taken
@@ -198,5 +209,6 @@ bind crn_rob crn_rob_chk #(
     .rob_ring_count   (rob_ring_count),
     .rob_log_valid    (rob_log_valid),
     .log_rob_ready    (log_rob_ready),
-    .rob_fill_done    (rob_fill_done)
+    .rob_fill_done    (rob_fill_done),
+    .read_damaged     (read_valid_s1_q && (slice_uncorrectable != '0))
 );

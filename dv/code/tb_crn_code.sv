@@ -78,7 +78,7 @@ module tb_crn_code;
   logic                                               code_log_valid;
   fault_event_t                                       code_log_event;
   logic                                               log_code_ready;
-  logic                                               code_log_lost;
+  logic          [                               3:0] code_log_lost;
 
   crn_code_store #(
       .NUM_CORES(NUM_CORES)

@@ -11,9 +11,9 @@ echo "common_tb: building in $build"
 # Waivers: the testbench checkers use blocking waits and plain initial blocks
 if ! verilator --binary --timing --assert -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
     -Wno-INITIALDLY -Wno-BLKSEQ -Wno-UNUSEDPARAM \
-    --x-assign unique --x-initial unique -j 0 --timescale 1ns/100ps \
+    --x-assign unique --x-initial unique -j "${CRN_JOBS:-0}" --timescale 1ns/100ps \
     --top-module crn_ram_tb --Mdir "$build/obj" -o crn_ram_tb \
-    -f "$root/dv/macros/macros.f" \
+    -f "$root/dv/macros/macros.f" -f "$root/dv/macros/flip.f" \
     "$root/rtl/common/crn_ram_1p.sv" "$root/rtl/common/crn_ram_1r1w.sv" \
     "$root/rtl/common/crn_rst_sync.sv" \
     "$root/dv/common_tb/ram_1p_check.sv" "$root/dv/common_tb/ram_1r1w_check.sv" \

@@ -52,6 +52,8 @@ module crn_core_tb
   code_rsp_t                      code_seq_rsp;
   logic                           core_log_valid;
   fault_event_t                   core_log_event;
+  logic                           core_copy_log_valid;
+  fault_event_t                   core_copy_log_event;
   logic                           core_perf_stall;
   logic         [            1:0] core_perf_cause;
   logic         [    LAYER_W-1:0] core_perf_distance;
@@ -94,6 +96,8 @@ module crn_core_tb
       .code_seq_rsp         (code_seq_rsp),
       .core_log_valid       (core_log_valid),
       .core_log_event       (core_log_event),
+      .core_copy_log_valid  (core_copy_log_valid),
+      .core_copy_log_event  (core_copy_log_event),
       .core_perf_stall      (core_perf_stall),
       .core_perf_cause      (core_perf_cause),
       .core_perf_distance   (core_perf_distance)
@@ -135,6 +139,8 @@ module crn_core_tb
   longint stall_distance[LAYER_MAX];
   int log_count;
   fault_event_t log_last;
+  int copy_log_count;
+  fault_event_t copy_log_events[$];
   int unld_fault_count;
   mem_id_e unld_fault_mem;
   logic [15:0] unld_fault_addr;
@@ -151,6 +157,10 @@ module crn_core_tb
     if (rst_n && core_log_valid) begin
       log_count++;
       log_last = core_log_event;
+    end
+    if (rst_n && core_copy_log_valid) begin
+      copy_log_count++;
+      copy_log_events.push_back(core_copy_log_event);
     end
     if (rst_n && core_disp_unld_done && core_disp_unld_fault) begin
       unld_fault_count++;
@@ -398,15 +408,15 @@ module crn_core_tb
   logic [COL_W-1:0] copy_pipe_col[2];
   int copy_errors = 0;
   int copy_words = 0;
-  // Column and 32-lane slice that a copy must return erased, -1 for none
-  int copy_bad_col = -1;
-  int copy_bad_slice = -1;
+  // 32-lane slice that a copy must return erased, by column
+  int copy_bad_slice[int];
 
   function automatic col_word_t copy_expected(input int column, input col_word_t seen);
     col_word_t word;
     word = col_word_t'(frame_words[column]);
-    if (column == copy_bad_col) begin
-      for (int lane = copy_bad_slice * 32; lane < copy_bad_slice * 32 + 32; lane++) begin
+    if (copy_bad_slice.exists(column)) begin
+      for (int lane = copy_bad_slice[column] * 32; lane < copy_bad_slice[column] * 32 + 32;
+           lane++) begin
         word.erase[lane] = 1'b1;
         word.hard[lane]  = seen.hard[lane];
       end
@@ -893,18 +903,72 @@ module crn_core_tb
       bit_index = int'($urandom_range(0, crn_macro_pkg::macros[id].width - 1));
       flip(id, column, bit_index);
       crn_macro_pkg::watch_state = 0;
-      copy_bad_col = column;
-      copy_bad_slice = (tile * crn_macro_pkg::macros[id].width + bit_index) / PARITY_SLICE;
-      first_log = log_count;
+      copy_bad_slice[column] = (tile * crn_macro_pkg::macros[id].width + bit_index) / PARITY_SLICE;
+      first_log = copy_log_count;
+      copy_log_events.delete();
       copy_check(int'(CHAN_SPARE));
-      check(log_count == first_log + 1 && log_last.kind == FK_CHAN_PARITY &&
-                log_last.source == MEM_CHAN &&
-                log_last.addr == {7'h00, CHAN_SPARE, COL_W'(column)},
+      check(copy_log_count == first_log + 1 && copy_log_events.size() == 1 &&
+                copy_log_events[0].kind == FK_CHAN_PARITY &&
+                copy_log_events[0].source == MEM_CHAN &&
+                copy_log_events[0].addr == {7'h00, CHAN_SPARE, COL_W'(column)},
             $sformatf("copy parity event not logged for column %0d", column));
-      copy_bad_col = -1;
-      copy_bad_slice = -1;
+      copy_bad_slice.delete();
     end
     report({case_name, "_copy_parity"}, errors_before);
+  endtask
+
+  // Copy reads that find bad words in consecutive columns give one event each,
+  // in consecutive cycles
+  task automatic copy_burst_test();
+    int errors_before;
+    int ids[$];
+    int id;
+    int tile;
+    int bit_index;
+    int first;
+    int burst;
+    string path;
+    errors_before = errors;
+    load_frame(int'(CHAN_SPARE), 0);
+    crn_macro_pkg::find_macros("g_chan[2]", ids);
+    ids = ids.find(x) with (!last_tile(crn_macro_pkg::macros[x].path));
+    if (ids.size() == 0) begin
+      check(0, "no spare channel macro found");
+    end else begin
+      id = ids[$urandom_range(0, ids.size() - 1)];
+      path = crn_macro_pkg::macros[id].path;
+      tile = 0;
+      for (int i = 0; i + 6 <= path.len(); i++) begin
+        if (path.substr(i, i + 5) == "g_col[") begin
+          tile = 0;
+          for (int k = i + 6; k < path.len() && path[k] != "]"; k++)
+          tile = tile * 10 + int'(path[k]) - int'("0");
+        end
+      end
+      burst = (code_nb < 6) ? code_nb : 6;
+      first = int'($urandom_range(0, code_nb - burst));
+      for (int column = first; column < first + burst; column++) begin
+        bit_index = int'($urandom_range(0, crn_macro_pkg::macros[id].width - 1));
+        flip(id, column, bit_index);
+        copy_bad_slice[column] = (tile * crn_macro_pkg::macros[id].width + bit_index) /
+            PARITY_SLICE;
+      end
+      crn_macro_pkg::watch_state = 0;
+      copy_log_count = 0;
+      copy_log_events.delete();
+      copy_check(int'(CHAN_SPARE));
+      $display("  copy burst: %0d bad columns from %0d, %0d copy events", burst, first,
+               copy_log_count);
+      check(copy_log_count == burst, $sformatf("%0d copy parity events for %0d bad columns",
+                                               copy_log_count, burst));
+      foreach (copy_log_events[i]) begin
+        check(copy_log_events[i].kind == FK_CHAN_PARITY &&
+                  copy_log_events[i].addr == {7'h00, CHAN_SPARE, COL_W'(first + i)},
+              $sformatf("copy event %0d has address %04h", i, copy_log_events[i].addr));
+      end
+      copy_bad_slice.delete();
+    end
+    report({case_name, "_copy_burst"}, errors_before);
   endtask
 
   // The whole fault set, or one test of it by name
@@ -937,6 +1001,7 @@ module crn_core_tb
     if (selected(set, "kill_sweep")) kill_state_test("kill_sweep");
     if (selected(set, "spare")) spare_test();
     if (selected(set, "copy_parity")) copy_parity_test();
+    if (selected(set, "copy_burst")) copy_burst_test();
     if (selected(set, "after_faults")) begin
       errors_before = errors;
       decode_run(case_max_iter, case_et[0], case_iterations - 1, case_iterations, case_converged,

@@ -108,16 +108,20 @@ module tb_crn_ctrl;
   fault_event_t                             direct_queue    [DIRECT_SOURCES][$];
   logic          [   HOLD_SOURCES-1:0]      pulse_valid;
   fault_event_t  [   HOLD_SOURCES-1:0]      pulse_event;
-  logic          [   HOLD_SOURCES-1:0]      hold_lost;
+  logic          [   HOLD_SOURCES-1:0]      pair_valid;
+  fault_event_t  [   HOLD_SOURCES-1:0]      pair_event;
+  logic          [   HOLD_SOURCES-1:0][1:0] hold_lost;
 
+  // Each held source has a second input, like a core's copy events
   for (genvar h = 0; h < HOLD_SOURCES; h++) begin : g_hold
     crn_log_hold #(
-        .DEPTH(4)
+        .DEPTH (4),
+        .INPUTS(2)
     ) u_hold (
         .clk           (clk),
         .rst_n         (rst_n),
-        .src_hold_valid(pulse_valid[h]),
-        .src_hold_event(pulse_event[h]),
+        .src_hold_valid({pair_valid[h], pulse_valid[h]}),
+        .src_hold_event({pair_event[h], pulse_event[h]}),
         .hold_log_valid(log_src_valid[h+1]),
         .hold_log_event(log_src_event[h+1]),
         .log_hold_ready(log_src_ready[h+1]),
@@ -611,6 +615,8 @@ module tb_crn_ctrl;
     for (int d = 0; d < DIRECT_SOURCES; d++) direct_queue[d].delete();
     pulse_valid = '0;
     pulse_event = '0;
+    pair_valid = '0;
+    pair_event = '0;
     direct_lost = '0;
     rd_error_lo = '0;
     rd_error_hi = '0;
@@ -1134,6 +1140,20 @@ module tb_crn_ctrl;
     pulse_valid[hold] <= 1'b0;
   endtask
 
+  // Pulse events on both inputs of one held source in consecutive cycles, the
+  // second input numbered from 100
+  task automatic pulse_pairs(input int hold, input int first, input int count);
+    for (int n = 0; n < count; n++) begin
+      pulse_valid[hold] <= 1'b1;
+      pulse_event[hold] <= log_event(hold + 1, first + n);
+      pair_valid[hold]  <= 1'b1;
+      pair_event[hold]  <= log_event(hold + 1, 100 + first + n);
+      @(posedge clk);
+    end
+    pulse_valid[hold] <= 1'b0;
+    pair_valid[hold]  <= 1'b0;
+  endtask
+
   // Read and remove the oldest record
   task automatic expect_record(input int source, input int number);
     logic [31:0] data;
@@ -1205,6 +1225,51 @@ module tb_crn_ctrl;
     apb_expect(REG_LOG_STATUS, 32'h0000_000F);
     expect_record(3, 2);
     apb_expect(REG_IRQ_STATUS, 32'h1_0000, 32'h1_0000);
+    end_test();
+  endtask
+
+  // Two events a cycle into a holding queue: every event is logged or counted
+  task automatic test_log_hold_pairs();
+    begin_test("log_hold_pairs");
+
+    // Fill the queue with pairs while a lower source holds the log, then lose one pair
+    for (int n = 0; n < 8; n++) direct_queue[0].push_back(log_event(0, n + 1));
+    repeat (2) @(posedge clk);
+    pulse_pairs(0, 1, 3);
+    repeat (16) @(posedge clk);
+    apb_expect(REG_LOG_STATUS, 32'h0002_010C);
+    for (int n = 1; n <= 8; n++) expect_record(0, n);
+    expect_record(1, 1);
+    expect_record(1, 101);
+    expect_record(1, 2);
+    expect_record(1, 102);
+    apb_write(REG_LOG_POP, 2);
+    apb_expect(REG_LOG_STATUS, 0);
+
+    // Pairs in consecutive cycles with the log free: the queue gains one a
+    // cycle, so from the fourth pair on each second event is lost
+    pulse_pairs(0, 10, 6);
+    repeat (16) @(posedge clk);
+    apb_expect(REG_LOG_STATUS, 32'h0003_0109);
+    for (int n = 10; n <= 12; n++) begin
+      expect_record(1, n);
+      expect_record(1, 100 + n);
+    end
+    for (int n = 13; n <= 15; n++) expect_record(1, n);
+    apb_write(REG_LOG_POP, 2);
+
+    // Both inputs of both held sources in one cycle
+    fork
+      pulse_pairs(0, 20, 1);
+      pulse_pairs(1, 20, 1);
+    join
+    repeat (8) @(posedge clk);
+    apb_expect(REG_LOG_STATUS, 32'h0000_0004);
+    expect_record(1, 20);
+    expect_record(1, 120);
+    expect_record(2, 20);
+    expect_record(2, 120);
+    apb_expect(REG_LOG_STATUS, 0);
     end_test();
   endtask
 
@@ -1469,6 +1534,10 @@ module tb_crn_ctrl;
     if (only_test == "" || only_test == "fault_log") begin
       do_reset();
       test_fault_log();
+    end
+    if (only_test == "" || only_test == "log_hold_pairs") begin
+      do_reset();
+      test_log_hold_pairs();
     end
     if (only_test == "" || only_test == "all_rings") begin
       do_reset();

@@ -65,6 +65,8 @@ module fakeram7_64x25 (
       rd_out <= mem[addr_in];
       if (!we_in) read_count[addr_in] <= read_count[addr_in] + 1;
       if (watched(int'(addr_in))) crn_macro_pkg::watch_state = we_in ? 3 : 2;
+      if (crn_macro_pkg::macro_armed[macro_id] != 0)
+        crn_macro_pkg::saw_access(1'b0, macro_id, int'(addr_in), we_in);
     end else begin
       rd_out <= ~rd_out;
     end

@@ -67,6 +67,8 @@ module fakeregfile_64x64 (
       rdata_out <= mem[raddr_in];
       read_count[raddr_in] <= read_count[raddr_in] + 1;
       if (watched(int'(raddr_in))) crn_macro_pkg::watch_state = 2;
+      if (crn_macro_pkg::macro_armed[macro_id] != 0)
+        crn_macro_pkg::saw_access(1'b0, macro_id, int'(raddr_in), 1'b0);
     end else begin
       rdata_out <= ~rdata_out;
     end
@@ -76,6 +78,8 @@ module fakeregfile_64x64 (
   always @(posedge wclk) begin
     if (wen_in && watched(int'(waddr_in)) && !(ren_in && raddr_in == waddr_in))
       crn_macro_pkg::watch_state = 3;
+    if (wen_in && crn_macro_pkg::macro_armed[macro_id] != 0 && !(ren_in && raddr_in == waddr_in))
+      crn_macro_pkg::saw_access(1'b0, macro_id, int'(waddr_in), 1'b1);
     if (crn_macro_pkg::flip_id == macro_id) begin
       if (wen_in && int'(waddr_in) == crn_macro_pkg::flip_addr)
         mem[waddr_in] <= next_word((wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in), int'(waddr_in));

@@ -78,6 +78,8 @@ ONE_PORT_BODY = """module {name} (
       rd_out <= mem[addr_in];
       if (!we_in) read_count[addr_in] <= read_count[addr_in] + 1;
       if (watched(int'(addr_in))) crn_macro_pkg::watch_state = we_in ? 3 : 2;
+      if (crn_macro_pkg::macro_armed[macro_id] != 0)
+        crn_macro_pkg::saw_access(1'b0, macro_id, int'(addr_in), we_in);
     end else begin
       rd_out <= ~rd_out;
     end
@@ -114,6 +116,8 @@ REGFILE_BODY = """module {name} (
       rdata_out <= mem[raddr_in];
       read_count[raddr_in] <= read_count[raddr_in] + 1;
       if (watched(int'(raddr_in))) crn_macro_pkg::watch_state = 2;
+      if (crn_macro_pkg::macro_armed[macro_id] != 0)
+        crn_macro_pkg::saw_access(1'b0, macro_id, int'(raddr_in), 1'b0);
     end else begin
       rdata_out <= ~rdata_out;
     end
@@ -123,6 +127,8 @@ REGFILE_BODY = """module {name} (
   always @(posedge wclk) begin
     if (wen_in && watched(int'(waddr_in)) && !(ren_in && raddr_in == waddr_in))
       crn_macro_pkg::watch_state = 3;
+    if (wen_in && crn_macro_pkg::macro_armed[macro_id] != 0 && !(ren_in && raddr_in == waddr_in))
+      crn_macro_pkg::saw_access(1'b0, macro_id, int'(waddr_in), 1'b1);
     if (crn_macro_pkg::flip_id == macro_id) begin
       if (wen_in && int'(waddr_in) == crn_macro_pkg::flip_addr)
         mem[waddr_in] <= next_word((wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in), int'(waddr_in));

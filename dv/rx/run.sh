@@ -92,5 +92,12 @@ else
   run_tb rx_abort tb_crn_rx +abort
 fi
 
+# Reorder buffer fault events with the log held
+if dv/rx/run_rob.sh "$build/rob" "$seed" >"$build/rob_events.log" 2>&1; then
+  pass rob_events
+else
+  fail rob_events "see $build/rob_events.log"
+fi
+
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

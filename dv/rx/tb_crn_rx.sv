@@ -131,6 +131,7 @@ module tb_crn_rx;
   logic         [     GEN_W-1:0]                 rob_code_job_gen;
   logic                                          rob_log_valid;
   fault_event_t                                  rob_log_event;
+  logic                                          rob_log_lost;
 
   crn_rob #(
       .CREATORS(CREATORS),
@@ -161,7 +162,8 @@ module tb_crn_rx;
       .rob_code_job_gen (rob_code_job_gen),
       .rob_log_valid    (rob_log_valid),
       .rob_log_event    (rob_log_event),
-      .log_rob_ready    (1'b1)
+      .log_rob_ready    (1'b1),
+      .rob_log_lost     (rob_log_lost)
   );
 
   // Code table model, code 1 valid at generation 3

@@ -11,3 +11,8 @@ lint_off -rule BLKSEQ -file "*dv/rx/tb_crn_recovery.sv"
 lint_off -rule UNUSEDSIGNAL -file "*dv/rx/tb_crn_recovery.sv"
 // The encoder package is compiled with the whole file list, but no encoder unit is in these testbenches
 lint_off -rule UNUSEDPARAM -file "*rtl/tx/crn_enc_pkg.sv"
+// The reorder buffer event testbench counts with blocking assignments, uses
+// initialised counters and leaves the outputs it does not check unread
+lint_off -rule BLKSEQ -file "*dv/rx/tb_crn_rob.sv"
+lint_off -rule PROCASSINIT -file "*dv/rx/tb_crn_rob.sv"
+lint_off -rule UNUSEDSIGNAL -file "*dv/rx/tb_crn_rob.sv"

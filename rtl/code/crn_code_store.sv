@@ -50,8 +50,8 @@ module crn_code_store
     // Fault log
     output logic         code_log_valid,
     output fault_event_t code_log_event,
-    input  logic         log_code_ready,
-    output logic         code_log_lost
+    input  logic                                 log_code_ready,
+    output logic         [$clog2(ENTRIES_PER_WORD):0] code_log_lost
 );
 
   localparam int LANES = ENTRIES_PER_WORD;
@@ -335,12 +335,15 @@ module crn_code_store
       .DEPTH(POOL_WORDS),
       .WIDTH(WORD_W)
   ) u_pool_ram (
-      .clk      (clk),
-      .ram_en   (cmd_tag_s1.valid),
-      .ram_we   (cmd_tag_s1.write),
-      .ram_addr (cmd_tag_s1.word),
-      .ram_wdata(cmd_wdata_s1),
-      .ram_rdata(ram_rdata)
+      .clk          (clk),
+      .ram_en       (cmd_tag_s1.valid),
+      .ram_we       (cmd_tag_s1.write),
+      .ram_addr     (cmd_tag_s1.word),
+      .ram_wdata    (cmd_wdata_s1),
+      .ram_rdata    (ram_rdata),
+      .ram_flip_en  (1'b0),
+      .ram_flip_addr('0),
+      .ram_flip_mask('0)
   );
 
   // Carry reads down the pipeline. A read that a write of its word overtook
@@ -488,11 +491,20 @@ module crn_code_store
     end
   end
 
-  // Queue words with errors for the fault log, and flag a word that finds the queue full
+  // Queue words with errors for the fault log, and count every entry of a word
+  // that finds the queue full as a lost event
   assign log_push = tag_s4.valid && (report_corrected != '0 || report_uncorrectable != '0) &&
       (32'(log_fill_q) < LOG_DEPTH);
-  assign code_log_lost = tag_s4.valid && (report_corrected != '0 || report_uncorrectable != '0) &&
-      (32'(log_fill_q) >= LOG_DEPTH);
+
+  always_comb begin
+    code_log_lost = '0;
+    if (tag_s4.valid && 32'(log_fill_q) >= LOG_DEPTH) begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        code_log_lost = code_log_lost +
+            (LANE_W + 1)'(report_corrected[lane] || report_uncorrectable[lane]);
+      end
+    end
+  end
 
   assign log_head = log_queue_q[log_head_q];
   assign log_head_pending = log_head.corrected | log_head.uncorrectable;

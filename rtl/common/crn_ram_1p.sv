@@ -10,7 +10,12 @@ module crn_ram_1p #(
     input  logic              ram_we,
     input  logic [ADDR_W-1:0] ram_addr,
     input  logic [ WIDTH-1:0] ram_wdata,
-    output logic [ WIDTH-1:0] ram_rdata
+    output logic [ WIDTH-1:0] ram_rdata,
+
+    // Fault injection, tied off in the design
+    input logic              ram_flip_en,
+    input logic [ADDR_W-1:0] ram_flip_addr,
+    input logic [ WIDTH-1:0] ram_flip_mask
 );
 
   localparam int FLOP_BITS_MAX = 4096;
@@ -100,9 +105,13 @@ module crn_ram_1p #(
     logic [WIDTH-1:0] ram_array[DEPTH];
     logic [WIDTH-1:0] ram_rdata_q;
 
-    // Write
+    // Write, then invert the flipped bits of the same word
     always_ff @(posedge clk) begin
       if (ram_en && ram_we) ram_array[ram_addr] <= ram_wdata;
+      if (ram_flip_en) begin
+        ram_array[ram_flip_addr] <= ram_flip_mask ^
+            ((ram_en && ram_we && ram_addr == ram_flip_addr) ? ram_wdata : ram_array[ram_flip_addr]);
+      end
     end
 
     // Read
@@ -131,6 +140,10 @@ module crn_ram_1p #(
     logic                    read_fresh_q;
     logic [       WIDTH-1:0] ram_rdata_hold_q;
     logic [       WIDTH-1:0] macro_rdata;
+    logic                    unused_flip;
+
+    // Macros are flipped through their own simulation models
+    assign unused_flip = ^{ram_flip_en, ram_flip_addr, ram_flip_mask};
 
     // Split address into row and macro word
     assign macro_addr  = MACRO_ADDR_W'(ram_addr);

@@ -11,7 +11,12 @@ module crn_ram_1r1w #(
     output logic [ WIDTH-1:0] ram_rdata,
     input  logic              ram_wr_en,
     input  logic [ADDR_W-1:0] ram_wr_addr,
-    input  logic [ WIDTH-1:0] ram_wdata
+    input  logic [ WIDTH-1:0] ram_wdata,
+
+    // Fault injection, tied off in the design
+    input logic              ram_flip_en,
+    input logic [ADDR_W-1:0] ram_flip_addr,
+    input logic [ WIDTH-1:0] ram_flip_mask
 );
 
   localparam int FLOP_BITS_MAX = 4096;
@@ -77,9 +82,13 @@ module crn_ram_1r1w #(
     logic [WIDTH-1:0] ram_array[DEPTH];
     logic [WIDTH-1:0] ram_rdata_q;
 
-    // Write
+    // Write, then invert the flipped bits of the same word
     always_ff @(posedge clk) begin
       if (ram_wr_en) ram_array[ram_wr_addr] <= ram_wdata;
+      if (ram_flip_en) begin
+        ram_array[ram_flip_addr] <= ram_flip_mask ^
+            ((ram_wr_en && ram_wr_addr == ram_flip_addr) ? ram_wdata : ram_array[ram_flip_addr]);
+      end
     end
 
     // Read, old data on a collision
@@ -111,6 +120,10 @@ module crn_ram_1r1w #(
     logic                    read_fresh_q;
     logic [       WIDTH-1:0] ram_rdata_hold_q;
     logic [       WIDTH-1:0] macro_rdata;
+    logic                    unused_flip;
+
+    // Macros are flipped through their own simulation models
+    assign unused_flip = ^{ram_flip_en, ram_flip_addr, ram_flip_mask};
 
     // Split addresses into row and macro word
     assign macro_rd_addr = MACRO_ADDR_W'(ram_rd_addr);

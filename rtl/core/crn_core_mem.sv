@@ -70,13 +70,16 @@ module crn_core_mem
       .DEPTH(COL_MAX),
       .WIDTH(ACC_W + ACC_P)
   ) u_acc_ram (
-      .clk        (clk),
-      .ram_rd_en  (core_acc_rd_en),
-      .ram_rd_addr(core_acc_rd_col),
-      .ram_rdata  ({acc_core_rd_parity, acc_core_rd_word}),
-      .ram_wr_en  (core_acc_wr_en),
-      .ram_wr_addr(core_acc_wr_col),
-      .ram_wdata  ({acc_wr_parity, core_acc_wr_word})
+      .clk          (clk),
+      .ram_rd_en    (core_acc_rd_en),
+      .ram_rd_addr  (core_acc_rd_col),
+      .ram_rdata    ({acc_core_rd_parity, acc_core_rd_word}),
+      .ram_wr_en    (core_acc_wr_en),
+      .ram_wr_addr  (core_acc_wr_col),
+      .ram_wdata    ({acc_wr_parity, core_acc_wr_word}),
+      .ram_flip_en  (1'b0),
+      .ram_flip_addr('0),
+      .ram_flip_mask('0)
   );
 
   // Messages
@@ -91,12 +94,15 @@ module crn_core_mem
       .DEPTH(MSG_WORDS),
       .WIDTH(MSG_W + MSG_P)
   ) u_msg_ram (
-      .clk      (clk),
-      .ram_en   (core_msg_en),
-      .ram_we   (core_msg_we),
-      .ram_addr (core_msg_addr),
-      .ram_wdata({msg_wr_parity, core_msg_wr_word}),
-      .ram_rdata({msg_core_rd_parity, msg_core_rd_word})
+      .clk          (clk),
+      .ram_en       (core_msg_en),
+      .ram_we       (core_msg_we),
+      .ram_addr     (core_msg_addr),
+      .ram_wdata    ({msg_wr_parity, core_msg_wr_word}),
+      .ram_rdata    ({msg_core_rd_parity, msg_core_rd_word}),
+      .ram_flip_en  (1'b0),
+      .ram_flip_addr('0),
+      .ram_flip_mask('0)
   );
 
   // Channel buffers
@@ -112,12 +118,15 @@ module crn_core_mem
         .DEPTH(COL_MAX),
         .WIDTH(CHAN_W + CHAN_P)
     ) u_chan_ram (
-        .clk      (clk),
-        .ram_en   (core_chan_en[buffer]),
-        .ram_we   (core_chan_we[buffer]),
-        .ram_addr (core_chan_addr[buffer]),
-        .ram_wdata({chan_wr_parity[buffer], core_chan_wr_word[buffer]}),
-        .ram_rdata({chan_core_rd_parity[buffer], chan_core_rd_word[buffer]})
+        .clk          (clk),
+        .ram_en       (core_chan_en[buffer]),
+        .ram_we       (core_chan_we[buffer]),
+        .ram_addr     (core_chan_addr[buffer]),
+        .ram_wdata    ({chan_wr_parity[buffer], core_chan_wr_word[buffer]}),
+        .ram_rdata    ({chan_core_rd_parity[buffer], chan_core_rd_word[buffer]}),
+        .ram_flip_en  (1'b0),
+        .ram_flip_addr('0),
+        .ram_flip_mask('0)
     );
   end
 
@@ -133,13 +142,16 @@ module crn_core_mem
       .DEPTH(LAYER_BUF_DEPTH),
       .WIDTH(LBUF_W + LBUF_P)
   ) u_lbuf_ram (
-      .clk        (clk),
-      .ram_rd_en  (core_lbuf_rd_en),
-      .ram_rd_addr(core_lbuf_rd_addr),
-      .ram_rdata  ({lbuf_core_rd_parity, lbuf_core_rd_word}),
-      .ram_wr_en  (core_lbuf_wr_en),
-      .ram_wr_addr(core_lbuf_wr_addr),
-      .ram_wdata  ({lbuf_wr_parity, core_lbuf_wr_word})
+      .clk          (clk),
+      .ram_rd_en    (core_lbuf_rd_en),
+      .ram_rd_addr  (core_lbuf_rd_addr),
+      .ram_rdata    ({lbuf_core_rd_parity, lbuf_core_rd_word}),
+      .ram_wr_en    (core_lbuf_wr_en),
+      .ram_wr_addr  (core_lbuf_wr_addr),
+      .ram_wdata    ({lbuf_wr_parity, core_lbuf_wr_word}),
+      .ram_flip_en  (1'b0),
+      .ram_flip_addr('0),
+      .ram_flip_mask('0)
   );
 
 endmodule

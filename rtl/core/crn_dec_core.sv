@@ -50,6 +50,8 @@ module crn_dec_core
     // Fault log and performance
     output logic                       core_log_valid,
     output fault_event_t               core_log_event,
+    output logic                       core_copy_log_valid,
+    output fault_event_t               core_copy_log_event,
     output logic                       core_perf_stall,
     output logic         [        1:0] core_perf_cause,
     output logic         [LAYER_W-1:0] core_perf_distance
@@ -520,20 +522,18 @@ module crn_dec_core
     end
   end
 
-  // Keep a copy read's channel parity event until the log port is free. A
-  // second event while one waits is dropped, because copies and decodes
-  // rarely find bad words in the same few cycles.
+  // Register a copy read's channel parity event for its own log input
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       copy_log_valid_q  <= 1'b0;
       copy_log_buffer_q <= '0;
       copy_log_col_q    <= '0;
-    end else if (copy_valid_s1 && copy_slice_error_s1 != '0 && !copy_log_valid_q) begin
-      copy_log_valid_q  <= 1'b1;
-      copy_log_buffer_q <= copy_buffer_s1;
-      copy_log_col_q    <= copy_col_s1;
-    end else if (!pipe_core_log_valid && !unload_log_valid_q) begin
-      copy_log_valid_q <= 1'b0;
+    end else begin
+      copy_log_valid_q <= copy_valid_s1 && copy_slice_error_s1 != '0;
+      if (copy_valid_s1) begin
+        copy_log_buffer_q <= copy_buffer_s1;
+        copy_log_col_q    <= copy_col_s1;
+      end
     end
   end
 
@@ -711,10 +711,15 @@ module crn_dec_core
     core_log_event.addr = {
       7'h00, job_q.buffer, unload_log_valid_q ? unload_log_col_q : pipe_core_log_col
     };
-    if (!core_log_valid && copy_log_valid_q) begin
-      core_log_valid = 1'b1;
-      core_log_event.addr = {7'h00, copy_log_buffer_q, copy_log_col_q};
-    end
+  end
+
+  always_comb begin
+    core_copy_log_valid = copy_log_valid_q;
+    core_copy_log_event = '0;
+    core_copy_log_event.kind = FK_CHAN_PARITY;
+    core_copy_log_event.source = MEM_CHAN;
+    core_copy_log_event.core = CORE_W'(CORE_ID);
+    core_copy_log_event.addr = {7'h00, copy_log_buffer_q, copy_log_col_q};
   end
 
 endmodule

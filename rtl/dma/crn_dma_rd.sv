@@ -349,13 +349,16 @@ module crn_dma_rd
         .DEPTH(BUF_BEATS),
         .WIDTH(ECC_WORD_W)
     ) u_buf (
-        .clk        (clk),
-        .ram_rd_en  (buf_read[c]),
-        .ram_rd_addr(buf_rd_ptr),
-        .ram_rdata  (buf_rdata),
-        .ram_wr_en  (r_write),
-        .ram_wr_addr(buf_wr_ptr),
-        .ram_wdata  (r_ecc_word)
+        .clk          (clk),
+        .ram_rd_en    (buf_read[c]),
+        .ram_rd_addr  (buf_rd_ptr),
+        .ram_rdata    (buf_rdata),
+        .ram_wr_en    (r_write),
+        .ram_wr_addr  (buf_wr_ptr),
+        .ram_wdata    (r_ecc_word),
+        .ram_flip_en  (1'b0),
+        .ram_flip_addr('0),
+        .ram_flip_mask('0)
     );
 
     // RAM output stage

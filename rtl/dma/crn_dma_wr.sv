@@ -220,13 +220,16 @@ module crn_dma_wr
         .DEPTH(STAGE_BEATS),
         .WIDTH(ECC_WORD_W)
     ) u_stage (
-        .clk        (clk),
-        .ram_rd_en  (stage_read[c]),
-        .ram_rd_addr(stage_rd_ptr),
-        .ram_rdata  (stage_rdata[c]),
-        .ram_wr_en  (stage_valid_s1),
-        .ram_wr_addr(stage_wr_ptr),
-        .ram_wdata  (stage_ecc_word)
+        .clk          (clk),
+        .ram_rd_en    (stage_read[c]),
+        .ram_rd_addr  (stage_rd_ptr),
+        .ram_rdata    (stage_rdata[c]),
+        .ram_wr_en    (stage_valid_s1),
+        .ram_wr_addr  (stage_wr_ptr),
+        .ram_wdata    (stage_ecc_word),
+        .ram_flip_en  (1'b0),
+        .ram_flip_addr('0),
+        .ram_flip_mask('0)
     );
 
     // Staged beats not yet given to a burst

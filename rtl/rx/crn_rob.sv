@@ -52,7 +52,8 @@ module crn_rob
     // Fault log
     output logic         rob_log_valid,
     output fault_event_t rob_log_event,
-    input  logic         log_rob_ready
+    input  logic         log_rob_ready,
+    output logic         rob_log_lost
 );
 
   localparam int RECORDS = RINGS * PER_RING;
@@ -61,6 +62,7 @@ module crn_rob
   localparam int PAD_W = SLICES * SLICE_W;
   localparam int WORD_W = SLICES * (SLICE_W + CHECK_W);
   localparam bit FULL_RECORD = (REC_W == $bits(cpl_rec_t));
+  localparam int LOG_DEPTH = 4;
 
   // Ring queue pointers
   logic         [     RINGS-1:0][SLOT_BITS-1:0] head_slot_q;
@@ -108,9 +110,9 @@ module crn_rob
   logic         [     GEN_W-1:0]                read_code_gen;
   logic         [RING_IDX_W-1:0]                read_desc_index;
 
-  // Log register
-  logic                                         log_valid_q;
-  fault_event_t                                 log_event_q;
+  // Log events
+  logic                                         log_event_valid;
+  fault_event_t                                 log_event;
 
   // Round-robin pick, lowest index at or after the rotation mask
   function automatic logic [FILLERS-1:0] pick_filler(input logic [FILLERS-1:0] request,
@@ -275,13 +277,16 @@ module crn_rob
       .DEPTH(RECORDS),
       .WIDTH(WORD_W)
   ) u_records (
-      .clk        (clk),
-      .ram_rd_en  (retire_issue),
-      .ram_rd_addr(read_index[$clog2(RECORDS)-1:0]),
-      .ram_rdata  (ram_rdata),
-      .ram_wr_en  (fill_valid_s1_q),
-      .ram_wr_addr(fill_index_s1_q[$clog2(RECORDS)-1:0]),
-      .ram_wdata  (ram_wdata)
+      .clk          (clk),
+      .ram_rd_en    (retire_issue),
+      .ram_rd_addr  (read_index[$clog2(RECORDS)-1:0]),
+      .ram_rdata    (ram_rdata),
+      .ram_wr_en    (fill_valid_s1_q),
+      .ram_wr_addr  (fill_index_s1_q[$clog2(RECORDS)-1:0]),
+      .ram_wdata    (ram_wdata),
+      .ram_flip_en  (1'b0),
+      .ram_flip_addr('0),
+      .ram_flip_mask('0)
   );
 
   // Choose a ring to retire, one record in flight at a time
@@ -291,7 +296,7 @@ module crn_rob
   end
 
   assign retire_pick  = pick_ring(retire_candidate, retire_rotate_q);
-  assign retire_issue = !retire_busy_q && !log_valid_q && retire_candidate != '0;
+  assign retire_issue = !retire_busy_q && retire_candidate != '0;
   assign read_index   = {ring_number(retire_pick), head_slot_q[ring_number(retire_pick)]};
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -427,32 +432,31 @@ module crn_rob
   assign rob_code_job_id   = out_code_id_q;
   assign rob_code_job_gen  = out_code_gen_q;
 
-  // Log corrected and uncorrectable records
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      log_valid_q <= 1'b0;
-    end else begin
-      if (read_valid_s1_q && (slice_corrected != '0 || slice_uncorrectable != '0)) begin
-        log_valid_q <= 1'b1;
-      end else if (log_rob_ready) begin
-        log_valid_q <= 1'b0;
-      end
-    end
+  // Log corrected and uncorrectable records. Retirement never waits for the
+  // log, so events queue here and any that find the queue full are counted.
+  assign log_event_valid = read_valid_s1_q && (slice_corrected != '0 || slice_uncorrectable != '0);
+
+  always_comb begin
+    log_event            = '0;
+    log_event.kind       = (slice_uncorrectable != '0) ? FK_RAM_UNCORR : FK_RAM_CORRECTED;
+    log_event.source     = MEM_ROB;
+    log_event.addr       = 16'(read_index_s1_q);
+    log_event.ring       = RING_W'(read_index_s1_q[INDEX_W-1-:RING_BITS]);
+    log_event.desc_index = read_desc_index;
   end
 
-  always_ff @(posedge clk) begin
-    if (read_valid_s1_q && !log_valid_q) begin
-      log_event_q.repeat_fault <= 1'b0;
-      log_event_q.kind       <= (slice_uncorrectable != '0) ? FK_RAM_UNCORR : FK_RAM_CORRECTED;
-      log_event_q.source     <= MEM_ROB;
-      log_event_q.core       <= '0;
-      log_event_q.addr       <= 16'(read_index_s1_q);
-      log_event_q.ring       <= RING_W'(read_index_s1_q[INDEX_W-1-:RING_BITS]);
-      log_event_q.desc_index <= read_desc_index;
-    end
-  end
-
-  assign rob_log_valid = log_valid_q;
-  assign rob_log_event = log_event_q;
+  crn_log_hold #(
+      .DEPTH (LOG_DEPTH),
+      .INPUTS(1)
+  ) u_log_hold (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .src_hold_valid(log_event_valid),
+      .src_hold_event(log_event),
+      .hold_log_valid(rob_log_valid),
+      .hold_log_event(rob_log_event),
+      .log_hold_ready(log_rob_ready),
+      .hold_log_lost (rob_log_lost)
+  );
 
 endmodule

@@ -158,13 +158,16 @@ module crn_enc_table
         .DEPTH(COL_MAX),
         .WIDTH(SLOT_DATA_W)
     ) u_slot_ram (
-        .clk        (clk),
-        .ram_rd_en  (core_tbl_rd_en),
-        .ram_rd_addr(core_tbl_rd_col),
-        .ram_rdata  (slot_rdata[k]),
-        .ram_wr_en  (slot_wr_en[k]),
-        .ram_wr_addr(entry.col),
-        .ram_wdata  (slot_wdata)
+        .clk          (clk),
+        .ram_rd_en    (core_tbl_rd_en),
+        .ram_rd_addr  (core_tbl_rd_col),
+        .ram_rdata    (slot_rdata[k]),
+        .ram_wr_en    (slot_wr_en[k]),
+        .ram_wr_addr  (entry.col),
+        .ram_wdata    (slot_wdata),
+        .ram_flip_en  (1'b0),
+        .ram_flip_addr('0),
+        .ram_flip_mask('0)
     );
 
     // Slots past the column's degree are empty

@@ -47,6 +47,7 @@ module crn_rob_formal
   logic         [    GEN_W-1:0]                rob_code_job_gen;
   logic                                        rob_log_valid;
   fault_event_t                                rob_log_event;
+  logic                                        rob_log_lost;
 
   crn_rob #(
       .RINGS   (RINGS),
@@ -81,7 +82,8 @@ module crn_rob_formal
       .rob_code_job_gen (rob_code_job_gen),
       .rob_log_valid    (rob_log_valid),
       .rob_log_event    (rob_log_event),
-      .log_rob_ready    (log_rob_ready)
+      .log_rob_ready    (log_rob_ready),
+      .rob_log_lost     (rob_log_lost)
   );
 
   // Environment shadow of live and filled entries

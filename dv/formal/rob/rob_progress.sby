@@ -6,7 +6,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -D ROB_PROGRESS -G REC_W=1 -G SLICE_W=1 --top crn_rob_formal crn_pkg.sv crn_ram_1r1w.sv crn_secded_enc.sv crn_secded_dec.sv crn_rob.sv crn_rob_formal.sv
+read_slang -D ROB_PROGRESS -G REC_W=1 -G SLICE_W=1 --top crn_rob_formal crn_pkg.sv crn_ram_1r1w.sv crn_secded_enc.sv crn_secded_dec.sv crn_log_hold.sv crn_rob.sv crn_rob_formal.sv
 prep -top crn_rob_formal
 
 [files]
@@ -14,5 +14,6 @@ prep -top crn_rob_formal
 ../../../rtl/common/crn_ram_1r1w.sv
 ../../../rtl/common/crn_secded_enc.sv
 ../../../rtl/common/crn_secded_dec.sv
+../../../rtl/ctrl/crn_log_hold.sv
 ../../../rtl/rx/crn_rob.sv
 crn_rob_formal.sv

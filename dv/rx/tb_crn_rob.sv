@@ -1,0 +1,261 @@
+// Reorder buffer fault event testbench
+
+module tb_crn_rob;
+  import crn_pkg::*;
+
+  localparam int RINGS = 2;
+  localparam int PER_RING = 4;
+  localparam int CREATORS = 2;
+  localparam int FILLERS = 3;
+  localparam int REC_W = $bits(cpl_rec_t);
+  localparam int INDEX_W = 3;
+  localparam int SLICE_W = 64;
+  localparam int CHECK_W = 8;
+  localparam int MAX_CYCLES = 20000;
+
+  logic                                      clk;
+  logic                                      rst_n;
+  logic         [CREATORS-1:0][   RINGS-1:0] creator_rob_alloc;
+  logic         [   RINGS-1:0]               rob_free;
+  logic         [   RINGS-1:0][         1:0] rob_tail_slot;
+  logic         [ FILLERS-1:0]               filler_rob_valid;
+  logic         [ FILLERS-1:0][ INDEX_W-1:0] filler_rob_index;
+  logic         [ FILLERS-1:0][   REC_W-1:0] filler_rob_rec;
+  logic         [ FILLERS-1:0]               rob_filler_ready;
+  logic                                      rob_fill_done;
+  logic         [ INDEX_W-1:0]               rob_fill_index;
+  logic                                      rob_cq_valid;
+  logic                                      cq_rob_ready;
+  logic         [   RINGS-1:0]               cq_rob_room;
+  logic                                      rob_cq_ring;
+  logic         [   REC_W-1:0]               rob_cq_rec;
+  logic                                      rob_cq_discard;
+  logic         [   RINGS-1:0]               rob_ring_empty;
+  logic         [   RINGS-1:0][         2:0] rob_ring_count;
+  logic                                      rob_code_job_done;
+  logic         [CODE_ID_W-1:0]              rob_code_job_id;
+  logic         [    GEN_W-1:0]              rob_code_job_gen;
+  logic                                      rob_log_valid;
+  fault_event_t                              rob_log_event;
+  logic                                      log_rob_ready;
+  logic                                      rob_log_lost;
+
+  crn_rob #(
+      .RINGS   (RINGS),
+      .PER_RING(PER_RING),
+      .CREATORS(CREATORS),
+      .FILLERS (FILLERS)
+  ) u_rob (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .creator_rob_alloc(creator_rob_alloc),
+      .rob_free         (rob_free),
+      .rob_tail_slot    (rob_tail_slot),
+      .filler_rob_valid (filler_rob_valid),
+      .filler_rob_index (filler_rob_index),
+      .filler_rob_rec   (filler_rob_rec),
+      .rob_filler_ready (rob_filler_ready),
+      .rob_fill_done    (rob_fill_done),
+      .rob_fill_index   (rob_fill_index),
+      .cq_rob_room      (cq_rob_room),
+      .ring_rob_error   ('0),
+      .rob_cq_valid     (rob_cq_valid),
+      .cq_rob_ready     (cq_rob_ready),
+      .rob_cq_ring      (rob_cq_ring),
+      .rob_cq_rec       (rob_cq_rec),
+      .rob_cq_discard   (rob_cq_discard),
+      .rob_ring_empty   (rob_ring_empty),
+      .rob_ring_count   (rob_ring_count),
+      .rob_code_job_done(rob_code_job_done),
+      .rob_code_job_id  (rob_code_job_id),
+      .rob_code_job_gen (rob_code_job_gen),
+      .rob_log_valid    (rob_log_valid),
+      .rob_log_event    (rob_log_event),
+      .log_rob_ready    (log_rob_ready),
+      .rob_log_lost     (rob_log_lost)
+  );
+
+  int errors = 0;
+  int passed = 0;
+  int failed = 0;
+  longint cycle = 0;
+
+  // Monitors: retired records, taken events and lost events
+  cpl_rec_t retired[$];
+  fault_event_t logged[$];
+  int lost = 0;
+  int last_retire_cycle[$];
+
+  initial begin
+    clk = 0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && rob_cq_valid && cq_rob_ready) begin
+      retired.push_back(cpl_rec_t'(rob_cq_rec));
+      last_retire_cycle.push_back(int'(cycle));
+    end
+    if (rst_n && rob_log_valid && log_rob_ready) logged.push_back(rob_log_event);
+    if (rst_n && rob_log_lost) lost++;
+  end
+
+  initial begin
+    #(2 * MAX_CYCLES);
+    $display("FAIL watchdog: %0d cycles", MAX_CYCLES);
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $finish;
+  end
+
+  task automatic check(input bit ok, input string what);
+    if (!ok) begin
+      errors++;
+      $display("  error: %s", what);
+    end
+  endtask
+
+  task automatic report(input string name, input int errors_before);
+    if (errors == errors_before) begin
+      $display("  %s: pass", name);
+      passed++;
+    end else begin
+      $display("  %s: fail", name);
+      failed++;
+    end
+  endtask
+
+  function automatic cpl_rec_t record_of(input int number);
+    cpl_rec_t rec;
+    rec = '0;
+    rec.status = ST_OK;
+    rec.desc_index = RING_IDX_W'(number);
+    rec.tag = $urandom;
+    rec.corrected = $urandom;
+    rec.erasures = $urandom;
+    rec.bytes_out = $urandom;
+    return rec;
+  endfunction
+
+  // Allocate and fill entries, alternating over the rings, one at a time
+  task automatic fill_rings(input int count, input int first, output cpl_rec_t records[$],
+                            output int indexes[$]);
+    records.delete();
+    indexes.delete();
+    for (int n = 0; n < count; n++) begin
+      int ring;
+      ring = n % RINGS;
+      @(negedge clk);
+      filler_rob_index[0] = INDEX_W'(ring * PER_RING + int'(rob_tail_slot[ring]));
+      indexes.push_back(ring * PER_RING + int'(rob_tail_slot[ring]));
+      creator_rob_alloc[0] = RINGS'(1 << ring);
+      @(negedge clk);
+      creator_rob_alloc[0] = '0;
+      records.push_back(record_of(first + n));
+      records[n].ring = RING_W'(ring);
+      filler_rob_valid[0] = 1'b1;
+      filler_rob_rec[0] = REC_W'(records[n]);
+      do @(posedge clk); while (!rob_filler_ready[0]);
+      @(negedge clk);
+      filler_rob_valid[0] = 1'b0;
+    end
+  endtask
+
+  // Invert one bit of a stored record through the wrapper's flip port
+  task automatic flip_record(input int index, input int bit_index);
+    int wrapper;
+    bit flops;
+    int id;
+    int word;
+    int ids[$];
+    crn_macro_pkg::find_wrappers("u_rob.u_records", ids);
+    check(ids.size() == 1, "record RAM not registered for flips");
+    if (ids.size() != 1) return;
+    wrapper = ids[0];
+    @(negedge clk);
+    check(crn_macro_pkg::request_flip(wrapper, index, bit_index, flops, id, word),
+          "no storage for the flipped bit");
+    @(negedge clk);
+    crn_macro_pkg::clear_flip();
+  endtask
+
+  // Records retire while the log is held, every event is queued or counted,
+  // and the queued events leave in retirement order. The completion queues
+  // show no room until every flip is in, because the head record of a ring is
+  // read as soon as it may retire.
+  task automatic events_test(input string name, input int count);
+    int errors_before;
+    int waited;
+    int indexes[$];
+    cpl_rec_t records[$];
+    errors_before = errors;
+    retired.delete();
+    logged.delete();
+    last_retire_cycle.delete();
+    lost = 0;
+    cq_rob_ready = 1'b0;
+    cq_rob_room = '0;
+    log_rob_ready = 1'b0;
+    fill_rings(count, 16, records, indexes);
+
+    // One flip in a different slice of every record, so each is corrected
+    for (int n = 0; n < count; n++) flip_record(indexes[n], (n % 4) * (SLICE_W + CHECK_W) + 5 + n);
+    cq_rob_room = '1;
+    cq_rob_ready = 1'b1;
+    waited = 0;
+    while (retired.size() < count && waited < 400) begin
+      @(negedge clk);
+      waited++;
+    end
+    $display("  %s: %0d of %0d records retired with the log held, %0d events lost", name,
+             retired.size(), count, lost);
+    check(retired.size() == count, "retirement waited for the log");
+    foreach (retired[i]) begin
+      int n;
+      n = int'(retired[i].desc_index) - 16;
+      check(n >= 0 && n < count && retired[i] == records[n],
+            $sformatf("record %0d not corrected on retirement", i));
+    end
+    for (int i = 1; i < last_retire_cycle.size(); i++) begin
+      check(last_retire_cycle[i] - last_retire_cycle[i-1] <= 4,
+            $sformatf("retirements %0d cycles apart", last_retire_cycle[i] - last_retire_cycle[i-1]));
+    end
+
+    // Release the log and collect the queued events, in retirement order
+    log_rob_ready = 1'b1;
+    repeat (10) @(negedge clk);
+    check(logged.size() + lost == count, $sformatf("%0d events logged and %0d lost for %0d records",
+                                                   logged.size(), lost, count));
+    check(lost == ((count > 4) ? count - 4 : 0), $sformatf("%0d events lost", lost));
+    foreach (logged[i]) begin
+      int n;
+      n = (i < retired.size()) ? int'(retired[i].desc_index) - 16 : 0;
+      check(logged[i].kind == FK_RAM_CORRECTED && logged[i].source == MEM_ROB &&
+                n >= 0 && n < count && int'(logged[i].addr) == indexes[n] &&
+                logged[i].desc_index == retired[i].desc_index,
+            $sformatf("event %0d: kind %0d address %0d index %0d", i, logged[i].kind,
+                      logged[i].addr, logged[i].desc_index));
+    end
+    report(name, errors_before);
+  endtask
+
+  initial begin
+    rst_n = 0;
+    creator_rob_alloc = '0;
+    filler_rob_valid = '0;
+    filler_rob_index = '0;
+    filler_rob_rec = '0;
+    cq_rob_ready = 1'b1;
+    cq_rob_room = '1;
+    log_rob_ready = 1'b1;
+    repeat (4) @(negedge clk);
+    rst_n = 1;
+    repeat (2) @(negedge clk);
+    events_test("rob_events_queued", 4);
+    events_test("rob_events_lost", 8);
+    $display("%s rob_events", (failed == 0) ? "PASS" : "FAIL");
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
