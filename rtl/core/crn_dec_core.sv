@@ -664,7 +664,8 @@ module crn_dec_core
   assign unload_finish = state_q == CORE_UNLOAD && unload_cols_done && !sweep_active_q &&
       !sweep_check_q;
 
-  // Unload faults, first one kept
+  // Unload faults, first one kept. The flag is cleared when the job leaves the
+  // core, so that the unload of the next job never reads a stale fault.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       core_disp_unld_done  <= 1'b0;
@@ -673,7 +674,8 @@ module crn_dec_core
       core_disp_unld_addr  <= '0;
     end else begin
       core_disp_unld_done <= unload_finish && !unld_core_release && !disp_core_kill;
-      if (state_q == CORE_HOLD && unld_core_start && !sweep_done_q) begin
+      if (disp_core_kill || unld_core_release ||
+          (state_q == CORE_HOLD && unld_core_start && !sweep_done_q)) begin
         core_disp_unld_fault <= 1'b0;
         core_disp_unld_mem   <= MEM_ACC;
         core_disp_unld_addr  <= '0;
