@@ -31,7 +31,9 @@ the reason is given here. The specification's target is 30 rows across the
 units. Rows M01 to M15 cover the decoder core and the code memory, M16 to M25
 the DMA engine, the unload unit and the control block, M26 to M30 the receive
 path, M31 replaces M20, M36 to M41 cover the dispatcher's fault
-recovery, and M42 to M44 cover the ARQ combiner (``dv/rx/run_arq.sh``).
+recovery, M42 to M44 cover the ARQ combiner (``dv/rx/run_arq.sh``), and M50,
+M51 and M53 cover the fault event queues of the reorder buffer and the cores
+(M52 left the table because it does not build).
 
 Running the mutants
 -------------------
@@ -356,6 +358,58 @@ its four tests.
      - combiner idle flag inverted
      - killed
      - ``arq_merge``, case 0 not idle after the frame
+
+Rows M50 to M53 were drawn for the fault event queues. M50 comes from the
+reorder buffer's event lines (``rtl/rx/crn_rob.sv``, the event valid and
+fields) and is run against ``dv/rx/run_rob.sh``. M51 to M53 come from the
+holding queue ``rtl/ctrl/crn_log_hold.sv``, which takes a core's decode and
+copy events (two inputs) and the reorder buffer's events (one input), and
+are run against the ``log_hold_pairs`` test of ``dv/ctrl/run.sh``. The copy
+event lines of ``crn_dec_core.sv`` give the draw no candidate line (each is
+a plain register assignment), so the copy event path is covered by its queue.
+Each draw was made on a copy of the file in which every other line was blank,
+so that the line numbers stay those of the file:
+
+.. code-block:: bash
+
+   python3 scripts/mutants.py --unit rob_events --test dv/rx/run_rob.sh \
+       --command 'dv/rx/run_rob.sh $BUILD $SEED' --count 1 rtl/rx/crn_rob.sv
+   python3 scripts/mutants.py --unit log_hold --test dv/ctrl/run.sh \
+       --command 'dv/ctrl/run.sh $BUILD $SEED +test=log_hold_pairs' --count 2 \
+       rtl/ctrl/crn_log_hold.sv
+
+The script numbered the first three M45 to M47, and they were renumbered M50
+to M52. M52 (``(COUNT_W + 1)'(DEPTH)`` turned into ``(COUNT_W - 1)'(DEPTH)``
+in the pointer wrap) does not build, because Verilator rejects the constant
+comparison it makes, so it left the table, and M53 was drawn from the same
+file with ``--count 1``. The rows were run with ``MUTANT_IDS="M50 M51 M52"``
+and then ``MUTANT_IDS="M53"`` ``scripts/mutants.sh --ci build/mutants``, and
+both baselines passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - kind
+     - fault
+     - result
+     - first failing check
+   * - M50
+     - control
+     - an event only for a record with both a corrected and an
+       uncorrectable slice
+     - killed
+     - ``rob_events``, 0 events logged and 0 lost for 4 records
+   * - M51
+     - control
+     - the queue offers an event only while it is empty
+     - killed
+     - assertion ``count_bound`` of ``crn_log_hold_chk``
+   * - M53
+     - control
+     - an event taken when the queue has no free slot
+     - killed
+     - assertion ``count_bound`` of ``crn_log_hold_chk``
 
 Survivors
 ---------
