@@ -37,7 +37,7 @@ tasks and classes, built with Verilator.
    * - ``crn_tb_tests_rx.svh``, ``gen_rx_vectors.py``
      - receive robustness tests (pauses, resets, aborts) and their vectors
    * - ``crn_tb_fault.svh``, ``crn_tb_tests_fault.svh``
-     - flip injection into the RAM macros, the fault log reader and the
+     - flip injection into every RAM wrapper, the fault log reader and the
        fault recovery tests
    * - ``gen_top_vectors.py``
      - vector generator, imports the reference model
@@ -292,18 +292,25 @@ Tests
        posted after the restart match the model.
      - DR-4
    * - ``uc3_flips``
-     - use case 3: 400 single-bit flips, one at a time at random cycles, into
-       the RAM macros of the code pool, messages, accumulators and decisions,
+     - use case 3: 400 single-bit flips at random cycles, through the RAM
+       wrappers, into the code pool, messages, accumulators and decisions,
        channel stores and layer buffers of busy cores, the reorder buffer and
        the DMA buffers, under a back-to-back stream of 360 line and memory
-       frames on four cores with the ``uc1`` code and small codes. Each
-       flipped word is followed until it is read or overwritten. The test
-       prints a table per RAM kind (flips forced, read, logged, overwritten,
-       never read) and a figure line, and it fails on a read flip without a
-       fault log record, a record without a flip, an uncorrectable record, a
-       frame marked good with wrong data, or a completion that differs from
-       the model as corrected by the log (retried bit after one core fault,
-       REPEAT_FAULT after two).
+       frames on four cores with the ``uc1`` code and small codes. Every
+       flipped word is watched to the end of the test. Each flip is put in
+       exactly one class per RAM kind: corrected (an ECC record names the
+       entry or word), re-decoded (a core fault names the core, memory and
+       address, or the same decode, and the log record is not a repeat),
+       repeat (the record has LOG_DATA3[0] set), erased (a channel parity
+       record names the core, buffer and column), overwritten (written before
+       any read, or an accumulator word of a fresh column, whose data the core
+       replaces at its first read), unread (never read before the end), or
+       unexplained. The test prints the table and a figure line, and it fails
+       on any unexplained flip, an uncorrectable record, a CORE_FAULT
+       completion without a core fault logged for its job, a frame marked
+       good with output that differs from the model, or a completion that
+       differs from the model as corrected by the log (retried bit after one
+       core fault, REPEAT_FAULT after two).
      -
    * - ``repeat_fault``
      - cores 2 and 3 out of service, a long decode faulted on its core and
@@ -472,10 +479,11 @@ original payload.
        0.
      -
    * - ``scrub_flip``
-     - bit 0 of word 0 of every code pool macro is flipped after the codes are
-       committed. POOL_STATUS must count the corrections and the fault log
-       must hold a corrected code ECC record before any job runs, and frames
-       on the code then match the model.
+     - bit 0 of pool word 0 (entry 0 of code 0) is flipped after the codes are
+       committed, through the code pool wrapper's address map. POOL_STATUS
+       must count one correction and the fault log must hold a corrected code
+       ECC record before any job runs, and frames on the code then match the
+       model.
      -
 
 These tests need a reduced build and are run on it:
@@ -597,15 +605,52 @@ asserts that its settled value grows by exactly the addend of each event and
 that the snapshot halves move only on their pulses. A cycle watchdog ends the
 run after 400,000 cycles.
 
+Fault injection
+---------------
+
+Every RAM wrapper (``crn_ram_1p``, ``crn_ram_1r1w``) has a flip port
+(``ram_flip_en``, ``ram_flip_addr``, ``ram_flip_mask``) that inverts the mask
+bits of one word of its flop array at a clock edge, after any write to that
+word in the same cycle. The design ties the port to zero at every instance,
+so synthesis removes it, and a wrapper that maps to macros leaves it unused.
+The testbench reaches the port through an injector bound into every wrapper
+(``dv/macros/crn_ram_1p_flip.sv``, ``crn_ram_1r1w_flip.sv``, listed in
+``dv/macros/flip.f``). The injector registers the wrapper's path, depth,
+width and storage in ``crn_macro_pkg`` and forces the port for one edge when
+the request names its wrapper.
+
+You request a flip by wrapper, word and bit with
+``crn_macro_pkg::request_flip`` at a falling edge and clear it with
+``clear_flip`` at the next one, holding ``flip_lock`` in between, because one
+request slot serves every wrapper. For a flop array the request goes to the
+injector. For macros the package maps the word and bit to the tile (row
+``word / tile depth``, column ``bit / tile width``) and the tile's word and
+bit, and the macro model flips it. ``arm_watch`` then follows the word (in
+the flop array or the tile) until it is read or written, and any number of
+watches can be armed at once. The RAM testbench (``dv/common_tb/run.sh``)
+flips 24 words of every wrapper shape, a third of them in the cycle of a
+write to the same word, and reads each back through the wrapper and its
+watch.
+
+The fault event queues have unit tests of their own. ``log_hold_pairs``
+(``dv/ctrl/run.sh``) gives a core's holding queue two events per cycle while
+a lower source holds the log, in consecutive cycles and from two sources in
+one cycle, and checks every record and the exact lost count.
+``rob_events`` (``dv/rx/run.sh``) flips one bit in each of 4 and then 8
+records through the record RAM's flip port, holds the log, and checks that
+every record retires without waiting for the log, corrected, and that
+events plus lost events equal the records. The core's ``copy_burst`` run
+flips six consecutive columns of the spare buffer and checks one copy
+event per column, in order.
+
 Known limits
 ------------
 
 The testbench does not yet cover TX jobs and the egress, ARQ combining, code
-reload under traffic, coalescing or the statistics counters. The flip facility
-of the macro models flips one bit of one macro per clock edge, so two faults
-of different sources in exactly one cycle are reached only by chance in
-``fault_log_multi``, and the RAM wrappers' flop arrays (arrays of 4,096 bits
-or less) have no flip facility, so no flip lands in them. The specification now gives 0 for the generation
+reload under traffic, coalescing or the statistics counters. One flip is
+requested per clock edge, so two faults of different sources in exactly one
+cycle are reached only by chance in ``fault_log_multi``. The holding queues'
+unit tests give events in one cycle on purpose. The specification now gives 0 for the generation
 The testbench does not yet cover fault injection (use case 3), core
 removal, coalescing or the fault log beyond the scrubber record. The specification now gives 0 for the generation
 and received erasure count of a job that is not decoded, but the checker does
@@ -667,6 +712,9 @@ case 1 code.
    * - ``copy_parity``
      - a copy read of a spare-buffer word with a flipped bit returns the slice
        erased and logs the buffer and column
+   * - ``copy_burst``
+     - copy reads of six consecutive spare-buffer columns, each with a flipped
+       bit, give six copy events in consecutive cycles with their columns
    * - ``after_faults``
      - a clean decode after the fault set
 

@@ -83,6 +83,7 @@ localparam int FATE_WAIT = 1500;
 localparam int FATE_UNTOUCHED = 1;
 localparam int FATE_READ = 2;
 localparam int FATE_OVERWRITTEN = 3;
+localparam int FATE_DISCARDED = 4;
 localparam logic [255:0] FULL_ENTRY_MASK = '1;
 
 typedef struct {
@@ -93,28 +94,38 @@ typedef struct {
   int          ring;
   int          index;
   int          address;
+  bit          repeat_fault;
 } log_record_t;
 
+// A flip names a wrapper word and bit. The watch follows the word in the
+// flop array or in the macro tile that holds the bit.
 typedef struct {
-  int          macro;
+  int          wrapper;
   int          ram;
   int          core;
+  int          buffer;
   int          address;
   int          bit_index;
+  int          watch;
   int          fate;
   logic [63:0] cycle;
 } flip_record_t;
 
-int           macro_ram[int];
-int           macro_core[int];
-bit           macro_last[int];
-int           ram_macros[RAM_KINDS][$];
+int           wrapper_ram[int];
+int           wrapper_core[int];
+int           wrapper_buffer[int];
+int           ram_wrappers[RAM_KINDS][$];
 log_record_t  log_records[$];
 flip_record_t flips[$];
 bit           log_loop_stop = 1'b0;
 bit           log_loop_running = 1'b0;
 int unsigned  log_overflows = 0;
 int           flip_address_limit = 0;
+int           job_span = 20000;
+int           acc_watch_flips[$];
+
+// Cycle stamp of watch events
+always @(posedge clk) crn_macro_pkg::cycle_now = longint'(cycle);
 
 function automatic string ram_name(input int ram);
   case (ram)
@@ -129,121 +140,123 @@ function automatic string ram_name(input int ram);
   endcase
 endfunction
 
-// Number inside the brackets that follow a word of a path, -1 when absent
-function automatic int index_after(input string path, input string word);
-  int value = -1;
-  for (int i = 0; i + word.len() < path.len(); i++) begin
-    if (path.substr(i, i + word.len() - 1) == word && path[i + word.len()] == "[") begin
-      value = 0;
-      for (int j = i + word.len() + 1; j < path.len() && path[j] != "]"; j++) begin
-        value = value * 10 + int'(path[j]) - int'("0");
-      end
-      return value;
-    end
-  end
-  return value;
+// Path ends with an instance name
+function automatic bit ends_with(input string path, input string name);
+  if (path.len() < name.len()) return 1'b0;
+  return path.substr(path.len() - name.len(), path.len() - 1) == name;
 endfunction
 
-// A tile is the last of its row when no tile with the next column index exists.
-// Its top bits can be padding, which no check covers, so no flip goes there.
-function automatic bit last_column_tile(input string path);
-  int column = index_after(path, "g_col");
-  string digits;
-  string next_path;
-  int position = -1;
-  if (column < 0) return 1'b0;
-  for (int i = 0; i + 6 <= path.len(); i++) if (path.substr(i, i + 5) == "g_col[") position = i + 6;
-  digits = $sformatf("%0d", column);
-  next_path = {path.substr(0, position - 1), $sformatf("%0d", column + 1),
-               path.substr(position + digits.len(), path.len() - 1)};
-  foreach (crn_macro_pkg::macros[i]) if (crn_macro_pkg::macros[i].path == next_path) return 1'b0;
-  return 1'b1;
-endfunction
-
-// Sort every RAM macro by kind and core
+// Sort every RAM wrapper by kind and core, from the wrapper instance name in
+// its unit
 function automatic void classify_macros();
   int counts[RAM_KINDS];
-  for (int k = 0; k < RAM_KINDS; k++) ram_macros[k].delete();
-  foreach (crn_macro_pkg::macros[i]) begin
-    string path = crn_macro_pkg::macros[i].path;
+  int flop_counts[RAM_KINDS];
+  for (int k = 0; k < RAM_KINDS; k++) ram_wrappers[k].delete();
+  foreach (crn_macro_pkg::wrappers[i]) begin
+    string path = crn_macro_pkg::wrappers[i].path;
     int ram = RAM_OTHER;
-    int core = -1;
-    for (int c = 0; c < NUM_CORES; c++) begin
-      if (crn_macro_pkg::contains(path, $sformatf("core[%0d]", c))) core = c;
-    end
-    if (crn_macro_pkg::contains(path, "u_core") || core >= 0) begin
-      if (crn_macro_pkg::contains(path, "acc")) ram = RAM_ACC;
-      else if (crn_macro_pkg::contains(path, "msg") || crn_macro_pkg::contains(path, "message"))
-        ram = RAM_MSG;
-      else if (crn_macro_pkg::contains(path, "layer") || crn_macro_pkg::contains(path, "lbuf"))
-        ram = RAM_LAYER;
-      else if (crn_macro_pkg::contains(path, "chan")) ram = RAM_CHAN;
-    end else if (crn_macro_pkg::contains(path, "code") || crn_macro_pkg::contains(path, "pool")) begin
-      ram = RAM_CODE;
-    end else if (crn_macro_pkg::contains(path, "u_rob")) begin
-      ram = RAM_ROB;
-    end else if (crn_macro_pkg::contains(path, "dma")) begin
-      ram = RAM_DMA;
-    end
-    macro_ram[i] = ram;
-    macro_core[i] = core;
-    macro_last[i] = last_column_tile(path);
+    if (ends_with(path, "u_acc_ram")) ram = RAM_ACC;
+    else if (ends_with(path, "u_msg_ram")) ram = RAM_MSG;
+    else if (ends_with(path, "u_chan_ram")) ram = RAM_CHAN;
+    else if (ends_with(path, "u_lbuf_ram")) ram = RAM_LAYER;
+    else if (ends_with(path, "u_code_store.u_pool_ram")) ram = RAM_CODE;
+    else if (ends_with(path, "u_rob.u_records")) ram = RAM_ROB;
+    else if (ends_with(path, "u_buf") || ends_with(path, "u_stage")) ram = RAM_DMA;
+    wrapper_ram[i] = ram;
+    wrapper_core[i] = crn_macro_pkg::index_after(path, "g_core");
+    wrapper_buffer[i] = crn_macro_pkg::index_after(path, "g_chan");
     counts[ram]++;
-
-    // Core RAMs keep parity per 64-bit slice up to the used width only, so
-    // their last tiles are left out. ECC RAMs take flips in every tile, in
-    // the low half of a last tile's bits.
-    if (!macro_last[i] || ram == RAM_CODE || ram == RAM_ROB || ram == RAM_DMA)
-      ram_macros[ram].push_back(i);
+    if (crn_macro_pkg::wrappers[i].flops) flop_counts[ram]++;
+    ram_wrappers[ram].push_back(i);
   end
   for (int k = 0; k < RAM_KINDS; k++) begin
-    $display("[%0d] %s: %-27s %3d macros, %3d open to flips%s", cycle, test_name, ram_name(k),
-             counts[k], ram_macros[k].size(),
-             ram_macros[k].size() > 0 ? $sformatf(" (first %s)",
-                                                   crn_macro_pkg::macros[ram_macros[k][0]].path)
-                                      : "");
+    $display("[%0d] %s: %-27s %3d wrappers, %3d of them flops%s", cycle, test_name, ram_name(k),
+             counts[k], flop_counts[k], ram_wrappers[k].size() > 0 ? $sformatf(" (first %s)",
+             crn_macro_pkg::wrappers[ram_wrappers[k][0]].path) : "");
   end
 endfunction
 
-// A bit of a macro open to flips
-function automatic int flip_bit_of(input int macro);
-  int width = crn_macro_pkg::macros[macro].width;
-  if (macro_last[macro]) width = width / 2;
-  return $urandom_range(width - 1);
+// A bit of a wrapper word
+function automatic int flip_bit_of(input int wrapper);
+  return $urandom_range(crn_macro_pkg::wrappers[wrapper].width - 1);
 endfunction
 
-// Invert one bit at the next edge and follow the word until it is read or written
-task automatic force_flip(input int macro, input int address, input int bit_index,
-                          input int fate_wait, output flip_record_t record);
-  int waited = 0;
+// Invert one bit at the next edge through the wrapper's address map, and arm
+// a watch on the word that follows it to the end of the test
+task automatic request_flip(input int wrapper, input int address, input int bit_index,
+                            output flip_record_t record);
+  bit flops;
+  int id;
+  int word;
   @(negedge clk);
-  crn_macro_pkg::flip_id = macro;
-  crn_macro_pkg::flip_addr = address;
-  crn_macro_pkg::flip_bit_index = bit_index;
-  @(negedge clk);
-  crn_macro_pkg::flip_id = -1;
-  crn_macro_pkg::watch_id = macro;
-  crn_macro_pkg::watch_addr = address;
-  crn_macro_pkg::watch_state = FATE_UNTOUCHED;
-  record.macro = macro;
-  record.ram = macro_ram[macro];
-  record.core = macro_core[macro];
+  while (crn_macro_pkg::flip_lock) @(negedge clk);
+  crn_macro_pkg::flip_lock = 1'b1;
+  record.wrapper = wrapper;
+  record.ram = wrapper_ram[wrapper];
+  record.core = wrapper_core[wrapper];
+  record.buffer = wrapper_buffer[wrapper];
   record.address = address;
   record.bit_index = bit_index;
+  record.watch = -1;
+  record.fate = FATE_UNTOUCHED;
+  if (!crn_macro_pkg::request_flip(wrapper, address, bit_index, flops, id, word)) begin
+    crn_macro_pkg::flip_lock = 1'b0;
+    fail($sformatf("no storage for bit %0d of word %0d of %s", bit_index, address,
+                   crn_macro_pkg::wrappers[wrapper].path));
+    return;
+  end
+  @(negedge clk);
+  crn_macro_pkg::clear_flip();
+  crn_macro_pkg::flip_lock = 1'b0;
   record.cycle = cycle;
-  while (crn_macro_pkg::watch_state == FATE_UNTOUCHED && waited < fate_wait) begin
+  record.watch = crn_macro_pkg::arm_watch(flops, id, word);
+endtask
+
+// Flip and wait until the word is read or written, or the wait ends
+task automatic force_flip(input int wrapper, input int address, input int bit_index,
+                          input int fate_wait, output flip_record_t record);
+  int waited = 0;
+  int number;
+  request_flip(wrapper, address, bit_index, record);
+  flips.push_back(record);
+  number = flips.size() - 1;
+  if (record.ram == RAM_ACC && record.watch >= 0) acc_watch_flips.push_back(number);
+  while (record.watch >= 0 && crn_macro_pkg::watches[record.watch].state == FATE_UNTOUCHED &&
+         waited < fate_wait) begin
     @(posedge clk);
     waited++;
   end
-  record.fate = crn_macro_pkg::watch_state;
-  crn_macro_pkg::watch_id = -1;
-  flips.push_back(record);
+  if (record.watch >= 0) record.fate = crn_macro_pkg::watches[record.watch].state;
+  flips[number].fate = record.fate;
 endtask
+
+// An accumulator word whose column is fresh is replaced at its next read and
+// then written, so a flip in it is discarded before any checked read
+task automatic fresh_watch(input int core, input logic [COL_MAX-1:0] fresh);
+  for (int n = acc_watch_flips.size() - 1; n >= 0; n--) begin
+    int i = acc_watch_flips[n];
+    int watch = flips[i].watch;
+    if (crn_macro_pkg::watches[watch].state != FATE_UNTOUCHED) begin
+      acc_watch_flips.delete(n);
+    end else if (flips[i].core == core && flips[i].address < COL_MAX &&
+                 fresh[flips[i].address]) begin
+      crn_macro_pkg::end_watch(watch, FATE_DISCARDED);
+      acc_watch_flips.delete(n);
+    end
+  end
+endtask
+
+for (genvar c = 0; c < NUM_CORES; c++) begin : g_fresh_watch
+  always @(posedge clk) begin
+    if (acc_watch_flips.size() != 0)
+      fresh_watch(c, u_dut.g_core[c].u_core.u_check_pipe.u_issue.fresh_q);
+  end
+end
 
 // Take every record out of the fault log
 task automatic drain_fault_log();
   logic [31:0] status;
-  logic [31:0] data[3];
+  logic [31:0] data[4];
   reg_read(REG_LOG_STATUS, status);
   if (status[8]) begin
     log_overflows++;
@@ -255,6 +268,7 @@ task automatic drain_fault_log();
     reg_read(REG_LOG_DATA0, data[0]);
     reg_read(REG_LOG_DATA1, data[1]);
     reg_read(REG_LOG_DATA2, data[2]);
+    reg_read(REG_LOG_DATA3, data[3]);
     reg_write(REG_LOG_POP, 32'h1);
     record.stamp = {data[2][31:16], data[0]};
     record.kind = data[1][3:0];
@@ -263,6 +277,7 @@ task automatic drain_fault_log();
     record.ring = int'(data[1][14:12]);
     record.index = int'(data[1][31:16]);
     record.address = int'(data[2][15:0]);
+    record.repeat_fault = data[3][0];
     log_records.push_back(record);
   end
 endtask
@@ -330,11 +345,16 @@ function automatic int core_faults_of(input tb_job job);
   return count;
 endfunction
 
+// Channel parity events carry the core and buffer, not the job, so a job
+// counts those of its core up to its completion since its descriptor was posted
 function automatic int channel_errors_of(input tb_job job);
   int count = 0;
+  int core = int'(job.entry_seen[84:83]);
   foreach (log_records[i]) begin
-    if (log_records[i].kind == FK_CHAN_PARITY && log_records[i].ring == job.ring
-        && log_records[i].index == job.desc_index) count++;
+    if (log_records[i].kind == FK_CHAN_PARITY && log_records[i].core == core &&
+        log_records[i].stamp <= 48'(job.done_cycle) && log_records[i].stamp + 48'(job_span) >=
+        48'(job.done_cycle))
+      count++;
   end
   return count;
 endfunction

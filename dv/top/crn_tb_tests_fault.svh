@@ -3,21 +3,17 @@
 // Lint sees partly read register words as unused
 /* verilator lint_off UNUSEDSIGNAL */
 
-// Flip one bit without following the word
-task automatic flip_only(input int macro, input int address, input int bit_index);
-  @(negedge clk);
-  crn_macro_pkg::flip_id = macro;
-  crn_macro_pkg::flip_addr = address;
-  crn_macro_pkg::flip_bit_index = bit_index;
-  @(negedge clk);
-  crn_macro_pkg::flip_id = -1;
+// Flip one bit without waiting for the word's fate
+task automatic flip_only(input int wrapper, input int address, input int bit_index);
+  flip_record_t record;
+  force_flip(wrapper, address, bit_index, 0, record);
 endtask
 
-// A random macro of a RAM kind, of one core when core is not -1
+// A random wrapper of a RAM kind, of one core when core is not -1
 function automatic int choose_macro(input int ram, input int core);
   int choices[$];
-  foreach (ram_macros[ram][i]) begin
-    if (core < 0 || macro_core[ram_macros[ram][i]] == core) choices.push_back(ram_macros[ram][i]);
+  foreach (ram_wrappers[ram][i]) begin
+    if (core < 0 || wrapper_core[ram_wrappers[ram][i]] == core) choices.push_back(ram_wrappers[ram][i]);
   end
   if (choices.size() == 0) return -1;
   return choices[$urandom_range(choices.size() - 1)];
@@ -36,10 +32,10 @@ task automatic flip_until_fault(input int core, input int ram, input int tries, 
     int macro = choose_macro(ram, core);
     int depth;
     if (macro < 0) begin
-      fail($sformatf("no %s macro of core %0d to flip", ram_name(ram), core));
+      fail($sformatf("no %s wrapper of core %0d to flip", ram_name(ram), core));
       return;
     end
-    depth = crn_macro_pkg::macros[macro].depth;
+    depth = crn_macro_pkg::wrappers[macro].depth;
     if (flip_address_limit > 0 && flip_address_limit < depth) depth = flip_address_limit;
     force_flip(macro, $urandom_range(depth - 1),
                flip_bit_of(macro), FATE_WAIT, record);
@@ -87,21 +83,82 @@ task automatic finish_group(input tb_job job_list[$]);
   wait_cycles(200);
 endtask
 
+// Classes of a flip at the end of use case 3
+localparam int CLASS_CORRECTED = 0;
+localparam int CLASS_REDECODED = 1;
+localparam int CLASS_REPEAT = 2;
+localparam int CLASS_ERASED = 3;
+localparam int CLASS_OVERWRITTEN = 4;
+localparam int CLASS_UNREAD = 5;
+localparam int CLASS_UNEXPLAINED = 6;
+localparam int CLASSES = 7;
+
+function automatic string class_name(input int class_id);
+  case (class_id)
+    CLASS_CORRECTED: return "corrected";
+    CLASS_REDECODED: return "re-decoded";
+    CLASS_REPEAT: return "repeat";
+    CLASS_ERASED: return "erased";
+    CLASS_OVERWRITTEN: return "overwritten";
+    CLASS_UNREAD: return "unread";
+    default: return "unexplained";
+  endcase
+endfunction
+
+// A log record names a flipped word
+function automatic bit record_names_flip(input log_record_t r, input flip_record_t flip);
+  if (longint'(r.stamp) < longint'(flip.cycle)) return 1'b0;
+  case (flip.ram)
+    RAM_CODE:
+    return (r.kind == FK_CODE_CORRECTED || r.kind == FK_CODE_UNCORR) &&
+        r.address == flip.address * 8 + flip.bit_index / 32;
+    RAM_ACC, RAM_MSG, RAM_LAYER:
+    return r.kind == FK_PARITY && r.core == flip.core && r.address == flip.address &&
+        int'(r.source) == ((flip.ram == RAM_ACC) ? int'(MEM_ACC) :
+                           (flip.ram == RAM_MSG) ? int'(MEM_MSG) : int'(MEM_LAYER));
+    RAM_CHAN:
+    return r.kind == FK_CHAN_PARITY && r.core == flip.core && r.address % 128 == flip.address &&
+        (r.address / 128) % 4 == flip.buffer;
+    RAM_ROB:
+    return (r.kind == FK_RAM_CORRECTED || r.kind == FK_RAM_UNCORR) && r.source == MEM_ROB &&
+        r.address == flip.address;
+    RAM_DMA:
+    return (r.kind == FK_RAM_CORRECTED || r.kind == FK_RAM_UNCORR) &&
+        (r.source == MEM_DMA || r.source == MEM_STAGE) &&
+        r.address % crn_macro_pkg::wrappers[flip.wrapper].depth == flip.address;
+    default: return 1'b0;
+  endcase
+endfunction
+
+// Log record that reports a flipped word read at a cycle, -1 for none
+function automatic int record_of_flip(input flip_record_t flip, input longint read_cycle);
+  foreach (log_records[i]) if (record_names_flip(log_records[i], flip)) return i;
+
+  // A core stops at its first fault, so a word read by the same decode just
+  // before or after it is explained by that fault
+  if (flip.ram == RAM_ACC || flip.ram == RAM_MSG || flip.ram == RAM_LAYER) begin
+    foreach (log_records[i]) begin
+      log_record_t r = log_records[i];
+      if ((r.kind == FK_PARITY || r.kind == FK_WATCHDOG) && r.core == flip.core &&
+          longint'(r.stamp) + 64 >= read_cycle && longint'(r.stamp) <= read_cycle + 400)
+        return i;
+    end
+  end
+  return -1;
+endfunction
+
 // Use case 3: single-bit flips across the RAMs under a back-to-back stream
 task automatic test_uc3_flips();
   tb_job job_list[$];
   tb_frame frame_list[$];
   int target;
+  int tally[RAM_KINDS][CLASSES];
   int forced[RAM_KINDS];
-  int read_count[RAM_KINDS];
-  int overwritten[RAM_KINDS];
-  int untouched[RAM_KINDS];
-  int records[RAM_KINDS];
-  int unexplained[RAM_KINDS];
   int outcomes[4];
   int same_cycle;
   int total_unexplained = 0;
   int wrong_good = 0;
+  int fault_without_record = 0;
   int weights[RAM_KINDS] = '{12, 24, 24, 10, 10, 8, 12, 0};
   int pool_words = 0;
   logic [31:0] status;
@@ -130,12 +187,12 @@ task automatic test_uc3_flips();
         int ram;
         int pick = $urandom_range(99);
         int core = -1;
-        int macro;
+        int wrapper;
         int address;
         flip_record_t record;
         wait_cycles($urandom_range(120, 10));
         for (ram = 0; ram < RAM_KINDS - 1 && pick >= weights[ram]; ram++) pick -= weights[ram];
-        if (ram_macros[ram].size() == 0) continue;
+        if (ram_wrappers[ram].size() == 0) continue;
         if (ram == RAM_MSG || ram == RAM_ACC || ram == RAM_CHAN || ram == RAM_LAYER) begin
           int busy[$];
           reg_read(REG_CORE_STATUS, status);
@@ -143,13 +200,11 @@ task automatic test_uc3_flips();
           if (busy.size() == 0) continue;
           core = busy[$urandom_range(busy.size() - 1)];
         end
-        macro = choose_macro(ram, core);
-        if (macro < 0) continue;
-        address = $urandom_range(crn_macro_pkg::macros[macro].depth - 1);
-        if (ram == RAM_CODE && pool_words > 0)
-          address = $urandom_range(pool_words - 1) % crn_macro_pkg::macros[macro].depth;
-        force_flip(macro, address, flip_bit_of(macro),
-                   FATE_WAIT, record);
+        wrapper = choose_macro(ram, core);
+        if (wrapper < 0) continue;
+        address = $urandom_range(crn_macro_pkg::wrappers[wrapper].depth - 1);
+        if (ram == RAM_CODE && pool_words > 0) address = $urandom_range(pool_words - 1);
+        force_flip(wrapper, address, flip_bit_of(wrapper), 0, record);
         if (flips.size() % 50 == 0) begin
           $display("[%0d] %s: %0d flips forced, %0d log records, %0d jobs completed", cycle,
                    test_name, flips.size(), log_records.size(),
@@ -167,6 +222,11 @@ task automatic test_uc3_flips();
   // Completions against the model and the log
   check_faulted_jobs(job_list, outcomes);
   foreach (job_list[i]) begin
+    if (job_list[i].status_seen == int'(ST_CORE_FAULT) && core_faults_of(job_list[i]) == 0) begin
+      fault_without_record++;
+      fail($sformatf("job %0d completed CORE_FAULT without a core fault logged for it",
+                     job_list[i].id));
+    end
     if (job_list[i].status_seen == int'(ST_OK) && job_list[i].expect_entry[7:0] == ST_OK) begin
       foreach (job_list[i].out_data[w]) begin
         if (u_mem.peek(job_list[i].out_addr + 48'(w * 32)) !== job_list[i].out_data[w]) begin
@@ -177,60 +237,67 @@ task automatic test_uc3_flips();
     end
   end
 
-  // Tally of flips against log records, kind by kind
+  // Every flip in exactly one class, by its watch and the log
   foreach (flips[i]) begin
+    int class_id = CLASS_UNEXPLAINED;
+    int state = (flips[i].watch >= 0) ? crn_macro_pkg::watches[flips[i].watch].state : 0;
+    longint event_cycle = (flips[i].watch >= 0) ? crn_macro_pkg::watches[flips[i].watch].cycle : 0;
     forced[flips[i].ram]++;
-    if (flips[i].fate == FATE_READ) read_count[flips[i].ram]++;
-    else if (flips[i].fate == FATE_OVERWRITTEN) overwritten[flips[i].ram]++;
-    else untouched[flips[i].ram]++;
-  end
-  foreach (log_records[i]) begin
-    case (log_records[i].kind)
-      FK_CODE_CORRECTED, FK_CODE_UNCORR: records[RAM_CODE]++;
-      FK_PARITY: begin
-        case (log_records[i].source)
-          MEM_MSG: records[RAM_MSG]++;
-          MEM_ACC: records[RAM_ACC]++;
-          MEM_LAYER: records[RAM_LAYER]++;
-          default: records[RAM_OTHER]++;
+    if (state == FATE_OVERWRITTEN || state == FATE_DISCARDED) begin
+      class_id = CLASS_OVERWRITTEN;
+    end else if (state == FATE_UNTOUCHED) begin
+      class_id = CLASS_UNREAD;
+    end else if (state == FATE_READ) begin
+      int record = record_of_flip(flips[i], event_cycle);
+      if (record >= 0) begin
+        case (flips[i].ram)
+          RAM_CODE, RAM_ROB, RAM_DMA: class_id = CLASS_CORRECTED;
+          RAM_CHAN: class_id = CLASS_ERASED;
+          default: class_id = log_records[record].repeat_fault ? CLASS_REPEAT : CLASS_REDECODED;
         endcase
       end
-      FK_CHAN_PARITY: records[RAM_CHAN]++;
-      FK_RAM_CORRECTED, FK_RAM_UNCORR: begin
-        if (log_records[i].source == MEM_ROB) records[RAM_ROB]++;
-        else if (log_records[i].source == MEM_DMA || log_records[i].source == MEM_STAGE)
-          records[RAM_DMA]++;
-        else records[RAM_OTHER]++;
-      end
-      default: records[RAM_OTHER]++;
-    endcase
+    end
+    tally[flips[i].ram][class_id]++;
+    if (class_id == CLASS_UNEXPLAINED) begin
+      total_unexplained++;
+      $display("%s: unexplained flip %0d: %s word %0d bit %0d core %0d buffer %0d at cycle %0d, read at %0d",
+               test_name, i, ram_name(flips[i].ram), flips[i].address, flips[i].bit_index,
+               flips[i].core, flips[i].buffer, flips[i].cycle, event_cycle);
+    end else if (class_id == CLASS_OVERWRITTEN && total_unexplained == 0 && i < 3) begin
+      $display("%s: flip %0d of %s word %0d %s at cycle %0d", test_name, i, ram_name(flips[i].ram),
+               flips[i].address, state == FATE_DISCARDED ? "in a fresh column, replaced at its first read"
+               : "overwritten by a write", event_cycle);
+    end
+  end
+  foreach (log_records[i]) begin
+    bit named = 1'b0;
+    if (log_records[i].kind == FK_WATCHDOG) continue;
+    foreach (flips[f]) if (record_names_flip(log_records[i], flips[f])) named = 1'b1;
+    if (!named) fail($sformatf("log record without a flipped word: %s", log_text(log_records[i])));
+  end
+  foreach (log_records[i]) begin
     if (log_records[i].kind == FK_CODE_UNCORR || log_records[i].kind == FK_RAM_UNCORR) begin
       fail($sformatf("uncorrectable error logged after single flips: %s",
                      log_text(log_records[i])));
     end
   end
-  $display("%s: %-27s %6s %6s %6s %6s %7s %11s", test_name, "RAM", "forced", "read", "logged",
-           "over", "unread", "unexplained");
+  $display("%s: %-27s %6s %9s %10s %6s %6s %11s %6s %11s", test_name, "RAM", "forced",
+           "corrected", "re-decoded", "repeat", "erased", "overwritten", "unread", "unexplained");
   for (int k = 0; k < RAM_KINDS; k++) begin
-    unexplained[k] = read_count[k] > records[k] ? read_count[k] - records[k] : 0;
-    if (records[k] > read_count[k]) begin
-      fail($sformatf("%s: %0d records but only %0d flips were read", ram_name(k), records[k],
-                     read_count[k]));
-    end
-    total_unexplained += unexplained[k];
-    if (forced[k] > 0 || records[k] > 0) begin
-      $display("%s: %-27s %6d %6d %6d %6d %7d %11d", test_name, ram_name(k), forced[k],
-               read_count[k], records[k], overwritten[k], untouched[k], unexplained[k]);
+    if (forced[k] > 0) begin
+      $display("%s: %-27s %6d %9d %10d %6d %6d %11d %6d %11d", test_name, ram_name(k), forced[k],
+               tally[k][CLASS_CORRECTED], tally[k][CLASS_REDECODED], tally[k][CLASS_REPEAT],
+               tally[k][CLASS_ERASED], tally[k][CLASS_OVERWRITTEN], tally[k][CLASS_UNREAD],
+               tally[k][CLASS_UNEXPLAINED]);
     end
   end
   check_log_order(same_cycle);
-  $display("uc3_flips figure: %0d flips forced, %0d read, %0d logged, %0d re-decoded once, %0d repeat faults, %0d unexplained, %0d frames marked good with wrong data",
-           flips.size(), read_count.sum(),
-           log_records.size(), outcomes[1], outcomes[2], total_unexplained, wrong_good);
+  $display("uc3_flips figure: %0d flips forced, %0d logged, %0d re-decoded once, %0d repeat faults, %0d unexplained, %0d CORE_FAULT without a logged fault, %0d frames marked good with wrong data",
+           flips.size(), log_records.size(), outcomes[1], outcomes[2], total_unexplained,
+           fault_without_record, wrong_good);
   if (flips.size() < target) fail($sformatf("only %0d of %0d flips forced before the stream ended",
                                             flips.size(), target));
-  if (total_unexplained > 0) fail($sformatf("%0d flips were read without a log record",
-                                            total_unexplained));
+  if (total_unexplained > 0) fail($sformatf("%0d flips not explained", total_unexplained));
   if (wrong_good > 0) fail($sformatf("%0d frames marked good with wrong data", wrong_good));
   require_count("core fault re-decoded", outcomes[1]);
 endtask
@@ -530,14 +597,13 @@ task automatic test_fault_log_multi();
   for (int round = 0; round < 6; round++) begin
     for (int core = 0; core < NUM_CORES; core++) begin
       int macro = choose_macro(RAM_ACC, core);
-      if (macro >= 0) flip_only(macro, $urandom_range(crn_macro_pkg::macros[macro].depth - 1),
+      if (macro >= 0) flip_only(macro, $urandom_range(crn_macro_pkg::wrappers[macro].depth - 1),
                                 flip_bit_of(macro));
     end
     begin
       int macro = choose_macro(RAM_CODE, -1);
       if (macro >= 0 && pool_words > 0) begin
-        flip_only(macro, $urandom_range(pool_words - 1) % crn_macro_pkg::macros[macro].depth,
-                  flip_bit_of(macro));
+        flip_only(macro, $urandom_range(pool_words - 1), flip_bit_of(macro));
       end
     end
     wait_cycles($urandom_range(600, 200));

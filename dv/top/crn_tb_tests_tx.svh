@@ -788,26 +788,32 @@ task automatic test_scrub_flip();
   logic [31:0] kind;
   int waited = 0;
   bit found = 1'b0;
+  bit flops;
+  int id;
+  int word;
   bring_up_tx();
-  crn_macro_pkg::find_macros("pool", ids);
-  if (ids.size() == 0) crn_macro_pkg::find_macros("code_store", ids);
-  if (ids.size() == 0) begin
-    fail("no RAM macro of the code pool in the macro registry");
-    foreach (crn_macro_pkg::macros[i]) $display("    macro %s", crn_macro_pkg::macros[i].path);
+  crn_macro_pkg::find_wrappers("u_code_store.u_pool_ram", ids);
+  if (ids.size() != 1) begin
+    fail($sformatf("%0d code pool RAM wrappers in the registry, expected 1", ids.size()));
     return;
   end
 
-  // Flip bit 0 of word 0 of every pool macro, which holds the first entries of code 0
-  foreach (ids[i]) begin
-    $display("[%0d] %s: flipping bit 0 of word 0 of %s", cycle, test_name,
-             crn_macro_pkg::macros[ids[i]].path);
-    @(negedge clk);
-    crn_macro_pkg::flip_id = ids[i];
-    crn_macro_pkg::flip_addr = 0;
-    crn_macro_pkg::flip_bit_index = 0;
-    @(negedge clk);
-    crn_macro_pkg::flip_id = -1;
+  // Flip bit 0 of pool word 0, entry 0 of code 0, through the wrapper's address map
+  @(negedge clk);
+  while (crn_macro_pkg::flip_lock) @(negedge clk);
+  crn_macro_pkg::flip_lock = 1'b1;
+  if (!crn_macro_pkg::request_flip(ids[0], 0, 0, flops, id, word)) begin
+    crn_macro_pkg::flip_lock = 1'b0;
+    fail("pool word 0 bit 0 has no storage in the wrapper's address map");
+    return;
   end
+  $display("[%0d] %s: flipping bit 0 of pool word 0 in %s, %s %0d word %0d", cycle, test_name,
+           crn_macro_pkg::wrappers[ids[0]].path, flops ? "flops" : "macro",
+           id, word);
+  if (!flops) $display("[%0d] %s: macro %s", cycle, test_name, crn_macro_pkg::macros[id].path);
+  @(negedge clk);
+  crn_macro_pkg::clear_flip();
+  crn_macro_pkg::flip_lock = 1'b0;
 
   // The scrubber corrects it without any job running
   do begin
@@ -817,7 +823,7 @@ task automatic test_scrub_flip();
   end while (data[15:0] == 0 && waited < SCRUB_WAIT_CYCLES);
   $display("[%0d] %s: POOL_STATUS %08h after %0d cycles", cycle, test_name, data, waited);
   if (data[15:0] == 0) fail("the scrubber corrected no pool entry");
-  if (int'(data[15:0]) > ids.size()) fail($sformatf("%0d corrections for %0d flips", data[15:0], ids.size()));
+  if (int'(data[15:0]) > 1) fail($sformatf("%0d corrections for one flip", data[15:0]));
   u_apb.read(REG_LOG_STATUS, data);
   for (int i = 0; i < int'(data[4:0]); i++) begin
     u_apb.read(REG_LOG_DATA1, kind);

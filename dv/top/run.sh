@@ -21,7 +21,7 @@ KNOWN=$ROOT/dv/top/known_failures.txt
 TEST_LINES=$(sed -e 's/#.*//' -e 's/[[:space:]]\+/ /g' -e 's/^ //' -e 's/ $//' "$ROOT/dv/top/tests.txt" | grep -v '^$')
 TESTS=$(cut -d' ' -f1 <<<"$TEST_LINES" | tr '\n' ' ')
 
-TB_FILES="-f dv/chk/chk.f dv/top/crn_tb_binds.sv dv/top/crn_tb_apb.sv dv/top/crn_tb_axi_mem.sv dv/top/crn_tb_rx_src.sv
+TB_FILES="-f dv/chk/chk.f -f dv/macros/flip.f dv/top/crn_tb_binds.sv dv/top/crn_tb_apb.sv dv/top/crn_tb_axi_mem.sv dv/top/crn_tb_rx_src.sv
 dv/top/crn_tb_tx_sink.sv dv/top/crn_tb_top.sv"
 
 # Build of one test, default when the line names none
