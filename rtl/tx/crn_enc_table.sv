@@ -164,13 +164,16 @@ module crn_enc_table
         .DEPTH(TABLE_DEPTH),
         .WIDTH(SLOT_DATA_W)
     ) u_slot_ram (
-        .clk        (clk),
-        .ram_rd_en  (core_tbl_rd_en),
-        .ram_rd_addr({pack_tbl_rd_bank, core_tbl_rd_col}),
-        .ram_rdata  (slot_rdata[k]),
-        .ram_wr_en  (slot_wr_en[k]),
-        .ram_wr_addr({bank_q, entry.col}),
-        .ram_wdata  (slot_wdata)
+        .clk          (clk),
+        .ram_rd_en    (core_tbl_rd_en),
+        .ram_rd_addr  ({pack_tbl_rd_bank, core_tbl_rd_col}),
+        .ram_rdata    (slot_rdata[k]),
+        .ram_wr_en    (slot_wr_en[k]),
+        .ram_wr_addr  ({bank_q, entry.col}),
+        .ram_wdata    (slot_wdata),
+        .ram_flip_en  (1'b0),
+        .ram_flip_addr('0),
+        .ram_flip_mask('0)
     );
 
     // Slots past the column's degree are empty
