@@ -38,7 +38,7 @@ task automatic flip_running_job(input int core, input tb_job job, output bit fou
       fail($sformatf("no accumulator macro of core %0d to flip", core));
       return;
     end
-    depth = crn_macro_pkg::macros[macro].depth;
+    depth = crn_macro_pkg::wrappers[macro].depth;
     if (flip_address_limit > 0 && flip_address_limit < depth) depth = flip_address_limit;
     force_flip(macro, $urandom_range(depth - 1), flip_bit_of(macro), FATE_WAIT, record);
     wait_cycles(40);

@@ -106,77 +106,16 @@ task automatic test_desc_wait();
   require_status(ST_OK);
 endtask
 
-// Index of the first generate or array bracket of a path that names neither
-// the core nor the tile, -1 when there is none
-function automatic int buffer_index_of(input string path);
-  for (int i = 1; i < path.len(); i++) begin
-    if (path[i] == "[") begin
-      int start = i - 1;
-      int value = 0;
-      string word;
-      while (start > 0 && path[start - 1] != ".") start--;
-      word = path.substr(start, i - 1);
-      if (crn_macro_pkg::contains(word, "core") || crn_macro_pkg::contains(word, "g_col")) continue;
-      for (int j = i + 1; j < path.len() && path[j] != "]"; j++) begin
-        value = value * 10 + int'(path[j]) - int'("0");
-      end
-      return value;
-    end
+// Channel store wrapper of one buffer of a core. Each buffer is a wrapper of
+// its own, addressed by column.
+function automatic int chan_wrapper(input int core, input int buffer);
+  foreach (ram_wrappers[RAM_CHAN][i]) begin
+    int wrapper = ram_wrappers[RAM_CHAN][i];
+    if (wrapper_core[wrapper] == core && wrapper_buffer[wrapper] == buffer) return wrapper;
   end
   return -1;
 endfunction
 
-// Channel store tiles of one buffer of a core that take flips, and the
-// address of a column in them. A store without a buffer index in its paths
-// keeps the three buffers one after another in its address space.
-function automatic void chan_tiles(input int core, input int buffer, input int column,
-                                   output int tiles[$], output int address);
-  address = column;
-  tiles.delete();
-  foreach (ram_macros[RAM_CHAN][i]) begin
-    int macro = ram_macros[RAM_CHAN][i];
-    int index = buffer_index_of(crn_macro_pkg::macros[macro].path);
-    if (macro_core[macro] != core) continue;
-    if (index < 0) begin
-      tiles.push_back(macro);
-      address = buffer * (crn_macro_pkg::macros[macro].depth / (CHAN_BUFS + 1)) + column;
-    end else if (index == buffer) begin
-      tiles.push_back(macro);
-    end
-  end
-endfunction
-
-// Start record of a job, waiting for it
-task automatic wait_start(input tb_job job, output int core, output int buffer);
-  int waited = 0;
-  core = -1;
-  buffer = -1;
-  while (core < 0 && waited < PROBE_WAIT_LIMIT) begin
-    foreach (crn_tb_probe_pkg::starts[i]) begin
-      if (crn_tb_probe_pkg::starts[i].ring == job.ring
-          && crn_tb_probe_pkg::starts[i].index == job.desc_index) begin
-        core = crn_tb_probe_pkg::starts[i].core;
-        buffer = crn_tb_probe_pkg::starts[i].buffer;
-      end
-    end
-    @(posedge clk);
-    waited++;
-  end
-  if (core < 0) fail($sformatf("job %0d never started on a core", job.id));
-endtask
-
-// Fault log records of a job by kind
-function automatic int records_of(input tb_job job, input fault_kind_e kind);
-  int count = 0;
-  foreach (log_records[i]) begin
-    if (log_records[i].kind == kind && log_records[i].ring == job.ring
-        && log_records[i].index == job.desc_index) count++;
-  end
-  return count;
-endfunction
-
-// Flip a bit of the last column word of a job's channel buffer at a stream event
-//
 // save 0 flips once the decode has ended, before the unload reads the column.
 // save 1 flips once the unload's first pass has taken every column, before
 // the save pass reads it again.
@@ -184,9 +123,8 @@ task automatic flip_for_unload(input tb_job job, input bit save, output flip_rec
   int core;
   int buffer;
   int column = codes[job.code_id].nb - 1;
-  int tiles[$];
   int address;
-  int macro;
+  int wrapper;
   int decodes_before;
   int passes_before;
   bit reached = 1'b0;
@@ -194,20 +132,15 @@ task automatic flip_for_unload(input tb_job job, input bit save, output flip_rec
   if (core < 0) return;
   decodes_before = crn_tb_probe_pkg::done_count[core];
   passes_before = crn_tb_probe_pkg::unload_starts[core];
-  foreach (ram_macros[RAM_CHAN][i]) begin
-    int chan = ram_macros[RAM_CHAN][i];
-    if (macro_core[chan] == core) begin
-      $display("[%0d] %s: core %0d channel tile %s, %0d x %0d", cycle, test_name, core,
-               crn_macro_pkg::macros[chan].path, crn_macro_pkg::macros[chan].depth,
-               crn_macro_pkg::macros[chan].width);
-    end
-  end
-  chan_tiles(core, buffer, column, tiles, address);
-  if (tiles.size() == 0) begin
-    fail($sformatf("no channel store tile of core %0d buffer %0d", core, buffer));
+  wrapper = chan_wrapper(core, buffer);
+  if (wrapper < 0) begin
+    fail($sformatf("no channel store wrapper of core %0d buffer %0d", core, buffer));
     return;
   end
-  macro = tiles[$urandom_range(tiles.size() - 1)];
+  address = column;
+  $display("[%0d] %s: core %0d channel store %s, %0d x %0d", cycle, test_name, core,
+           crn_macro_pkg::wrappers[wrapper].path, crn_macro_pkg::wrappers[wrapper].depth,
+           crn_macro_pkg::wrappers[wrapper].width);
 
   // Wait for the stream event, one cycle at a time
   for (int waited = 0; waited < PROBE_WAIT_LIMIT && !reached; waited++) begin
@@ -224,12 +157,12 @@ task automatic flip_for_unload(input tb_job job, input bit save, output flip_rec
   $display("[%0d] %s: job %0d on core %0d buffer %0d, unload passes %0d, columns taken %0d, flipping column %0d at address %0d of %s",
            cycle, test_name, job.id, core, buffer, crn_tb_probe_pkg::unload_starts[core],
            crn_tb_probe_pkg::columns_taken[core], column, address,
-           crn_macro_pkg::macros[macro].path);
+           crn_macro_pkg::wrappers[wrapper].path);
   if (crn_tb_probe_pkg::unload_starts[core] - passes_before != (save ? 1 : 0)) begin
     fail($sformatf("job %0d: %0d unload passes started before the flip, expected %0d", job.id,
                    crn_tb_probe_pkg::unload_starts[core] - passes_before, save ? 1 : 0));
   end
-  force_flip(macro, address, flip_bit_of(macro), 20000, record);
+  force_flip(wrapper, address, flip_bit_of(wrapper), 20000, record);
   $display("[%0d] %s: flipped word %s, unload passes %0d", cycle, test_name,
            record.fate == FATE_READ ? "read" : record.fate == FATE_OVERWRITTEN ? "overwritten"
                                                                              : "never read",
