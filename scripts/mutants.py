@@ -73,28 +73,50 @@ def main():
     parser.add_argument("--command", default="-", help="targeted test command for CI, - for none")
     parser.add_argument("--count", type=int, required=True)
     parser.add_argument("--seed", default="caroni")
+    parser.add_argument("--first", type=int, default=1, help="lowest row number to use")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
     table = pathlib.Path(args.table)
     existing = table.read_text().splitlines() if table.exists() else ["id\tunit\tkind\tfile\tline\told\tnew\ttest\tcommand"]
+    # A line is taken by its number or, after edits moved it, by its text
     taken = {(row.split("\t")[3], row.split("\t")[4]) for row in existing[1:]}
-    next_id = max([int(row.split("\t")[0][1:]) for row in existing[1:]] + [0]) + 1
+    taken |= {(row.split("\t")[3], row.split("\t")[5]) for row in existing[1:]}
+    numbers = [int(row.split("\t")[0][1:]) for row in existing[1:]]
+    next_id = max([n for n in numbers if n >= args.first] + [args.first - 1]) + 1
 
     rows = candidate_lines([pathlib.Path(f) for f in args.files])
     order = shuffled(rows, args.seed + args.unit)
-    want = {"control": (args.count + 1) // 2, "data": args.count // 2}
+    # An odd row goes to the kind the table holds fewer of
+    kinds = [row.split("\t")[2] for row in existing[1:]]
+    more_data = kinds.count("data") > kinds.count("control")
+    want = {"control": (args.count + more_data) // 2, "data": (args.count + 1 - more_data) // 2}
     added = []
-    for path, number, text, kind in order:
-        if want[kind] == 0 or (str(path), str(number)) in taken:
-            continue
-        new = mutate(text, number)
-        if new is None or new == text:
-            continue
-        want[kind] -= 1
-        added.append(f"M{next_id:02d}\t{args.unit}\t{kind}\t{path}\t{number}\t{text.strip()}\t{new.strip()}\t{args.test}\t{args.command}")
-        next_id += 1
+    # Draw each kind's share, then fill a share that its kind cannot meet from the other kind
+    for second in (False, True):
+        for path, number, text, kind in order:
+            if (str(path), str(number)) in taken or (str(path), text.strip()) in taken:
+                continue
+            if second:
+                short = [k for k, left in want.items() if left > 0]
+                if not short:
+                    break
+                want_kind = short[0]
+            elif want[kind] == 0:
+                continue
+            else:
+                want_kind = kind
+            new = mutate(text, number)
+            if new is None or new == text:
+                continue
+            want[want_kind] -= 1
+            taken.add((str(path), str(number)))
+            taken.add((str(path), text.strip()))
+            added.append(f"M{next_id:02d}\t{args.unit}\t{kind}\t{path}\t{number}\t{text.strip()}\t{new.strip()}\t{args.test}\t{args.command}")
+            next_id += 1
+            if not any(want.values()):
+                break
         if not any(want.values()):
             break
     table.parent.mkdir(parents=True, exist_ok=True)

@@ -1,18 +1,25 @@
 #!/usr/bin/env bash
 # Build and run the receive path testbenches
 #
-# Usage: dv/rx/run.sh [BUILD] [SEED]
+# Usage: dv/rx/run.sh [BUILD] [SEED] [TEST]
+# TEST (derate, rx_path or rx_abort) runs that test alone.
 set -u
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 mkdir -p "${1:-build/rxtests}"
 build=$(cd "${1:-build/rxtests}" && pwd)
 seed=${2:-1}
+only=${3:-}
 time_limit=${CRN_RX_TIME_LIMIT:-600}
 cd "$root"
 
 passed=0
 failed=0
+
+# Whether a test is selected
+wanted() {
+  [ -z "$only" ] || [ "$only" = "$1" ]
+}
 
 pass() {
   echo "PASS $1"
@@ -72,8 +79,9 @@ run_tb() {
 }
 
 # Gearbox against the reference model's de-rate function
-echo "rx: generating gearbox vectors"
-if ! python3 dv/rx/gen_derate_vectors.py --out "$build/derate.txt" >"$build/derate_vectors.log" 2>&1; then
+if ! wanted derate; then
+  echo "rx: derate not selected"
+elif ! python3 dv/rx/gen_derate_vectors.py --out "$build/derate.txt" >"$build/derate_vectors.log" 2>&1; then
   tail -5 "$build/derate_vectors.log"
   fail derate "vector generation"
 elif ! build_tb tb_crn_derate dv/chk/crn_derate_chk.sv dv/rx/tb_crn_derate.sv; then
@@ -83,13 +91,15 @@ else
 fi
 
 # Ingress, dispatcher and reorder buffer with behavioural neighbours
-if ! build_tb tb_crn_rx dv/chk/crn_rob_chk.sv dv/chk/crn_dispatch_chk.sv dv/chk/crn_ingress_chk.sv \
+if ! wanted rx_path && ! wanted rx_abort; then
+  echo "rx: rx_path and rx_abort not selected"
+elif ! build_tb tb_crn_rx dv/chk/crn_rob_chk.sv dv/chk/crn_dispatch_chk.sv dv/chk/crn_ingress_chk.sv \
     dv/chk/crn_mem_src_chk.sv dv/chk/crn_derate_chk.sv dv/rx/tb_crn_rx.sv; then
   fail rx_path "build, see $build/tb_crn_rx.build.log"
   fail rx_abort "build, see $build/tb_crn_rx.build.log"
 else
-  run_tb rx_path tb_crn_rx
-  run_tb rx_abort tb_crn_rx +abort
+  wanted rx_path && run_tb rx_path tb_crn_rx
+  wanted rx_abort && run_tb rx_abort tb_crn_rx +abort
 fi
 
 echo "$passed passed, $failed failed"
