@@ -1,9 +1,10 @@
 # Dispatcher with two cores: an idle core holding a loaded frame starts one within one cycle,
 # and a job waiting for a copy starts it, or completes NO_CORE, in the cycle the copy engine
-# is free and a target exists. Bounded proof, every trace of up to 16 cycles from reset.
+# is free and a target exists. Unbounded proof by k-induction: the base case checks every
+# trace of 4 cycles from reset, and the step closes at a length of at most 4.
 [options]
-mode bmc
-depth 16
+mode prove
+depth 4
 
 [engines]
 smtbmc yices
