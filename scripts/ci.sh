@@ -1,31 +1,43 @@
 #!/usr/bin/env bash
-# Run lint, test, elab and the mutants side by side and close with one result line
+# Run lint, test, elab, formal and the mutants side by side and close with one result line
 set -u
 build=${1:-build}
 seed=${2:-1}
 mkdir -p "$build/results"
-rm -f "$build"/results/*.txt
+rm -f "$build"/results/*.txt "$build"/results/*.time
 start=$SECONDS
 
+# Run one step into its log, with its wall and CPU time beside it
+timed() {
+  local step=$1
+  shift
+  local TIMEFORMAT="%R %U %S"
+  { time "$@" >"$build/results/$step.log" 2>&1; } 2>"$build/results/$step.time"
+}
+
 # Start lint and the mutants at a lower priority, so that the top-level
-# testbench build, its tests and the elaboration keep the cores they wait on
-echo "ci: lint, elab and mutants in the background"
-nice -n 5 scripts/lint.sh "$build" >"$build/results/lint.log" 2>&1 &
+# testbench build, its tests, the elaboration and the proofs keep the cores
+# they wait on. A proof's limit is wall-clock time, so it must not starve.
+echo "ci: lint, elab, formal and mutants in the background"
+timed lint nice -n 5 scripts/lint.sh "$build" &
 lint_pid=$!
-scripts/elab.sh "$build" >"$build/results/elab.log" 2>&1 &
+timed elab scripts/elab.sh "$build" &
 elab_pid=$!
-nice -n 10 scripts/mutants.sh --ci "$build/mutants" >"$build/results/mutants.log" 2>&1 &
+timed formal dv/formal/run.sh "$build/formal" &
+formal_pid=$!
+timed mutants nice -n 10 scripts/mutants.sh --ci "$build/mutants" &
 mutants_pid=$!
 
 echo "ci: test"
-scripts/run_tests.sh "$build" "$seed"
+TIMEFORMAT="%R %U %S"
+{ time scripts/run_tests.sh "$build" "$seed" 2>&1; } 2>"$build/results/test.time"
 
 # Show the background checks once they end
-for step in lint elab mutants; do
+for step in lint elab formal mutants; do
   pid_name=${step}_pid
   wait "${!pid_name}"
   echo "ci: $step"
-  grep -E '^(PASS|FAIL|----|mutants:)|^[0-9]+ passed, [0-9]+ failed' "$build/results/$step.log"
+  grep -E '^(PASS|FAIL|WAIVED|----|mutants:)|^[0-9]+ passed, [0-9]+ failed' "$build/results/$step.log"
   if [ ! -s "$build/results/$step.txt" ]; then
     grep -E '^[0-9]+ passed, [0-9]+ failed' "$build/results/$step.log" | tail -1 >"$build/results/$step.txt"
   fi
@@ -35,5 +47,16 @@ for step in lint elab mutants; do
   fi
 done
 
-echo "ci: done in $((SECONDS - start)) s"
+# Report each step's wall and CPU time
+total_cpu=0
+for step in test lint elab formal mutants; do
+  read -r wall user sys 2>/dev/null <"$build/results/$step.time" || {
+    echo "ci: $step: no time recorded"
+    continue
+  }
+  cpu=$(awk -v u="$user" -v s="$sys" 'BEGIN { printf "%.0f", u + s }')
+  total_cpu=$((total_cpu + cpu))
+  printf 'ci: %-8s wall %5.0f s, CPU %5d s (%.1f min)\n' "$step" "$wall" "$cpu" "$(awk -v c="$cpu" 'BEGIN { print c / 60 }')"
+done
+echo "ci: done in $((SECONDS - start)) s, CPU of the steps $total_cpu s ($((total_cpu / 60)) min)"
 scripts/summary.sh "$build/results"

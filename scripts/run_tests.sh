@@ -7,6 +7,19 @@ mkdir -p "$build/results"
 build=$(cd "$build" && pwd)
 status=0
 
+# Run a command with its wall and CPU time written to a file
+run_timed() {
+  local file=$1
+  shift
+  local TIMEFORMAT="%R %U %S"
+  { time "$@" 2>&1; } 2>"$file"
+}
+
+# CPU seconds of a time file
+cpu_of() {
+  awk '{ printf "%.0f", $2 + $3 }' "$1" 2>/dev/null
+}
+
 # Run one suite into its log, then print its verdict lines as one block.
 # With --progress first, the suite's own progress lines are shown as they come.
 run_suite() {
@@ -25,11 +38,12 @@ run_suite() {
     return 1
   fi
   local rc
+  local timing=$build/results/test_$name.time
   if [ $progress -eq 1 ]; then
-    "$@" 2>&1 | tee "$log" | grep --line-buffered -E '^run.sh:'
+    run_timed "$timing" "$@" | tee "$log" | grep --line-buffered -E '^run.sh:'
     rc=${PIPESTATUS[0]}
   else
-    "$@" >"$log" 2>&1
+    run_timed "$timing" "$@" >"$log"
     rc=$?
   fi
   local line block
@@ -43,7 +57,8 @@ run_suite() {
     line="${line%% passed*} passed, 1 failed"
   fi
   echo "$line" >"$build/results/test_$name.txt"
-  printf 'test: %s done in %d s\n%s\n%s: %s\n' "$name" $((SECONDS - start)) "$block" "$name" "$line"
+  printf 'test: %s done in %d s, CPU %s s\n%s\n%s: %s\n' "$name" $((SECONDS - start)) "$(cpu_of "$timing")" \
+    "$block" "$name" "$line"
   [[ $line == *" 0 failed" ]]
 }
 

@@ -23,7 +23,7 @@ for proof in "${proofs[@]}"; do
   name=$(basename "$folder")_$(basename "$proof" .sby)
   echo "formal: $name"
   # Run from the proof's folder because the file lists are relative to it
-  (cd "$folder" && timeout 1800 sby -f -d "$out/$name" "$(basename "$proof")") >"$out/$name.log" 2>&1
+  (cd "$folder" && timeout 3600 sby -f -d "$out/$name" "$(basename "$proof")") >"$out/$name.log" 2>&1
   if grep -q "DONE (PASS" "$out/$name.log"; then
     echo "PASS $name"
     passed=$((passed + 1))
