@@ -47,6 +47,20 @@ cores=$(nproc 2>/dev/null || echo 2)
 share=$((cores / jobs))
 [ "$share" -lt 1 ] && share=1
 
+# Share compiled objects between the builds of one testbench. A mutant
+# changes one line, so most of its generated C++ is unchanged from the
+# baseline build of the same test, and ccache returns those objects.
+if [ $ci -eq 1 ]; then
+  if command -v ccache >/dev/null 2>&1; then
+    export OBJCACHE=ccache CCACHE_DIR=$out/ccache CCACHE_BASEDIR=$out CCACHE_NOHASHDIR=true
+    export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+    export CCACHE_MAXSIZE=8G
+    ccache --zero-stats >/dev/null 2>&1
+  else
+    echo "mutants: ccache not found, every mutant build compiles in full"
+  fi
+fi
+
 # Pick the rows
 selected() {
   local id=$1 unit=$2 u
@@ -85,7 +99,9 @@ field() {
 
 # Test of one row: its suite, or with --ci its targeted command
 row_test() {
-  if [ $ci -eq 1 ]; then field "$1" 9; else field "$1" 8; fi
+  local command
+  command=$(field "$1" 9)
+  if [ $ci -eq 1 ] || [[ $command == "eqy "* ]]; then echo "$command"; else field "$1" 8; fi
 }
 
 # Copy the working tree without build output or history
@@ -100,7 +116,7 @@ copy_tree() {
 # Arguments of each unit test script; a targeted command takes none
 test_args() {
   local test=$1 dir=$2
-  if [ $ci -eq 1 ]; then
+  if [ $ci -eq 1 ] || [[ $test == "eqy "* ]]; then
     echo ""
     return 0
   fi
@@ -150,6 +166,37 @@ print(f"line {index + 1} (table {line})")
 EOF
 }
 
+# Prove a copy's module equivalent to the product's with eqy, for a row whose
+# command reads "eqy MODULE FILELIST"
+prove_equivalent() {
+  local copy=$1 build=$2 module=$3 list=$4 side files
+  mkdir -p "$build"
+  if ! command -v eqy >/dev/null 2>&1; then
+    echo "FAIL eqy not found"
+    echo "0 passed, 1 failed"
+    return 1
+  fi
+  {
+    for side in gold gate; do
+      [ $side = gold ] && files=$(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' -e "s|^|$root/|" "$copy/$list")
+      [ $side = gate ] && files=$(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' -e "s|^|$copy/|" "$copy/$list")
+      printf '[%s]\nread_slang --top %s %s\nprep -top %s\nflatten\n\n' "$side" "$module" \
+        "$(echo $files)" "$module"
+    done
+    printf '[strategy sat]\nuse sat\ndepth 5\n'
+  } >"$build/equiv.eqy"
+  echo "equiv: $module of the copy against the product"
+  eqy -f "$build/equiv.eqy" -d "$build/eqy" >"$build/eqy.log" 2>&1
+  if grep -q "DONE (PASS" "$build/eqy.log"; then
+    echo "PASS $module equivalent"
+    echo "1 passed, 0 failed"
+    return 0
+  fi
+  echo "FAIL $module not proved equivalent, see $build/eqy.log"
+  echo "0 passed, 1 failed"
+  return 1
+}
+
 # Run one row in its own copy and write its result file
 run_one() {
   local id=$1
@@ -193,7 +240,11 @@ run_one() {
     return
   fi
   echo "mutant $id: $unit $kind, $file $where, running $test"
-  if [ $ci -eq 1 ]; then
+  if [[ $test == "eqy "* ]]; then
+    read -r _ module list <<<"$test"
+    (timeout -k 60 "$limit" bash -c "$(declare -f prove_equivalent); root=$root; \
+      prove_equivalent $dir/tree $dir/build $module $list") >"$dir/test.log" 2>&1
+  elif [ $ci -eq 1 ]; then
     # Compile the mutated testbench without optimisation: its build costs far
     # more than the few seconds of simulation that a targeted test runs.
     (cd "$dir/tree" && BUILD=$dir/build SEED=$seed VECTORS=$out/vectors CRN_JOBS=$share \
@@ -209,6 +260,15 @@ run_one() {
   # Prefer a failing check over a summary line that only points at a log
   evidence=$(grep -E '^FAIL' "$dir/test.log" | grep -v -m 1 ' (see ')
   [ -z "$evidence" ] && evidence=$(grep -m 1 -E '^FAIL' "$dir/test.log")
+  if [[ $test == "eqy "* ]] && [[ $id != BASELINE_* ]]; then
+    # A proof either shows the mutant equivalent or leaves it a survivor
+    if [ "$rc" -eq 0 ] && grep -q '^PASS .* equivalent$' "$dir/test.log"; then
+      finish EQUIVALENT "$(grep -m 1 '^PASS' "$dir/test.log")"
+    else
+      finish SURVIVED "not proved equivalent: $(grep -m 1 '^FAIL' "$dir/test.log")"
+    fi
+    return
+  fi
   if [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
     finish TIMEOUT "wall-clock limit of $limit s"
   elif grep -qE '^FAIL (build|[A-Za-z0-9_]+ \(?build\b)' "$dir/test.log"; then
@@ -276,18 +336,23 @@ base_field() {
   esac
 }
 
-# Run baselines first, then every row, at most $jobs at a time
-for id in "${baselines[@]}" "${rows[@]}"; do
+# Run the baselines, then every row, at most $jobs at a time. The rows wait
+# for every baseline, so that their builds find the baseline objects cached.
+for id in "${baselines[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
   done
-  if [[ $id == BASELINE_* ]]; then
-    (field() { base_field "$1" "$2"; }; run_one "$id") &
-  else
-    run_one "$id" &
-  fi
+  (field() { base_field "$1" "$2"; }; run_one "$id") &
 done
 wait
+for id in "${rows[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  run_one "$id" &
+done
+wait
+[ -n "${OBJCACHE:-}" ] && ccache --show-stats 2>/dev/null | grep -iE '^(cacheable|  (hits|misses))' | sed 's/^ */mutants: ccache /'
 
 # Tally: a kill passes, a survivor, time-out or error fails
 passed=0
@@ -318,6 +383,10 @@ for id in "${baselines[@]}" "${rows[@]}"; do
     continue
   fi
   case "$result" in
+    EQUIVALENT)
+      echo "PASS $id proved equivalent"
+      passed=$((passed + 1))
+      ;;
     KILLED)
       # A kill by a test that fails on the product proves nothing
       if [[ $broken_tests == *" ${base_of[$id]} "* ]]; then

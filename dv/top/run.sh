@@ -48,6 +48,12 @@ build_options() {
   esac
 }
 
+# Compiler optimisation of one build. A build with an option off runs one
+# short test, so its compile time costs more than the simulation it saves.
+build_opt() {
+  if [ "$1" = default ]; then echo -O1; else echo -O0; fi
+}
+
 # Collect the design file list: macro models first, because the RAM wrappers use their package
 design_files() {
   if [ ! -f "$ROOT/rtl/crn_top.f" ] || [ ! -f "$ROOT/dv/macros/macros.f" ]; then
@@ -82,7 +88,7 @@ build() {
   # dv/top/tb_build.mk can compile the test program at -O0.
   # shellcheck disable=SC2086
   (cd "$ROOT" && verilator --binary --timing --assert -Wall -j "${CRN_JOBS:-0}" \
-      --output-groups 0 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=-O1 -f $ROOT/dv/top/tb_build.mk" \
+      --output-groups 0 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=$(build_opt "$name") -f $ROOT/dv/top/tb_build.mk" \
       --x-assign unique --x-initial unique --timescale 1ns/100ps \
       --top-module crn_tb_top -Idv/top -Idv/macros -Irtl $options \
       rtl/lint/waivers.vlt dv/top/waivers.vlt --Mdir "$dir/obj" -o crn_tb $design $TB_FILES) \
