@@ -7,7 +7,7 @@ vectors=${2:-$root/build/vectors}
 seed=${3:-1}
 # Optional selection, from CORE_CASES or the fourth argument: runs written as
 # CASE or CASE:MODE (MODE normal, quick, faults or one test of the fault set),
-# or the unit benches tiny_ref, shift_tb, layer_seq_tb and scoreboard_tb
+# or the unit benches tiny_ref, shift_tb, layer_seq_tb, scoreboard_tb and iter_ctrl_tb
 only=${4:-${CORE_CASES:-}}
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
@@ -100,6 +100,14 @@ if wanted scoreboard_tb && build_tb scoreboard_tb rtl/crn_pkg.sv rtl/core/crn_co
   tally "$build/scoreboard_tb.log"
 fi
 
+# Iteration control, the stop rule and results under random reports
+if wanted iter_ctrl_tb && build_tb iter_ctrl_tb rtl/crn_pkg.sv rtl/core/crn_popcount.sv \
+    rtl/core/crn_iter_ctrl.sv dv/core/iter_ctrl_tb.sv; then
+  echo "core: running iter_ctrl_tb"
+  "$build/iter_ctrl_tb/tb" "${run_flags[@]}" >"$build/iter_ctrl_tb.log" 2>&1
+  tally "$build/iter_ctrl_tb.log"
+fi
+
 # Decoder core against the model's vectors
 core_files=(-f dv/macros/macros.f)
 if [ -s rtl/core/core.f ]; then
@@ -123,7 +131,7 @@ if [ -z "$only" ]; then
 else
   for item in $only; do
     case "$item" in
-      tiny_ref | shift_tb | layer_seq_tb | scoreboard_tb) ;;
+      tiny_ref | shift_tb | layer_seq_tb | scoreboard_tb | iter_ctrl_tb) ;;
       *:*) runs+=("${item%%:*} ${item#*:}") ;;
       *) runs+=("$item normal") ;;
     esac
