@@ -3,19 +3,21 @@ Design review
 
 The plan was reviewed before design by reviewers who had only the requirements
 and the plan. Each row below is a fault they showed with a concrete case, the
-fix now in the design, and the test or run that covers it. Rows marked "not
-yet covered" name a test that does not exist in this release. The known-issues
-list in the README repeats them.
+fix now in the design, and the test or run that covers it. The result column
+gives the outcome on this release where the test or run was made, and
+otherwise says that it was not run and gives the last recorded result. The
+known-issues list in the README repeats the rows that have no test.
 
 .. list-table::
    :header-rows: 1
-   :widths: 6 30 8 30 26
+   :widths: 5 24 7 24 22 18
 
    * - id
      - failing case
      - severity
      - fix
      - test or run
+     - result
    * - DR-1
      - With a 32-entry reorder buffer shared under a 16-per-ring quota, rings
        0 and 1 hold 16 filled entries each behind full completion queues, and
@@ -27,6 +29,8 @@ list in the README repeats them.
        A ring in ERROR retires its entries unwritten.
      - Top-level test ``dr1_full_cq``. Reorder-buffer proof ``rob_order``
        (``make formal``).
+     - ``dr1_full_cq`` and ``rob_order``: not run on this release. Both passed
+       in the last recorded CI run.
    * - DR-2
      - Channel buffers held until completion: all eight buffers are full, the
        oldest job faults, its re-decode finds no free buffer, and the block
@@ -40,6 +44,9 @@ list in the README repeats them.
        complete retried. Top-level test ``dr2_oldest_fault`` faults the oldest
        job while every buffer is full, and every job completes as the model
        gives.
+     - ``all_faulted``: pass (recovery suite, 9 of 9, seed 1).
+       ``dr2_oldest_fault``: not run, passed in the last recorded CI run.
+       Murphi models: not run.
    * - DR-3
      - Cores 1 to 3 out of service, core 0 reaches its fault limit with a job
        loaded in its other buffer and a line frame waiting. The job is never
@@ -51,8 +58,11 @@ list in the README repeats them.
      - Murphi job model (``jobs_full``). Recovery unit test ``dr3``: cores 1
        to 3 removed, core 0 faults at a limit of 1 with a job loaded in its
        other buffer and a line frame waiting, and all three complete NO_CORE.
-       Dispatch proof ``dispatch_start`` (bounded, 16 cycles). The top-level
-       test does not exist yet.
+       Dispatch proof ``dispatch_start`` (unbounded, by k-induction). Top-level
+       test ``dr3_no_core``.
+     - ``dr3``: pass (recovery suite). ``dispatch_start``: pass, proved by
+       k-induction. ``dr3_no_core``: not run, passed in the last recorded CI
+       run. Murphi models: not run.
    * - DR-4
      - A soft reset in mid-traffic destroys jobs without completions and cuts
        an egress frame without TLAST.
@@ -62,6 +72,7 @@ list in the README repeats them.
      - Top-level tests ``reset_regs`` (an access in the first cycle after
        reset), ``abort_restart`` and ``reset_traffic`` (``rst_n`` in
        mid-traffic, then a clean run).
+     - Not run on this release. All three passed in the last recorded CI run.
    * - DR-5
      - An all-erasure frame without CRC is marked good after one iteration
        with arbitrary data.
@@ -70,6 +81,8 @@ list in the README repeats them.
        undecided position is unsatisfied.
      - Decoder-core vectors with all-erasure and mostly erased frames, and the
        model self-test, and the top-level test ``all_erasure``.
+     - model self-test: pass (129 checks). Core vectors and ``all_erasure``:
+       not run, passed in the last recorded CI run.
    * - DR-6
      - A message flip after a word's last read is never detected, and unused
        message slots fault every frame from power-up contents.
@@ -80,6 +93,8 @@ list in the README repeats them.
      - Decoder-core fault tests, including message and accumulator flips
        after decode that only the sweep and unload can find. Every test starts
        from random memory contents.
+     - Not run on this release. The core suite passed in the last recorded CI
+       run.
    * - DR-7
      - With weights [0, 2, ...] the last layer's second phase of iteration 0
        runs while the first phase is in iteration 1 and uses the wrong weight.
@@ -89,6 +104,8 @@ list in the README repeats them.
      - Core vectors with a weight table that changes every iteration.
        Murphi pipeline model (``pipe``, and ``pipe_without_tag`` finds the
        case).
+     - Not run on this release. The core suite passed in the last recorded CI
+       run. Murphi models: not run.
    * - DR-8
      - "Each further parity block from the one before" gives p_1 = lambda_0 +
        p_0, and codewords fail rows 0 and 1 for Z = 16, m_b = 3.
@@ -100,6 +117,8 @@ list in the README repeats them.
        bit on every team code, z16_mb3 included, and its checker asserts the
        last-row identity on every frame. The top-level
        test ``tx_codes`` checks every egress frame against H with galois.
+     - model self-test: pass. Encoder suite and ``tx_codes``: not run, passed
+       in the last recorded CI run.
    * - DR-9
      - At Z = 32 the encoder's one column per cycle gives 32 bits per cycle,
        not 256, and the egress idles inside frames.
@@ -109,6 +128,7 @@ list in the README repeats them.
      - The encoder core testbench takes the uc1 information columns one per
        cycle and reports 256 bits per cycle. ``tx_codes`` runs Z = 16 to 64 through
        the egress sink, which accepts gaps inside a frame.
+     - Not run on this release. Both passed in the last recorded CI run.
    * - DR-10
      - The encoder at about 95,000 cells cannot be routed on these machines.
      - medium-high
@@ -117,6 +137,8 @@ list in the README repeats them.
        slack +439.3 ps as synthesized at the slow corner (73,200 cells at
        64 lanes). The rest of the transmit path and ``make pnr`` of the
        encoder have not been run.
+     - Not run on this release. The figures are read from the measured results
+       of the README.
    * - DR-11
      - Message words of two edges make every odd-degree layer stall.
      - low
@@ -124,6 +146,8 @@ list in the README repeats them.
        half of the port.
      - Decoder-core vectors on every team code report stalls by cause. Only
        column hazards occur.
+     - Not run on this release. The core suite passed in the last recorded CI
+       run.
    * - DR-12
      - The column-order rule misses hazards two layers apart and costs more
        than the stall budget.
@@ -132,12 +156,17 @@ list in the README repeats them.
        column-order tool, and stalls are reported by distance.
      - Decoder-core use case 1 case reports stalls by distance (none), and
        the model's column-order tool predicts none.
+     - Not run on this release. The core suite passed in the last recorded CI
+       run.
    * - DR-13
      - The inverse rotation by Z - s is a rotation by Z when s = 0.
      - low
      - The inverse rotates by (Z - s) mod Z.
      - Shifter proof over every Z up to 16 and every shift below Z
        (``make formal``).
+     - ``shift``: not run to its end on this release (see the proofs of the
+       verification plan). It passed in the last recorded run of ``make
+       formal``.
    * - LR-1
      - Four cores saturated, every channel buffer holds a job that faulted
        once, each waiting for a free buffer on another core. With a fault
@@ -150,6 +179,8 @@ list in the README repeats them.
        ``jobs_no_abort_no_remove`` shows the fix. Decoder-core run
        ``spare`` covers the core's third buffer, and recovery unit test
        ``all_faulted`` its use by the dispatcher.
+     - ``all_faulted``: pass (recovery suite). Core run ``spare``: not run,
+       passed in the last recorded CI run. Murphi models: not run.
    * - LR-2
      - A flip in the reorder buffer turns a DECODE_FAIL record into OK, or a
        flip in write staging reaches memory after the CRC check, so wrong
@@ -164,6 +195,8 @@ list in the README repeats them.
        the job ECC_ERROR). Top-level test ``rob_flip`` flips a bit of a held
        DECODE_FAIL record: every completion matches the model and the fault
        log holds the corrected error.
+     - Not run on this release. The DMA suite and ``rob_flip`` passed in the
+       last recorded CI run.
    * - LR-3
      - A line frame that pauses mid-frame holds a load bus that arbitrates
        only at frame boundaries, blocking re-decode copies and memory frames.
@@ -172,6 +205,8 @@ list in the README repeats them.
        destination buffer and column index.
      - Top-level test ``paused_line``. The memory frames complete during the
        pause, and the resumed line frame completes.
+     - Not run on this release. ``paused_line`` passed in the last recorded CI
+       run.
    * - LR-4
      - A payload read error in a TX job that has sent beats leaves the egress
        frame without TLAST, or sends it with a matching CRC.
@@ -183,6 +218,8 @@ list in the README repeats them.
        beats. Every cut frame ends with TLAST and ``tx_tuser`` set before its
        completion. ``tx_abort`` misses its cover point of an abort before the
        first beat (README known issues).
+     - Not run on this release. ``tx_read_errors`` passed in the last recorded
+       CI run. ``tx_abort`` is a known failure (its cover point).
    * - LR-5
      - One re-decode holds a ring's head for about 17 quarter-frame times, the
        16 reorder entries fill, and two good line frames are dropped.
@@ -192,3 +229,5 @@ list in the README repeats them.
      - 32 entries per ring are built and exercised by ``dr1_full_cq``. The
        re-decode order is built and checked by an assertion of the
        dispatcher checker. The case itself has no test yet.
+     - Not run on this release. ``dr1_full_cq`` passed in the last recorded CI
+       run.

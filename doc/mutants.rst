@@ -25,6 +25,12 @@ unit's source files:
 
    python3 scripts/mutants.py --unit UNIT --test TEST --command COMMAND --count N FILE...
 
+A draw numbers its rows from the highest existing row at or above
+``--first`` (default 1), so that draws made side by side can use separate
+ranges. It skips a line that a row already names, by its number or, after
+edits moved the line, by its text. With an odd count the extra row goes to
+the kind, control or data, that the table holds fewer of.
+
 The table is committed before any run. Later draws only add rows. A row leaves
 the table only if its mutant does not build or its line no longer exists, and
 the reason is given here. The specification's target is 30 rows across the
@@ -98,6 +104,22 @@ number of cores and ``MUTANT_TIMEOUT`` to 1500. The limit only catches a hang,
 because a targeted test ends by its own verdict or cycle watchdog in seconds,
 but the build of every row and baseline shares the machine with the tests.
 
+Most of the CPU time of a row goes into compiling its testbench, so with
+``--ci`` the runner compiles at ``-O0`` and passes every compile through
+``ccache`` (installed by ``.ci/run`` from the Debian package), with one cache
+under ``build/mutants/ccache``. Every baseline runs first and fills the
+cache. A row then recompiles only the generated C++ files that its one line
+changes, and takes the others from the cache. The runner prints the cache's
+hits and misses at the end. Without ``ccache`` it says so and compiles every
+file.
+
+A row whose command reads ``eqy MODULE FILELIST`` is not simulated. The
+runner proves the module of the mutated copy equivalent to the product's with
+``eqy`` (files from the list, read by slang, flattened, SAT strategy). A
+proof gives ``EQUIVALENT``, which counts as a pass, and a failed or undecided
+proof leaves the row a survivor. Its baseline proves the unmutated copy
+equivalent, which shows that the flow runs.
+
 Every row ends in one of the results below. The runner prints one ``PASS`` or
 ``FAIL`` line per row and closes with ``N passed, M failed``.
 
@@ -112,8 +134,11 @@ Every row ends in one of the results below. The runner prints one ``PASS`` or
        bound checker's assertion
      - pass
    * - ``SURVIVED``
-     - the test passed on the mutant
+     - the test passed on the mutant, or its equivalence was not proved
      - fail
+   * - ``EQUIVALENT``
+     - ``eqy`` proved the mutated module equivalent to the product's
+     - pass
    * - ``TIMEOUT``
      - the wall-clock limit ended the test, which is no kill
      - fail
@@ -357,8 +382,51 @@ its four tests.
      - killed
      - ``arq_merge``, case 0 not idle after the frame
 
+Rows M80 to M142 give every unit without three rows of its own its share:
+the statistics unit and its counter, the gearbox, the ingress, the shifter,
+the check update stage, the iteration control and its population count, the
+layer sequencer, the column scoreboard, the completion queue, the interrupt
+unit, the register file, the fault log and its holding queue, the ring
+manager, the DMA write engine, the CRC unit, the code store, table and
+validator, and the SECDED encoder and decoder. They were drawn one unit at a
+time with ``--first 80 --count 3`` and the unit's own test command:
+
+.. code-block:: bash
+
+   python3 scripts/mutants.py --first 80 --count 3 --unit crn_irq \
+       --test dv/ctrl/run.sh --command 'dv/ctrl/run.sh $BUILD $SEED' rtl/ctrl/crn_irq.sv
+
+``crn_stats_counter`` and ``crn_popcount`` have one drawable line each, and
+``crn_ctrl`` none, because their other lines are port connections and
+declarations. M82, M90 and M92 do not build (a mutated compare that is
+always true, or an index out of range, is a ``-Wall`` warning) and leave the
+table. M142 replaces M82. ``crn_shift`` has no further candidate line, so it
+keeps one row. Each row's command is its unit testbench, restricted where the
+script allows to the bench or test that reaches the line.
+
 Survivors
 ---------
+
+M96 and M97 survived the decoder core's quick case, and M99 was drawn on the
+same path. The core's pipeline drains for longer than the population count's
+two cycles after the last check report, and no vector has an iteration without
+an unsatisfied check but with a changed decision in an entry other than the
+last, so the core testbench cannot see these faults. The iteration control
+bench (``dv/core/run.sh ... iter_ctrl_tb``) was written from the
+specification's stop rule. It passes on the product and fails on M96, M97,
+M98 and M99, which now use it as their command.
+
+M85 turns ``<`` into ``<=`` in the gearbox's chunk length select. When the
+two operands are equal, both arms give the same value, so the row is proved
+equivalent with ``eqy`` (its command is ``eqy crn_derate
+dv/mutants/crn_derate.f``).
+
+M87 and M88 (ingress: a frame that waits for its descriptor fetch, and a
+frame accepted with no free reorder entry or no core in service) survive the
+receive path testbench, which posts descriptors only once they are valid and
+never removes a core or fills a reorder ring. They stay in CI as failing rows
+until a test reaches those branches. The top-level admission checks
+(``drops``, ``dr1_full_cq``, ``dr3_no_core``) have not been run against them.
 
 M17 survived the first run because no test injected a staging-buffer error
 during a write. The DMA testbench now flips one bit and then two bits of a

@@ -625,9 +625,19 @@ The core has its own testbench, ``dv/core/crn_core_tb.sv``, which drives one
 256-lane ``crn_dec_core`` with a code store model and compares every decode
 with the reference model's vectors (``dv/model/gen_core_vectors.py``). A
 Python decoder written apart from the model (``dv/core/tiny_ref.py``) checks
-the vectors first. ``dv/core/run.sh`` also runs the shifter, layer sequencer
-and column scoreboard benches, and the bound checkers of every core unit are
-compiled in.
+the vectors first. ``dv/core/run.sh`` also runs the shifter, layer sequencer,
+column scoreboard and iteration control benches, and the bound checkers of
+every core unit are compiled in.
+
+The iteration control bench (``iter_ctrl_tb``) drives ``crn_iter_ctrl`` at
+32 lanes with 400 random frames of random iteration limit and early
+termination setting. Each iteration reports three layers of four entries,
+with a layer's check report just before its last entry, and about half the
+iterations have no unsatisfied check. The bench applies the specification's
+stop rule after every iteration (no unsatisfied check and no changed
+decision, or the limit) and checks the stop, the committed iteration, and,
+once the control is no longer busy, the iteration count, the converged flag
+and the unsatisfied count of the last executed iteration.
 
 Each vector case runs once per chosen iteration limit, so the decisions after
 every iteration are compared, and once in full with a copy of the channel
@@ -724,3 +734,105 @@ every job completed exactly once and that every buffer is free.
    * - ``abort_wait``
      - abort while a ninth line frame waits for a buffer behind eight decodes
      - all nine ABORTED
+
+Proofs
+------
+
+``make formal`` runs every SymbiYosys proof under ``dv/formal`` at small
+sizes. A proof passes only on ``DONE (PASS)``. A failed or undecided proof, a
+missing ``sby`` and a proof that runs past its one-hour wall-clock limit all fail the
+target, and ``make ci`` runs it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - proof
+     - property
+     - sizes
+     - method
+   * - ``rob_order``
+     - every job leaves the reorder buffer once, in allocation order per ring,
+       with the record it was filled with
+     - 2 rings of 4 entries, 2 creators, 2 fillers
+     - unbounded, ``abc pdr``
+   * - ``rob_progress``
+     - a filled head entry with room in its completion queue leaves within
+       12 cycles
+     - as ``rob_order``
+     - unbounded, ``abc pdr``
+   * - ``scoreboard``
+     - no column is read while its write is pending, and the scoreboard's
+       answers match a reference set of pending columns
+     - every column
+     - unbounded, ``abc pdr``
+   * - ``shift``
+     - the shifter equals a rotate for every Z up to 16 and every amount below
+       Z, 0 included
+     - 16 lanes
+     - unbounded, ``abc pdr``
+   * - ``dispatch_start``
+     - an idle core in service that holds a loaded frame starts it within one
+       cycle, and a job waiting for a copy starts it, or completes NO_CORE, in
+       the cycle the copy engine is free
+     - 2 cores, rings 0 and 1, 2 reorder slots per ring
+     - unbounded, k-induction (``smtbmc yices``, depth 4)
+
+The dispatch proof used to be a bounded check of 16 cycles from reset, and
+no argument showed that 16 cycles reach every buffer state of two cores with
+three buffers each. It now runs in prove mode instead. The induction step
+closes at a length of two cycles and the base case checks every trace of four
+cycles from reset, so the properties hold in every reachable state at the
+proof's sizes.
+
+Each proved property also runs as concurrent SVA in a bound checker, so the
+full-size design is checked on every top-level test and in the unit
+testbenches that bind the checker.
+
+.. list-table::
+   :header-rows: 1
+
+   * - property
+     - assertions
+   * - reorder buffer: nothing lost or duplicated, in order per ring
+     - ``crn_rob_chk``: allocation only into a free entry, fill of a live
+       entry once, retirement of the oldest filled entry in allocation order
+       with the record filled, ring count equal to allocations less
+       retirements
+   * - no read of a column with a write pending
+     - ``crn_col_scoreboard_chk``: ``sb_read_not_pending``,
+       ``sb_clear_pending``, ``sb_set_clear_apart``
+   * - the shifter equals a rotate
+     - ``crn_shift_chk``: ``a_rotate`` on every shifter instance, at the
+       instance's own lane count
+   * - dispatch progress
+     - ``crn_dispatch_chk``: a loaded frame starts in the cycle its core is
+       idle. ``crn_disp_copy_chk``: ``copy_progress`` and
+       ``copy_no_core_exact``
+
+Mutants
+-------
+
+The mutants are deliberate one-line faults in the RTL, each applied to a copy
+of the tree and run against a short targeted test of its unit. The table, the
+runner, the results and the handling of survivors are described in the
+mutation testing guide. ``make ci`` runs every row that has a targeted
+command. A survivor, a time-out or an error fails the step, and at most two
+survivors may be waived with a reason.
+
+Continuous integration
+----------------------
+
+``make ci`` runs five steps side by side and closes with one ``N passed, M
+failed`` line: ``make test`` in the foreground, and lint, elaboration, the
+proofs and the mutants' targeted tests in the background. Lint and the
+mutants run at a lower priority. The proofs do not, because their limit is
+wall-clock time. Each step writes its log to ``build/results``, and the run
+ends with each step's wall and CPU time, measured by the shell's ``time``,
+and their sum.
+
+The budget is CPU time, because CI must finish on a machine with two cores
+within two hours. Every testbench is built once per run: the top-level
+testbench once per build option, each unit testbench once, and each mutant
+once in its own copy. The three builds with one option off compile at
+``-O0``, because each runs one short test. Soaks, the Murphi models, the
+Monte Carlo run and the layout flow stay outside CI.
