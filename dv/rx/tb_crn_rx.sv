@@ -8,6 +8,7 @@ module tb_crn_rx;
   localparam int MEM_RING = 1;
   localparam int TX_RING = 2;
   localparam int USED_RINGS = 3;
+  localparam int FETCH_CYCLES = 6;
   localparam int LINE_FRAMES = 60;
   localparam int MEM_JOBS = 40;
   localparam int TX_JOBS = 20;
@@ -59,6 +60,8 @@ module tb_crn_rx;
   logic       [NUM_RINGS-1:0]                 ingr_regs_drop;
   logic       [NUM_RINGS-1:0][RING_IDX_W-1:0] consumer_q;
   logic       [NUM_RINGS-1:0][RING_IDX_W-1:0] producer;
+  logic       [NUM_RINGS-1:0][RING_IDX_W-1:0] fetched_q[FETCH_CYCLES];
+  logic       [NUM_RINGS-1:0]                 ring_desc_posted;
 
   function automatic logic bad_descriptor(int index);
     return index % BAD_EVERY == 2;
@@ -86,10 +89,22 @@ module tb_crn_rx;
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
       ring_type[r] = (r == MEM_RING) ? RING_RX_MEM : (r == TX_RING) ? RING_TX : RING_RX_LINE;
-      ring_desc_valid[r] = r < USED_RINGS && consumer_q[r] != producer[r];
+      ring_desc_valid[r] = r < USED_RINGS && consumer_q[r] != fetched_q[FETCH_CYCLES-1][r];
       ring_desc_job[r] = make_job(r, consumer_q[r]);
       ring_aborting[r] = abort_q && r < TX_RING;
       ring_accepting[r] = r < USED_RINGS && !ring_aborting[r];
+      ring_desc_posted[r] = ring_accepting[r] && consumer_q[r] != producer[r];
+    end
+  end
+
+  // Fetch each posted descriptor a few cycles after the producer write, so
+  // that a line frame can arrive while its descriptor is posted but not fetched
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < FETCH_CYCLES; stage++) fetched_q[stage] <= '0;
+    end else begin
+      fetched_q[0] <= producer;
+      for (int stage = 1; stage < FETCH_CYCLES; stage++) fetched_q[stage] <= fetched_q[stage-1];
     end
   end
 
@@ -273,7 +288,7 @@ module tb_crn_rx;
       .ring_type           (ring_type),
       .ring_accepting      (ring_accepting),
       .ring_aborting       (ring_aborting),
-      .ring_desc_posted    (ring_desc_valid & ring_accepting),
+      .ring_desc_posted    (ring_desc_posted),
       .ingr_regs_drop      (ingr_regs_drop),
       .rob_free            (rob_free),
       .rob_tail_slot       (rob_tail_slot),
