@@ -113,12 +113,17 @@ changes, and takes the others from the cache. The runner prints the cache's
 hits and misses at the end. Without ``ccache`` it says so and compiles every
 file.
 
-A row whose command reads ``eqy MODULE FILELIST`` is not simulated. The
-runner proves the module of the mutated copy equivalent to the product's with
-``eqy`` (files from the list, read by slang, flattened, SAT strategy). A
-proof gives ``EQUIVALENT``, which counts as a pass, and a failed or undecided
-proof leaves the row a survivor. Its baseline proves the unmutated copy
-equivalent, which shows that the flow runs.
+A row whose command reads ``equiv MODULE FILELIST`` is not simulated. The
+runner proves the module of the mutated copy equivalent to the product's
+(files from the list, read by slang and flattened) with Yosys's equivalence
+passes: ``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct -seq 2`` and
+``equiv_status -assert``. These are the SAT and induction proofs that ``eqy``
+runs on each of its partitions. ``eqy`` itself splits a module into one
+partition per output and register bit, and on the gearbox it ran past the
+runner's limit, so the runner proves the whole module at once. A proof gives
+``EQUIVALENT``, which counts as a pass, and a failed proof leaves the row a
+survivor. Its baseline proves the unmutated copy equivalent, which shows that
+the flow runs.
 
 Every row ends in one of the results below. The runner prints one ``PASS`` or
 ``FAIL`` line per row and closes with ``N passed, M failed``.
@@ -137,7 +142,7 @@ Every row ends in one of the results below. The runner prints one ``PASS`` or
      - the test passed on the mutant, or its equivalence was not proved
      - fail
    * - ``EQUIVALENT``
-     - ``eqy`` proved the mutated module equivalent to the product's
+     - the mutated module was proved equivalent to the product's
      - pass
    * - ``TIMEOUT``
      - the wall-clock limit ended the test, which is no kill
@@ -418,15 +423,19 @@ M98 and M99, which now use it as their command.
 
 M85 turns ``<`` into ``<=`` in the gearbox's chunk length select. When the
 two operands are equal, both arms give the same value, so the row is proved
-equivalent with ``eqy`` (its command is ``eqy crn_derate
-dv/mutants/crn_derate.f``).
+equivalent (its command is ``equiv crn_derate dv/mutants/crn_derate.f``).
 
-M87 and M88 (ingress: a frame that waits for its descriptor fetch, and a
-frame accepted with no free reorder entry or no core in service) survive the
-receive path testbench, which posts descriptors only once they are valid and
-never removes a core or fills a reorder ring. They stay in CI as failing rows
-until a test reaches those branches. The top-level admission checks
-(``drops``, ``dr1_full_cq``, ``dr3_no_core``) have not been run against them.
+M87 (ingress: a posted descriptor that is not fetched yet is taken as a
+drop) survived the receive path testbench, which made every descriptor valid
+in the cycle it was posted. The bench now makes a descriptor valid six cycles
+after its producer write, so line frames wait for the fetch, and ``rx_path``
+fails on M87.
+
+M88 (ingress: a frame accepted with no free reorder entry or no core in
+service) survives the receive path testbench, which never removes a core or
+fills a reorder ring. It stays in CI as a failing row until a test reaches
+that branch. The top-level admission tests (``drops``, ``dr1_full_cq``,
+``dr3_no_core``) have not been run against it.
 
 M17 survived the first run because no test injected a staging-buffer error
 during a write. The DMA testbench now flips one bit and then two bits of a

@@ -101,7 +101,7 @@ field() {
 row_test() {
   local command
   command=$(field "$1" 9)
-  if [ $ci -eq 1 ] || [[ $command == "eqy "* ]]; then echo "$command"; else field "$1" 8; fi
+  if [ $ci -eq 1 ] || [[ $command == "equiv "* ]]; then echo "$command"; else field "$1" 8; fi
 }
 
 # Copy the working tree without build output or history
@@ -116,7 +116,7 @@ copy_tree() {
 # Arguments of each unit test script; a targeted command takes none
 test_args() {
   local test=$1 dir=$2
-  if [ $ci -eq 1 ] || [[ $test == "eqy "* ]]; then
+  if [ $ci -eq 1 ] || [[ $test == "equiv "* ]]; then
     echo ""
     return 0
   fi
@@ -166,33 +166,45 @@ print(f"line {index + 1} (table {line})")
 EOF
 }
 
-# Prove a copy's module equivalent to the product's with eqy, for a row whose
-# command reads "eqy MODULE FILELIST"
+# Prove a copy's module equivalent to the product's, for a row whose command
+# reads "equiv MODULE FILELIST". Yosys's equivalence passes run on the whole
+# module, the same SAT and induction proof that eqy runs per partition,
+# because eqy's partitioning of a module into single bits takes far longer.
 prove_equivalent() {
-  local copy=$1 build=$2 module=$3 list=$4 side files
+  local copy=$1 build=$2 module=$3 list=$4 side tree
   mkdir -p "$build"
-  if ! command -v eqy >/dev/null 2>&1; then
-    echo "FAIL eqy not found"
+  if ! command -v yosys >/dev/null 2>&1; then
+    echo "FAIL yosys not found"
     echo "0 passed, 1 failed"
     return 1
   fi
   {
     for side in gold gate; do
-      [ $side = gold ] && files=$(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' -e "s|^|$root/|" "$copy/$list")
-      [ $side = gate ] && files=$(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' -e "s|^|$copy/|" "$copy/$list")
-      printf '[%s]\nread_slang --top %s %s\nprep -top %s\nflatten\n\n' "$side" "$module" \
-        "$(echo $files)" "$module"
+      tree=$root
+      [ $side = gate ] && tree=$copy
+      echo "read_slang --top $module $(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' -e "s|^|$tree/|" "$copy/$list" | tr '\n' ' ')"
+      echo "prep -top $module"
+      echo "flatten"
+      echo "rename $module $side"
+      echo "design -stash $side"
     done
-    printf '[strategy sat]\nuse sat\ndepth 5\n'
-  } >"$build/equiv.eqy"
+    echo "design -copy-from gold -as gold gold"
+    echo "design -copy-from gate -as gate gate"
+    echo "async2sync"
+    echo "equiv_make gold gate equiv"
+    echo "hierarchy -top equiv"
+    echo "equiv_simple -seq 2"
+    echo "equiv_induct -seq 2"
+    echo "equiv_status -assert"
+  } >"$build/equiv.ys"
   echo "equiv: $module of the copy against the product"
-  eqy -f "$build/equiv.eqy" -d "$build/eqy" >"$build/eqy.log" 2>&1
-  if grep -q "DONE (PASS" "$build/eqy.log"; then
+  if yosys -q -l "$build/equiv.log" "$build/equiv.ys" >/dev/null 2>&1 &&
+      grep -q "Equivalence successfully proven" "$build/equiv.log"; then
     echo "PASS $module equivalent"
     echo "1 passed, 0 failed"
     return 0
   fi
-  echo "FAIL $module not proved equivalent, see $build/eqy.log"
+  echo "FAIL $module not proved equivalent, see $build/equiv.log"
   echo "0 passed, 1 failed"
   return 1
 }
@@ -240,7 +252,7 @@ run_one() {
     return
   fi
   echo "mutant $id: $unit $kind, $file $where, running $test"
-  if [[ $test == "eqy "* ]]; then
+  if [[ $test == "equiv "* ]]; then
     read -r _ module list <<<"$test"
     (timeout -k 60 "$limit" bash -c "$(declare -f prove_equivalent); root=$root; \
       prove_equivalent $dir/tree $dir/build $module $list") >"$dir/test.log" 2>&1
@@ -260,7 +272,7 @@ run_one() {
   # Prefer a failing check over a summary line that only points at a log
   evidence=$(grep -E '^FAIL' "$dir/test.log" | grep -v -m 1 ' (see ')
   [ -z "$evidence" ] && evidence=$(grep -m 1 -E '^FAIL' "$dir/test.log")
-  if [[ $test == "eqy "* ]] && [[ $id != BASELINE_* ]]; then
+  if [[ $test == "equiv "* ]] && [[ $id != BASELINE_* ]]; then
     # A proof either shows the mutant equivalent or leaves it a survivor
     if [ "$rc" -eq 0 ] && grep -q '^PASS .* equivalent$' "$dir/test.log"; then
       finish EQUIVALENT "$(grep -m 1 '^PASS' "$dir/test.log")"
