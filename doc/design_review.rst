@@ -44,7 +44,7 @@ known-issues list in the README repeats the rows that have no test.
        complete retried. Top-level test ``dr2_oldest_fault`` faults the oldest
        job while every buffer is full, and every job completes as the model
        gives.
-     - ``all_faulted``: pass (recovery suite, 9 of 9, seed 1).
+     - ``all_faulted``: pass (recovery suite, 9 of 9, seed 1, ``make test``).
        ``dr2_oldest_fault``: not run, passed in the last recorded CI run.
        Murphi models: not run.
    * - DR-3
@@ -93,8 +93,9 @@ known-issues list in the README repeats the rows that have no test.
      - Decoder-core fault tests, including message and accumulator flips
        after decode that only the sweep and unload can find. Every test starts
        from random memory contents.
-     - Not run on this release. The core suite passed in the last recorded CI
-       run.
+     - Model self-test: pass (129 checks). Vector check: pass (55 cases). Core
+       vectors in the core suite and ``all_erasure``: not run, passed in the
+       last recorded CI run.
    * - DR-7
      - With weights [0, 2, ...] the last layer's second phase of iteration 0
        runs while the first phase is in iteration 1 and uses the wrong weight.
@@ -112,11 +113,8 @@ known-issues list in the README repeats the rows that have no test.
      - medium
      - The exact recurrence is specified, with P^x p_0 from an idle rotator
        and an assertion on the last row.
-     - Model self-test checks the encoder output against H with galois. The
-       encoder core testbench (``dv/enc/run.sh``) matches the model bit for
-       bit on every team code, z16_mb3 included, and its checker asserts the
-       last-row identity on every frame. The top-level
-       test ``tx_codes`` checks every egress frame against H with galois.
+     - Model self-test: pass. Encoder suite: pass. ``tx_codes``: not run,
+       passed in the last recorded CI run.
      - model self-test: pass. Encoder suite and ``tx_codes``: not run, passed
        in the last recorded CI run.
    * - DR-9
@@ -128,7 +126,8 @@ known-issues list in the README repeats the rows that have no test.
      - The encoder core testbench takes the uc1 information columns one per
        cycle and reports 256 bits per cycle. ``tx_codes`` runs Z = 16 to 64 through
        the egress sink, which accepts gaps inside a frame.
-     - Not run on this release. Both passed in the last recorded CI run.
+     - Encoder suite: pass. ``tx_codes``: not run, passed in the last recorded
+       CI run.
    * - DR-10
      - The encoder at about 95,000 cells cannot be routed on these machines.
      - medium-high
@@ -195,8 +194,8 @@ known-issues list in the README repeats the rows that have no test.
        the job ECC_ERROR). Top-level test ``rob_flip`` flips a bit of a held
        DECODE_FAIL record: every completion matches the model and the fault
        log holds the corrected error.
-     - Not run on this release. The DMA suite and ``rob_flip`` passed in the
-       last recorded CI run.
+     - DMA suite: pass (11 checks). ``rob_flip``: not run, passed in the last
+       recorded CI run.
    * - LR-3
      - A line frame that pauses mid-frame holds a load bus that arbitrates
        only at frame boundaries, blocking re-decode copies and memory frames.
