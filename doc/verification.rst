@@ -740,8 +740,9 @@ Proofs
 
 ``make formal`` runs every SymbiYosys proof under ``dv/formal`` at small
 sizes. A proof passes only on ``DONE (PASS)``. A failed or undecided proof, a
-missing ``sby`` and a proof that runs past its one-hour wall-clock limit all fail the
-target, and ``make ci`` runs it.
+missing ``sby`` and a proof that runs past its limit (one hour of CPU per
+solver, three hours of wall-clock time) all fail the target, and ``make ci``
+runs it.
 
 .. list-table::
    :header-rows: 1
@@ -825,8 +826,9 @@ Continuous integration
 ``make ci`` runs five steps side by side and closes with one ``N passed, M
 failed`` line: ``make test`` in the foreground, and lint, elaboration, the
 proofs and the mutants' targeted tests in the background. Lint and the
-mutants run at a lower priority. The proofs do not, because their limit is
-wall-clock time. Each step writes its log to ``build/results``, and the run
+mutants run at a lower priority. Elaboration and the proofs are limited in
+CPU time, with a wall-clock limit only as a backstop, because on a machine
+with two cores every step shares them with the tests. Each step writes its log to ``build/results``, and the run
 ends with each step's wall and CPU time, measured by the shell's ``time``,
 and their sum.
 

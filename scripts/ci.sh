@@ -17,7 +17,7 @@ timed() {
 
 # Start lint and the mutants at a lower priority, so that the top-level
 # testbench build, its tests, the elaboration and the proofs keep the cores
-# they wait on. A proof's limit is wall-clock time, so it must not starve.
+# they wait on
 echo "ci: lint, elab, formal and mutants in the background"
 timed lint nice -n 5 scripts/lint.sh "$build" &
 lint_pid=$!

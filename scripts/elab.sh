@@ -38,12 +38,16 @@ opt_clean
 select -assert-none t:\$dlatch t:\$adlatch t:\$dlatchsr t:\$sr
 check -assert
 YS
-  timeout 1800 yosys -q -l "$out/elab_$name.log" -s "$script" >/dev/null 2>&1
+  # Limit CPU time, not wall-clock time, so that a machine whose cores are
+  # shared with the tests does not end the run early. The wall-clock limit
+  # only ends a process that stops using CPU.
+  (ulimit -t 1800; timeout 7200 yosys -q -l "$out/elab_$name.log" -s "$script") >/dev/null 2>&1
   local rc=$?
+  [ $rc -eq 137 ] || [ $rc -eq 152 ] && rc=124
   if [ $rc -eq 0 ]; then
     echo "PASS elab $name" >"$out/elab_$name.txt"
   elif [ $rc -eq 124 ]; then
-    echo "FAIL elab $name (time-out after 1800 s, see $out/elab_$name.log)" >"$out/elab_$name.txt"
+    echo "FAIL elab $name (time-out after 1800 s of CPU or 7200 s, see $out/elab_$name.log)" >"$out/elab_$name.txt"
   else
     {
       echo "FAIL elab $name (see $out/elab_$name.log)"

@@ -23,7 +23,9 @@ for proof in "${proofs[@]}"; do
   name=$(basename "$folder")_$(basename "$proof" .sby)
   echo "formal: $name"
   # Run from the proof's folder because the file lists are relative to it
-  (cd "$folder" && timeout 3600 sby -f -d "$out/$name" "$(basename "$proof")") >"$out/$name.log" 2>&1
+  # Limit each solver's CPU time, so that shared cores do not end a proof early
+  (cd "$folder" && ulimit -t 3600 && timeout 10800 sby -f -d "$out/$name" "$(basename "$proof")") \
+    >"$out/$name.log" 2>&1
   if grep -q "DONE (PASS" "$out/$name.log"; then
     echo "PASS $name"
     passed=$((passed + 1))
