@@ -58,6 +58,8 @@ module tb_crn_rx;
   logic       [NUM_RINGS-1:0]                 ring_accepting;
   logic       [NUM_RINGS-1:0]                 ring_aborting;
   logic       [NUM_RINGS-1:0]                 ingr_regs_drop;
+  logic       [          3:0]                 core_remove;
+  int                                         line_drops;
   logic       [NUM_RINGS-1:0][RING_IDX_W-1:0] consumer_q;
   logic       [NUM_RINGS-1:0][RING_IDX_W-1:0] producer;
   logic       [NUM_RINGS-1:0][RING_IDX_W-1:0] fetched_q[FETCH_CYCLES];
@@ -106,6 +108,11 @@ module tb_crn_rx;
       fetched_q[0] <= producer;
       for (int stage = 1; stage < FETCH_CYCLES; stage++) fetched_q[stage] <= fetched_q[stage-1];
     end
+  end
+
+  // Count line frames dropped at admission
+  always @(posedge clk) begin
+    if (rst_n && ingr_regs_drop[LINE_RING]) line_drops <= line_drops + 1;
   end
 
   // Consume descriptors on pops
@@ -397,7 +404,7 @@ module tb_crn_rx;
       .disp_unld_kill        (disp_unld_kill),
       .unld_disp_killed      (1'b0),
       .regs_disp_core_return ('0),
-      .regs_disp_core_remove ('0),
+      .regs_disp_core_remove (core_remove),
       .disp_regs_in_service  (disp_regs_in_service),
       .disp_regs_busy        (disp_regs_busy),
       .disp_regs_fault_counts(disp_regs_fault_counts),
@@ -695,6 +702,8 @@ module tb_crn_rx;
     name = abort_test ? "rx_abort" : "rx_path";
     rst_n = 1'b0;
     abort_q = 1'b0;
+    core_remove = '0;
+    line_drops = 0;
     ring_errors = 0;
     end_errors = 0;
     rx_tvalid = 1'b0;
@@ -757,6 +766,27 @@ module tb_crn_rx;
       end_errors++;
       $display("abort left no aborted completion");
     end
+    // Take every core out of service, then a line frame must be dropped and
+    // its descriptor left in the ring
+    if (!abort_test) begin
+      int drops;
+      core_remove = '1;
+      drive_edge();
+      core_remove = '0;
+      for (int t = 0; t < 100 && disp_regs_in_service != '0; t++) @(posedge clk);
+      drops = line_drops;
+      producer[LINE_RING] = producer[LINE_RING] + 1'b1;
+      drive_edge();
+      send_frame(LINE_BEATS, 1'b0);
+      repeat (200) @(posedge clk);
+      if (disp_regs_in_service != '0 || line_drops != drops + 1 ||
+          consumer_q[LINE_RING] == producer[LINE_RING]) begin
+        end_errors++;
+        $display("line frame with no core in service not dropped: %0d drops, in service %b",
+                 line_drops - drops, disp_regs_in_service);
+      end
+    end
+
     if (ring_errors + code_errors + core_errors + cq_errors + end_errors == 0)
       $display("PASS %s", name);
     else
