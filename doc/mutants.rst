@@ -76,7 +76,8 @@ kill by that test counts as a failure.
      - mutants run at once, each limited to its share of the CPUs
    * - ``MUTANT_TIMEOUT``
      - 2400
-     - wall-clock limit of one test run in seconds
+     - CPU-time limit of each process of one test run in seconds, with four
+       times as much wall-clock time as a backstop
    * - ``MUTANT_IDS``
      - every row
      - space-separated row ids to run
@@ -90,8 +91,8 @@ Mutants in CI
 ``make ci`` runs ``scripts/mutants.sh --ci`` (also ``make mutants-ci``) beside
 the tests, and its result is one line of the closing summary. It runs only the
 rows that have a targeted command, each against that command instead of the
-whole suite, with a wall-clock limit of 1500 seconds, and it leaves the
-committed record alone. A row gets a command once its unit's tests pass, so a
+whole suite, with a limit of 1500 seconds of CPU per process, and it leaves
+the committed record alone. A row gets a command once its unit's tests pass, so a
 row without one has its unit's suite failing or no short test yet.
 
 A command is a shell command that runs in the root of the mutated copy and
@@ -145,7 +146,7 @@ Every row ends in one of the results below. The runner prints one ``PASS`` or
      - the mutated module was proved equivalent to the product's
      - pass
    * - ``TIMEOUT``
-     - the wall-clock limit ended the test, which is no kill
+     - the CPU-time or wall-clock limit ended the test, which is no kill
      - fail
    * - ``ERROR``
      - the copy differed in more than one line, or the test gave no verdict
@@ -431,11 +432,11 @@ in the cycle it was posted. The bench now makes a descriptor valid six cycles
 after its producer write, so line frames wait for the fetch, and ``rx_path``
 fails on M87.
 
-M88 (ingress: a frame accepted with no free reorder entry or no core in
-service) survives the receive path testbench, which never removes a core or
-fills a reorder ring. It stays in CI as a failing row until a test reaches
-that branch. The top-level admission tests (``drops``, ``dr1_full_cq``,
-``dr3_no_core``) have not been run against it.
+M88 (ingress: a frame accepted when either a reorder entry is free or a core
+is in service) survived because the receive path testbench never took a core
+out of service. ``rx_path`` now ends by removing both cores and sending one
+more line frame, which the specification's admission rule drops, and it fails
+on M88.
 
 M17 survived the first run because no test injected a staging-buffer error
 during a write. The DMA testbench now flips one bit and then two bits of a

@@ -5,7 +5,7 @@ set -u
 # With --ci, only rows with a targeted command run, each against that command,
 # and the committed record is left alone.
 # Environment: MUTANT_JOBS (default 4, with --ci the number of cores),
-# MUTANT_TIMEOUT in seconds (default 2400, with --ci 1500),
+# MUTANT_TIMEOUT in CPU seconds per process (default 2400, with --ci 1500),
 # MUTANT_IDS (space-separated row ids, default every row), SEED (default 1)
 root=$(cd "$(dirname "$0")/.." && pwd)
 ci=0
@@ -23,6 +23,10 @@ else
   jobs=${MUTANT_JOBS:-4}
   limit=${MUTANT_TIMEOUT:-2400}
 fi
+# The limit is CPU time of each process, so that a row that waits for a
+# shared core is not ended. Four times as much wall-clock time ends a row
+# that stops using CPU.
+wall=$((limit * 4))
 only=${MUTANT_IDS:-}
 seed=${SEED:-1}
 table=$root/dv/mutants/mutants.tsv
@@ -254,17 +258,19 @@ run_one() {
   echo "mutant $id: $unit $kind, $file $where, running $test"
   if [[ $test == "equiv "* ]]; then
     read -r _ module list <<<"$test"
-    (timeout -k 60 "$limit" bash -c "$(declare -f prove_equivalent); root=$root; \
+    (ulimit -t "$limit"; timeout -k 60 "$wall" bash -c "$(declare -f prove_equivalent); root=$root; \
       prove_equivalent $dir/tree $dir/build $module $list") >"$dir/test.log" 2>&1
   elif [ $ci -eq 1 ]; then
     # Compile the mutated testbench without optimisation: its build costs far
     # more than the few seconds of simulation that a targeted test runs.
-    (cd "$dir/tree" && BUILD=$dir/build SEED=$seed VECTORS=$out/vectors CRN_JOBS=$share \
-      MAKEFLAGS="OPT_FAST=-O0" OMP_NUM_THREADS=$share timeout -k 60 "$limit" bash -c "$test") \
+    (cd "$dir/tree" && ulimit -t "$limit" && BUILD=$dir/build SEED=$seed VECTORS=$out/vectors \
+      CRN_JOBS=$share MAKEFLAGS="OPT_FAST=-O0" OMP_NUM_THREADS=$share \
+      timeout -k 60 "$wall" bash -c "$test") \
       >"$dir/test.log" 2>&1
   else
     # shellcheck disable=SC2086
-    (cd "$dir/tree" && OMP_NUM_THREADS=$share timeout -k 60 "$limit" bash "$test" $args) \
+    (cd "$dir/tree" && ulimit -t "$limit" && OMP_NUM_THREADS=$share \
+      timeout -k 60 "$wall" bash "$test" $args) \
       >"$dir/test.log" 2>&1
   fi
   rc=$?
@@ -281,8 +287,8 @@ run_one() {
     fi
     return
   fi
-  if [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
-    finish TIMEOUT "wall-clock limit of $limit s"
+  if [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ] || [ "$rc" -eq 152 ]; then
+    finish TIMEOUT "limit of $limit s of CPU or $wall s"
   elif grep -qE '^FAIL (build|[A-Za-z0-9_]+ \(?build\b)' "$dir/test.log"; then
     finish NOT_BUILT "$(grep -m 1 -E '^FAIL (build|[A-Za-z0-9_]+ \(?build\b)' "$dir/test.log")"
   elif [ "$rc" -ne 0 ] && [ -z "$evidence" ] && grep -q 'Assertion failed' "$dir/test.log"; then
