@@ -410,6 +410,50 @@ table. M142 replaces M82. ``crn_shift`` has no further candidate line, so it
 keeps one row. Each row's command is its unit testbench, restricted where the
 script allows to the bench or test that reaches the line.
 
+The rows were run with ``scripts/mutants.sh --ci`` (``MUTANT_IDS`` set to
+the rows, seed 1) on this release, and every baseline passed. The table gives
+the result of each row with its last command.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows
+     - result
+   * - M80, M81, M83, M142
+     - killed, statistics readback and the counter checker's
+       ``settled_adds_event``
+   * - M84, M86
+     - killed, gearbox output differs from the model
+   * - M85
+     - proved equivalent
+   * - M87, M88, M89
+     - killed by ``rx_path`` (M87 and M88 only with the bench changes below)
+   * - M91
+     - killed, assertion ``a_rotate``
+   * - M93, M94
+     - killed, check pipeline and check update checker assertions
+   * - M95
+     - survived the core case, see below
+   * - M96, M97, M98, M99
+     - killed by ``iter_ctrl_tb``
+   * - M100 to M105
+     - killed by the layer sequencer and scoreboard benches
+   * - M106 to M115, M117 to M120, M122, M123
+     - killed by the control testbench (register reads, interrupts, the
+       fault log and checker assertions)
+   * - M116, M121
+     - survived, see below
+   * - M124, M126
+     - killed by the DMA testbench
+   * - M127 to M132, M135 to M141
+     - killed by the CRC, code memory and SECDED testbenches
+   * - M133
+     - survived, see below
+   * - M134
+     - survived the code testbench, see below
+   * - M82, M90, M92, M125
+     - not built, leave the table
+
 Survivors
 ---------
 
@@ -431,6 +475,22 @@ drop) survived the receive path testbench, which made every descriptor valid
 in the cycle it was posted. The bench now makes a descriptor valid six cycles
 after its producer write, so line frames wait for the fetch, and ``rx_path``
 fails on M87.
+
+M95 (check update: ``<`` turned into ``<=`` in the slot select of a message
+word) and M134 (code table: ``>`` turned into ``>=`` in the job count that
+saturates at 255) survive because both arms agree where the operators
+differ: the ``==`` branch before M95's line takes the equal slot, and a count
+of 255 reads 255 either way. Their rows are now equivalence proofs
+(``equiv crn_check_update dv/mutants/crn_check_update.f`` and ``equiv
+crn_code_table dv/mutants/crn_code_table.f``).
+
+M116 (fault log: the time stamp counts down), M121 (ring manager: an abort
+command is latched in a ring that is not stopping) and M133 (code table: a job
+start is counted against the previous snapshot only when it also starts the
+current one) survive their unit testbenches. No test checks the stamp's
+direction, an abort of an idle ring, or a job start on a code whose snapshot
+was replaced while jobs of the old one ran. They stay in CI as failing rows
+until such tests are written.
 
 M88 (ingress: a frame accepted when either a reorder entry is free or a core
 is in service) survived because the receive path testbench never took a core
