@@ -433,7 +433,7 @@ the result of each row with its last command.
    * - M93, M94
      - killed, check pipeline and check update checker assertions
    * - M95
-     - survived the core case, see below
+     - survived the core case, equivalence proof not finished, see below
    * - M96, M97, M98, M99
      - killed by ``iter_ctrl_tb``
    * - M100 to M105
@@ -450,7 +450,7 @@ the result of each row with its last command.
    * - M133
      - survived, see below
    * - M134
-     - survived the code testbench, see below
+     - survived the code testbench, then proved equivalent
    * - M82, M90, M92, M125
      - not built, leave the table
 
@@ -482,7 +482,10 @@ saturates at 255) survive because both arms agree where the operators
 differ: the ``==`` branch before M95's line takes the equal slot, and a count
 of 255 reads 255 either way. Their rows are now equivalence proofs
 (``equiv crn_check_update dv/mutants/crn_check_update.f`` and ``equiv
-crn_code_table dv/mutants/crn_code_table.f``).
+crn_code_table dv/mutants/crn_code_table.f``). M134 was proved equivalent in
+about four minutes, after its baseline passed. The baseline proof of
+``crn_check_update`` at 256 lanes ran for more than 20 minutes on a shared
+machine and was stopped, so M95's proof has not been completed.
 
 M116 (fault log: the time stamp counts down), M121 (ring manager: an abort
 command is latched in a ring that is not stopping) and M133 (code table: a job
@@ -576,7 +579,12 @@ M39 turns ``core_end_unload = done && !fault`` into ``done || !fault``. The
 buffer state machine reads it only after the abort, code-ECC and fault
 branches, which cover every way a decode can end without ``done`` (an abort
 or watchdog kill), so the mutant is equivalent by that reading. It has not
-been proved with ``eqy`` and counts as the second waiver.
+been proved with ``eqy`` and counts as the second waiver. Yosys's
+equivalence passes, run on the flattened four-core dispatcher as the
+runner's ``equiv`` rows do, proved all 41,708 output and register bits equal,
+but left 12 bits of the mutated net ``core_end_unload`` itself unproven,
+because the flow also matches internal nets by name. The row stays waived
+until the flow compares only outputs and registers.
 
 The two waived rows are listed with a short reason in
 ``dv/mutants/waivers.tsv``. The runner reports such a survivor as WAIVED with
