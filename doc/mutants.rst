@@ -25,6 +25,12 @@ unit's source files:
 
    python3 scripts/mutants.py --unit UNIT --test TEST --command COMMAND --count N FILE...
 
+A draw numbers its rows from the highest existing row at or above
+``--first`` (default 1), so that draws made side by side can use separate
+ranges. It skips a line that a row already names, by its number or, after
+edits moved the line, by its text. With an odd count the extra row goes to
+the kind, control or data, that the table holds fewer of.
+
 The table is committed before any run. Later draws only add rows. A row leaves
 the table only if its mutant does not build or its line no longer exists, and
 the reason is given here. The specification's target is 30 rows across the
@@ -74,7 +80,8 @@ kill by that test counts as a failure.
      - mutants run at once, each limited to its share of the CPUs
    * - ``MUTANT_TIMEOUT``
      - 2400
-     - wall-clock limit of one test run in seconds
+     - CPU-time limit of each process of one test run in seconds, with four
+       times as much wall-clock time as a backstop
    * - ``MUTANT_IDS``
      - every row
      - space-separated row ids to run
@@ -88,8 +95,8 @@ Mutants in CI
 ``make ci`` runs ``scripts/mutants.sh --ci`` (also ``make mutants-ci``) beside
 the tests, and its result is one line of the closing summary. It runs only the
 rows that have a targeted command, each against that command instead of the
-whole suite, with a wall-clock limit of 1500 seconds, and it leaves the
-committed record alone. A row gets a command once its unit's tests pass, so a
+whole suite, with a limit of 1500 seconds of CPU per process, and it leaves
+the committed record alone. A row gets a command once its unit's tests pass, so a
 row without one has its unit's suite failing or no short test yet.
 
 A command is a shell command that runs in the root of the mutated copy and
@@ -101,6 +108,27 @@ when that baseline passes. With ``--ci``, ``MUTANT_JOBS`` defaults to the
 number of cores and ``MUTANT_TIMEOUT`` to 1500. The limit only catches a hang,
 because a targeted test ends by its own verdict or cycle watchdog in seconds,
 but the build of every row and baseline shares the machine with the tests.
+
+Most of the CPU time of a row goes into compiling its testbench, so with
+``--ci`` the runner compiles at ``-O0`` and passes every compile through
+``ccache`` (installed by ``.ci/run`` from the Debian package), with one cache
+under ``build/mutants/ccache``. Every baseline runs first and fills the
+cache. A row then recompiles only the generated C++ files that its one line
+changes, and takes the others from the cache. The runner prints the cache's
+hits and misses at the end. Without ``ccache`` it says so and compiles every
+file.
+
+A row whose command reads ``equiv MODULE FILELIST`` is not simulated. The
+runner proves the module of the mutated copy equivalent to the product's
+(files from the list, read by slang and flattened) with Yosys's equivalence
+passes: ``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct -seq 2`` and
+``equiv_status -assert``. These are the SAT and induction proofs that ``eqy``
+runs on each of its partitions. ``eqy`` itself splits a module into one
+partition per output and register bit, and on the gearbox it ran past the
+runner's limit, so the runner proves the whole module at once. A proof gives
+``EQUIVALENT``, which counts as a pass, and a failed proof leaves the row a
+survivor. Its baseline proves the unmutated copy equivalent, which shows that
+the flow runs.
 
 Every row ends in one of the results below. The runner prints one ``PASS`` or
 ``FAIL`` line per row and closes with ``N passed, M failed``.
@@ -116,10 +144,13 @@ Every row ends in one of the results below. The runner prints one ``PASS`` or
        bound checker's assertion
      - pass
    * - ``SURVIVED``
-     - the test passed on the mutant
+     - the test passed on the mutant, or its equivalence was not proved
      - fail
+   * - ``EQUIVALENT``
+     - the mutated module was proved equivalent to the product's
+     - pass
    * - ``TIMEOUT``
-     - the wall-clock limit ended the test, which is no kill
+     - the CPU-time or wall-clock limit ended the test, which is no kill
      - fail
    * - ``ERROR``
      - the copy differed in more than one line, or the test gave no verdict
@@ -618,8 +649,122 @@ both baselines passed.
      - killed
      - assertion ``count_bound`` of ``crn_log_hold_chk``
 
+Rows M80 to M142 give every unit without three rows of its own its share:
+the statistics unit and its counter, the gearbox, the ingress, the shifter,
+the check update stage, the iteration control and its population count, the
+layer sequencer, the column scoreboard, the completion queue, the interrupt
+unit, the register file, the fault log and its holding queue, the ring
+manager, the DMA write engine, the CRC unit, the code store, table and
+validator, and the SECDED encoder and decoder. They were drawn one unit at a
+time with ``--first 80 --count 3`` and the unit's own test command:
+
+.. code-block:: bash
+
+   python3 scripts/mutants.py --first 80 --count 3 --unit crn_irq \
+       --test dv/ctrl/run.sh --command 'dv/ctrl/run.sh $BUILD $SEED' rtl/ctrl/crn_irq.sv
+
+``crn_stats_counter`` and ``crn_popcount`` have one drawable line each, and
+``crn_ctrl`` none, because their other lines are port connections and
+declarations. M82, M90 and M92 do not build (a mutated compare that is
+always true, or an index out of range, is a ``-Wall`` warning) and leave the
+table. M142 replaces M82. ``crn_shift`` has no further candidate line, so it
+keeps one row. Each row's command is its unit testbench, restricted where the
+script allows to the bench or test that reaches the line.
+
+The rows were run with ``scripts/mutants.sh --ci`` (``MUTANT_IDS`` set to
+the rows, seed 1) on this release, and every baseline passed. The table gives
+the result of each row with its last command.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows
+     - result
+   * - M80, M81, M83, M142
+     - killed, statistics readback and the counter checker's
+       ``settled_adds_event``
+   * - M84, M86
+     - killed, gearbox output differs from the model
+   * - M85
+     - proved equivalent
+   * - M87, M88, M89
+     - killed by ``rx_path`` (M87 and M88 only with the bench changes below)
+   * - M91
+     - killed, assertion ``a_rotate``
+   * - M93, M94
+     - killed, check pipeline and check update checker assertions
+   * - M95
+     - survived the core case, equivalence proof not finished, see below
+   * - M96, M97, M98, M99
+     - killed by ``iter_ctrl_tb``
+   * - M100 to M105
+     - killed by the layer sequencer and scoreboard benches
+   * - M106 to M115, M117, M122, M123
+     - killed by the control testbench (register reads, interrupts, the
+       fault log and checker assertions)
+   * - M118, M119, M120
+     - killed by the control testbench when drawn, then left the table,
+       because the holding register they were drawn from was replaced by the
+       four-event queue and their lines are gone
+   * - M116, M121
+     - survived, see below
+   * - M124, M126
+     - killed by the DMA testbench
+   * - M127 to M132, M135 to M141
+     - killed by the CRC, code memory and SECDED testbenches
+   * - M133
+     - survived, see below
+   * - M134
+     - survived the code testbench, then proved equivalent
+   * - M82, M90, M92, M125
+     - not built, leave the table
+
 Survivors
 ---------
+
+M96 and M97 survived the decoder core's quick case, and M99 was drawn on the
+same path. The core's pipeline drains for longer than the population count's
+two cycles after the last check report, and no vector has an iteration without
+an unsatisfied check but with a changed decision in an entry other than the
+last, so the core testbench cannot see these faults. The iteration control
+bench (``dv/core/run.sh ... iter_ctrl_tb``) was written from the
+specification's stop rule. It passes on the product and fails on M96, M97,
+M98 and M99, which now use it as their command.
+
+M85 turns ``<`` into ``<=`` in the gearbox's chunk length select. When the
+two operands are equal, both arms give the same value, so the row is proved
+equivalent (its command is ``equiv crn_derate dv/mutants/crn_derate.f``).
+
+M87 (ingress: a posted descriptor that is not fetched yet is taken as a
+drop) survived the receive path testbench, which made every descriptor valid
+in the cycle it was posted. The bench now makes a descriptor valid six cycles
+after its producer write, so line frames wait for the fetch, and ``rx_path``
+fails on M87.
+
+M95 (check update: ``<`` turned into ``<=`` in the slot select of a message
+word) and M134 (code table: ``>`` turned into ``>=`` in the job count that
+saturates at 255) survive because both arms agree where the operators
+differ: the ``==`` branch before M95's line takes the equal slot, and a count
+of 255 reads 255 either way. Their rows are now equivalence proofs
+(``equiv crn_check_update dv/mutants/crn_check_update.f`` and ``equiv
+crn_code_table dv/mutants/crn_code_table.f``). M134 was proved equivalent in
+about four minutes, after its baseline passed. The baseline proof of
+``crn_check_update`` at 256 lanes ran for more than 20 minutes on a shared
+machine and was stopped, so M95's proof has not been completed.
+
+M116 (fault log: the time stamp counts down), M121 (ring manager: an abort
+command is latched in a ring that is not stopping) and M133 (code table: a job
+start is counted against the previous snapshot only when it also starts the
+current one) survive their unit testbenches. No test checks the stamp's
+direction, an abort of an idle ring, or a job start on a code whose snapshot
+was replaced while jobs of the old one ran. They stay in CI as failing rows
+until such tests are written.
+
+M88 (ingress: a frame accepted when either a reorder entry is free or a core
+is in service) survived because the receive path testbench never took a core
+out of service. ``rx_path`` now ends by removing both cores and sending one
+more line frame, which the specification's admission rule drops, and it fails
+on M88.
 
 M58 turns ``page_room < burst_beats`` into ``<=`` in the burst length
 choice. When the two are equal both arms give the same length, so the mutant
@@ -716,7 +861,12 @@ M39 turns ``core_end_unload = done && !fault`` into ``done || !fault``. The
 buffer state machine reads it only after the abort, code-ECC and fault
 branches, which cover every way a decode can end without ``done`` (an abort
 or watchdog kill), so the mutant is equivalent by that reading. It has not
-been proved with ``eqy`` and counts as the second waiver.
+been proved with ``eqy`` and counts as the second waiver. Yosys's
+equivalence passes, run on the flattened four-core dispatcher as the
+runner's ``equiv`` rows do, proved all 41,708 output and register bits equal,
+but left 12 bits of the mutated net ``core_end_unload`` itself unproven,
+because the flow also matches internal nets by name. The row stays waived
+until the flow compares only outputs and registers.
 
 The two waived rows are listed with a short reason in
 ``dv/mutants/waivers.tsv``. The runner reports such a survivor as WAIVED with

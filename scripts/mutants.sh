@@ -5,7 +5,7 @@ set -u
 # With --ci, only rows with a targeted command run, each against that command,
 # and the committed record is left alone.
 # Environment: MUTANT_JOBS (default 4, with --ci the number of cores),
-# MUTANT_TIMEOUT in seconds (default 2400, with --ci 1500),
+# MUTANT_TIMEOUT in CPU seconds per process (default 2400, with --ci 1500),
 # MUTANT_IDS (space-separated row ids, default every row), SEED (default 1)
 root=$(cd "$(dirname "$0")/.." && pwd)
 ci=0
@@ -23,6 +23,10 @@ else
   jobs=${MUTANT_JOBS:-4}
   limit=${MUTANT_TIMEOUT:-2400}
 fi
+# The limit is CPU time of each process, so that a row that waits for a
+# shared core is not ended. Four times as much wall-clock time ends a row
+# that stops using CPU.
+wall=$((limit * 4))
 only=${MUTANT_IDS:-}
 seed=${SEED:-1}
 table=$root/dv/mutants/mutants.tsv
@@ -46,6 +50,20 @@ fi
 cores=$(nproc 2>/dev/null || echo 2)
 share=$((cores / jobs))
 [ "$share" -lt 1 ] && share=1
+
+# Share compiled objects between the builds of one testbench. A mutant
+# changes one line, so most of its generated C++ is unchanged from the
+# baseline build of the same test, and ccache returns those objects.
+if [ $ci -eq 1 ]; then
+  if command -v ccache >/dev/null 2>&1; then
+    export OBJCACHE=ccache CCACHE_DIR=$out/ccache CCACHE_BASEDIR=$out CCACHE_NOHASHDIR=true
+    export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+    export CCACHE_MAXSIZE=8G
+    ccache --zero-stats >/dev/null 2>&1
+  else
+    echo "mutants: ccache not found, every mutant build compiles in full"
+  fi
+fi
 
 # Pick the rows
 selected() {
@@ -85,7 +103,9 @@ field() {
 
 # Test of one row: its suite, or with --ci its targeted command
 row_test() {
-  if [ $ci -eq 1 ]; then field "$1" 9; else field "$1" 8; fi
+  local command
+  command=$(field "$1" 9)
+  if [ $ci -eq 1 ] || [[ $command == "equiv "* ]]; then echo "$command"; else field "$1" 8; fi
 }
 
 # Copy the working tree without build output or history
@@ -100,7 +120,7 @@ copy_tree() {
 # Arguments of each unit test script; a targeted command takes none
 test_args() {
   local test=$1 dir=$2
-  if [ $ci -eq 1 ]; then
+  if [ $ci -eq 1 ] || [[ $test == "equiv "* ]]; then
     echo ""
     return 0
   fi
@@ -150,6 +170,49 @@ print(f"line {index + 1} (table {line})")
 EOF
 }
 
+# Prove a copy's module equivalent to the product's, for a row whose command
+# reads "equiv MODULE FILELIST". Yosys's equivalence passes run on the whole
+# module, the same SAT and induction proof that eqy runs per partition,
+# because eqy's partitioning of a module into single bits takes far longer.
+prove_equivalent() {
+  local copy=$1 build=$2 module=$3 list=$4 side tree
+  mkdir -p "$build"
+  if ! command -v yosys >/dev/null 2>&1; then
+    echo "FAIL yosys not found"
+    echo "0 passed, 1 failed"
+    return 1
+  fi
+  {
+    for side in gold gate; do
+      tree=$root
+      [ $side = gate ] && tree=$copy
+      echo "read_slang --top $module $(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' -e "s|^|$tree/|" "$copy/$list" | tr '\n' ' ')"
+      echo "prep -top $module"
+      echo "flatten"
+      echo "rename $module $side"
+      echo "design -stash $side"
+    done
+    echo "design -copy-from gold -as gold gold"
+    echo "design -copy-from gate -as gate gate"
+    echo "async2sync"
+    echo "equiv_make gold gate equiv"
+    echo "hierarchy -top equiv"
+    echo "equiv_simple -seq 2"
+    echo "equiv_induct -seq 2"
+    echo "equiv_status -assert"
+  } >"$build/equiv.ys"
+  echo "equiv: $module of the copy against the product"
+  if yosys -q -l "$build/equiv.log" "$build/equiv.ys" >/dev/null 2>&1 &&
+      grep -q "Equivalence successfully proven" "$build/equiv.log"; then
+    echo "PASS $module equivalent"
+    echo "1 passed, 0 failed"
+    return 0
+  fi
+  echo "FAIL $module not proved equivalent, see $build/equiv.log"
+  echo "0 passed, 1 failed"
+  return 1
+}
+
 # Run one row in its own copy and write its result file
 run_one() {
   local id=$1
@@ -193,15 +256,21 @@ run_one() {
     return
   fi
   echo "mutant $id: $unit $kind, $file $where, running $test"
-  if [ $ci -eq 1 ]; then
+  if [[ $test == "equiv "* ]]; then
+    read -r _ module list <<<"$test"
+    (ulimit -t "$limit"; timeout -k 60 "$wall" bash -c "$(declare -f prove_equivalent); root=$root; \
+      prove_equivalent $dir/tree $dir/build $module $list") >"$dir/test.log" 2>&1
+  elif [ $ci -eq 1 ]; then
     # Compile the mutated testbench without optimisation: its build costs far
     # more than the few seconds of simulation that a targeted test runs.
-    (cd "$dir/tree" && BUILD=$dir/build SEED=$seed VECTORS=$out/vectors CRN_JOBS=$share \
-      MAKEFLAGS="OPT_FAST=-O0" OMP_NUM_THREADS=$share timeout -k 60 "$limit" bash -c "$test") \
+    (cd "$dir/tree" && ulimit -t "$limit" && BUILD=$dir/build SEED=$seed VECTORS=$out/vectors \
+      CRN_JOBS=$share MAKEFLAGS="OPT_FAST=-O0" OMP_NUM_THREADS=$share \
+      timeout -k 60 "$wall" bash -c "$test") \
       >"$dir/test.log" 2>&1
   else
     # shellcheck disable=SC2086
-    (cd "$dir/tree" && OMP_NUM_THREADS=$share timeout -k 60 "$limit" bash "$test" $args) \
+    (cd "$dir/tree" && ulimit -t "$limit" && OMP_NUM_THREADS=$share \
+      timeout -k 60 "$wall" bash "$test" $args) \
       >"$dir/test.log" 2>&1
   fi
   rc=$?
@@ -209,8 +278,17 @@ run_one() {
   # Prefer a failing check over a summary line that only points at a log
   evidence=$(grep -E '^FAIL' "$dir/test.log" | grep -v -m 1 ' (see ')
   [ -z "$evidence" ] && evidence=$(grep -m 1 -E '^FAIL' "$dir/test.log")
-  if [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
-    finish TIMEOUT "wall-clock limit of $limit s"
+  if [[ $test == "equiv "* ]] && [[ $id != BASELINE_* ]]; then
+    # A proof either shows the mutant equivalent or leaves it a survivor
+    if [ "$rc" -eq 0 ] && grep -q '^PASS .* equivalent$' "$dir/test.log"; then
+      finish EQUIVALENT "$(grep -m 1 '^PASS' "$dir/test.log")"
+    else
+      finish SURVIVED "not proved equivalent: $(grep -m 1 '^FAIL' "$dir/test.log")"
+    fi
+    return
+  fi
+  if [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ] || [ "$rc" -eq 152 ]; then
+    finish TIMEOUT "limit of $limit s of CPU or $wall s"
   elif grep -qE '^FAIL (build|[A-Za-z0-9_]+ \(?build\b)' "$dir/test.log"; then
     finish NOT_BUILT "$(grep -m 1 -E '^FAIL (build|[A-Za-z0-9_]+ \(?build\b)' "$dir/test.log")"
   elif [ "$rc" -ne 0 ] && [ -z "$evidence" ] && grep -q 'Assertion failed' "$dir/test.log"; then
@@ -276,18 +354,23 @@ base_field() {
   esac
 }
 
-# Run baselines first, then every row, at most $jobs at a time
-for id in "${baselines[@]}" "${rows[@]}"; do
+# Run the baselines, then every row, at most $jobs at a time. The rows wait
+# for every baseline, so that their builds find the baseline objects cached.
+for id in "${baselines[@]}"; do
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
   done
-  if [[ $id == BASELINE_* ]]; then
-    (field() { base_field "$1" "$2"; }; run_one "$id") &
-  else
-    run_one "$id" &
-  fi
+  (field() { base_field "$1" "$2"; }; run_one "$id") &
 done
 wait
+for id in "${rows[@]}"; do
+  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+    wait -n
+  done
+  run_one "$id" &
+done
+wait
+[ -n "${OBJCACHE:-}" ] && ccache --show-stats 2>/dev/null | grep -iE '^(cacheable|  (hits|misses))' | sed 's/^ */mutants: ccache /'
 
 # Tally: a kill passes, a survivor, time-out or error fails
 passed=0
@@ -318,6 +401,10 @@ for id in "${baselines[@]}" "${rows[@]}"; do
     continue
   fi
   case "$result" in
+    EQUIVALENT)
+      echo "PASS $id proved equivalent"
+      passed=$((passed + 1))
+      ;;
     KILLED)
       # A kill by a test that fails on the product proves nothing
       if [[ $broken_tests == *" ${base_of[$id]} "* ]]; then

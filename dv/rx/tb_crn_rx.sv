@@ -8,6 +8,7 @@ module tb_crn_rx;
   localparam int MEM_RING = 1;
   localparam int TX_RING = 2;
   localparam int USED_RINGS = 3;
+  localparam int FETCH_CYCLES = 6;
   localparam int LINE_FRAMES = 60;
   localparam int MEM_JOBS = 40;
   localparam int TX_JOBS = 20;
@@ -57,8 +58,12 @@ module tb_crn_rx;
   logic       [NUM_RINGS-1:0]                 ring_accepting;
   logic       [NUM_RINGS-1:0]                 ring_aborting;
   logic       [NUM_RINGS-1:0]                 ingr_regs_drop;
+  logic       [          3:0]                 core_remove;
+  int                                         line_drops;
   logic       [NUM_RINGS-1:0][RING_IDX_W-1:0] consumer_q;
   logic       [NUM_RINGS-1:0][RING_IDX_W-1:0] producer;
+  logic       [NUM_RINGS-1:0][RING_IDX_W-1:0] fetched_q[FETCH_CYCLES];
+  logic       [NUM_RINGS-1:0]                 ring_desc_posted;
 
   function automatic logic bad_descriptor(int index);
     return index % BAD_EVERY == 2;
@@ -86,11 +91,28 @@ module tb_crn_rx;
   always_comb begin
     for (int r = 0; r < NUM_RINGS; r++) begin
       ring_type[r] = (r == MEM_RING) ? RING_RX_MEM : (r == TX_RING) ? RING_TX : RING_RX_LINE;
-      ring_desc_valid[r] = r < USED_RINGS && consumer_q[r] != producer[r];
+      ring_desc_valid[r] = r < USED_RINGS && consumer_q[r] != fetched_q[FETCH_CYCLES-1][r];
       ring_desc_job[r] = make_job(r, consumer_q[r]);
       ring_aborting[r] = abort_q && r < TX_RING;
       ring_accepting[r] = r < USED_RINGS && !ring_aborting[r];
+      ring_desc_posted[r] = ring_accepting[r] && consumer_q[r] != producer[r];
     end
+  end
+
+  // Fetch each posted descriptor a few cycles after the producer write, so
+  // that a line frame can arrive while its descriptor is posted but not fetched
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < FETCH_CYCLES; stage++) fetched_q[stage] <= '0;
+    end else begin
+      fetched_q[0] <= producer;
+      for (int stage = 1; stage < FETCH_CYCLES; stage++) fetched_q[stage] <= fetched_q[stage-1];
+    end
+  end
+
+  // Count line frames dropped at admission
+  always @(posedge clk) begin
+    if (rst_n && ingr_regs_drop[LINE_RING]) line_drops <= line_drops + 1;
   end
 
   // Consume descriptors on pops
@@ -275,7 +297,7 @@ module tb_crn_rx;
       .ring_type           (ring_type),
       .ring_accepting      (ring_accepting),
       .ring_aborting       (ring_aborting),
-      .ring_desc_posted    (ring_desc_valid & ring_accepting),
+      .ring_desc_posted    (ring_desc_posted),
       .ingr_regs_drop      (ingr_regs_drop),
       .rob_free            (rob_free),
       .rob_tail_slot       (rob_tail_slot),
@@ -384,7 +406,7 @@ module tb_crn_rx;
       .disp_unld_kill        (disp_unld_kill),
       .unld_disp_killed      (1'b0),
       .regs_disp_core_return ('0),
-      .regs_disp_core_remove ('0),
+      .regs_disp_core_remove (core_remove),
       .disp_regs_in_service  (disp_regs_in_service),
       .disp_regs_busy        (disp_regs_busy),
       .disp_regs_fault_counts(disp_regs_fault_counts),
@@ -682,6 +704,8 @@ module tb_crn_rx;
     name = abort_test ? "rx_abort" : "rx_path";
     rst_n = 1'b0;
     abort_q = 1'b0;
+    core_remove = '0;
+    line_drops = 0;
     ring_errors = 0;
     end_errors = 0;
     rx_tvalid = 1'b0;
@@ -744,6 +768,27 @@ module tb_crn_rx;
       end_errors++;
       $display("abort left no aborted completion");
     end
+    // Take every core out of service, then a line frame must be dropped and
+    // its descriptor left in the ring
+    if (!abort_test) begin
+      int drops;
+      core_remove = '1;
+      drive_edge();
+      core_remove = '0;
+      for (int t = 0; t < 100 && disp_regs_in_service != '0; t++) @(posedge clk);
+      drops = line_drops;
+      producer[LINE_RING] = producer[LINE_RING] + 1'b1;
+      drive_edge();
+      send_frame(LINE_BEATS, 1'b0);
+      repeat (200) @(posedge clk);
+      if (disp_regs_in_service != '0 || line_drops != drops + 1 ||
+          consumer_q[LINE_RING] == producer[LINE_RING]) begin
+        end_errors++;
+        $display("line frame with no core in service not dropped: %0d drops, in service %b",
+                 line_drops - drops, disp_regs_in_service);
+      end
+    end
+
     if (ring_errors + code_errors + core_errors + cq_errors + end_errors == 0)
       $display("PASS %s", name);
     else
