@@ -116,6 +116,37 @@ function automatic int chan_wrapper(input int core, input int buffer);
   return -1;
 endfunction
 
+// Start record of a job, waiting for it
+task automatic wait_start(input tb_job job, output int core, output int buffer);
+  int waited = 0;
+  core = -1;
+  buffer = -1;
+  while (core < 0 && waited < PROBE_WAIT_LIMIT) begin
+    foreach (crn_tb_probe_pkg::starts[i]) begin
+      if (crn_tb_probe_pkg::starts[i].ring == job.ring
+          && crn_tb_probe_pkg::starts[i].index == job.desc_index) begin
+        core = crn_tb_probe_pkg::starts[i].core;
+        buffer = crn_tb_probe_pkg::starts[i].buffer;
+      end
+    end
+    @(posedge clk);
+    waited++;
+  end
+  if (core < 0) fail($sformatf("job %0d never started on a core", job.id));
+endtask
+
+// Fault log records of a job by kind
+function automatic int records_of(input tb_job job, input fault_kind_e kind);
+  int count = 0;
+  foreach (log_records[i]) begin
+    if (log_records[i].kind == kind && log_records[i].ring == job.ring
+        && log_records[i].index == job.desc_index) count++;
+  end
+  return count;
+endfunction
+
+// Flip a bit of the last column word of a job's channel buffer at a stream event
+//
 // save 0 flips once the decode has ended, before the unload reads the column.
 // save 1 flips once the unload's first pass has taken every column, before
 // the save pass reads it again.
