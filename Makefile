@@ -3,7 +3,7 @@
 BUILD ?= build
 SEED ?= 1
 
-.PHONY: ci lint test elab formal model mutants mutants-ci montecarlo vectors synth pnr clean
+.PHONY: ci lint test elab formal model mutants mutants-ci montecarlo vectors coverage synth pnr clean
 
 ci:
 	@scripts/ci.sh $(BUILD) $(SEED)
@@ -28,6 +28,9 @@ model:
 
 montecarlo:
 	@python3 dv/model/montecarlo.py --out $(BUILD)/montecarlo.txt
+
+coverage:
+	@scripts/coverage.sh $(BUILD) $(SEED)
 
 mutants:
 	@scripts/mutants.sh $(BUILD)/mutants $(UNITS)

@@ -10,8 +10,12 @@ ONLY=${3:-}
 mkdir -p "$BUILD"
 BUILD=$(cd "$BUILD" && pwd)
 cd "$ROOT"
+# Coverage build with CRN_COVERAGE=1, one data file per run
+coverage=""
+[ "${CRN_COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user"
+covfile() { [ -n "$coverage" ] && echo "+verilator+coverage+file+$1"; }
 
-FLAGS=(--binary --timing --assert -Wall -j 0 --x-assign unique --x-initial unique)
+FLAGS=($coverage --binary --timing --assert -Wall -j 0 --x-assign unique --x-initial unique)
 COMMON=(rtl/lint/waivers.vlt dv/code/lint.vlt rtl/crn_pkg.sv rtl/common/crn_secded_enc.sv
   rtl/common/crn_secded_dec.sv)
 status=0
@@ -53,7 +57,7 @@ else
     "${COMMON[@]}" dv/code/crn_secded_tb_width.sv dv/code/tb_crn_secded.sv \
     >"$BUILD/secded_build.log" 2>&1; then
     echo "Running tb_crn_secded"
-    timeout 600 "$BUILD/secded/Vtb_crn_secded" +verilator+rand+reset+2 +verilator+seed+"$SEED" \
+    timeout 600 "$BUILD/secded/Vtb_crn_secded" +verilator+rand+reset+2 +verilator+seed+"$SEED" $(covfile "$BUILD/tb_crn_secded.dat") \
       2>&1 | tee "$BUILD/secded_run.log"
     judge tb_crn_secded "$BUILD/secded_run.log"
   else
@@ -85,7 +89,7 @@ if verilator "${FLAGS[@]}" --top-module tb_crn_code -Mdir "$BUILD/code" \
   >"$BUILD/code_build.log" 2>&1; then
   echo "Running tb_crn_code"
   timeout 1200 "$BUILD/code/Vtb_crn_code" +verilator+rand+reset+2 +verilator+seed+"$SEED" \
-    +cases="$BUILD/check_cases.txt" +seed="$SEED" 2>&1 | tee "$BUILD/code_run.log"
+    $(covfile "$BUILD/tb_crn_code.dat") +cases="$BUILD/check_cases.txt" +seed="$SEED" 2>&1 | tee "$BUILD/code_run.log"
   judge tb_crn_code "$BUILD/code_run.log"
 else
   tail -30 "$BUILD/code_build.log"

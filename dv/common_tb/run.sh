@@ -7,9 +7,14 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 cd "$root"
+# Coverage build with CRN_COVERAGE=1, one data file per run
+coverage=""
+[ "${CRN_COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user"
+covfile() { [ -n "$coverage" ] && echo "+verilator+coverage+file+$1"; }
 echo "common_tb: building in $build"
 # Waivers: the testbench checkers use blocking waits and plain initial blocks
-if ! verilator --binary --timing --assert -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
+# shellcheck disable=SC2086
+if ! verilator $coverage --binary --timing --assert -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
     -Wno-INITIALDLY -Wno-BLKSEQ -Wno-UNUSEDPARAM \
     --x-assign unique --x-initial unique -j 0 --timescale 1ns/100ps \
     --top-module crn_ram_tb --Mdir "$build/obj" -o crn_ram_tb \
@@ -24,4 +29,4 @@ if ! verilator --binary --timing --assert -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIG
   exit 1
 fi
 echo "common_tb: running with seed $seed"
-"$build/obj/crn_ram_tb" +verilator+rand+reset+2 +verilator+seed+"$seed"
+"$build/obj/crn_ram_tb" +verilator+rand+reset+2 +verilator+seed+"$seed" $(covfile "$build/crn_ram_tb.dat")

@@ -14,6 +14,10 @@ build=$(cd "$build" && pwd)
 mkdir -p "$vectors"
 vectors=$(cd "$vectors" && pwd)
 cd "$root"
+# Coverage build with CRN_COVERAGE=1, one data file per run
+coverage=""
+[ "${CRN_COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user"
+covfile() { [ -n "$coverage" ] && echo "+verilator+coverage+file+$1"; }
 jobs=${CRN_JOBS:-$(nproc 2>/dev/null || echo 2)}
 passed=0
 failed=0
@@ -21,7 +25,7 @@ failed=0
 # Testbench waivers: checkers and stimulus use blocking waits, initialised
 # module variables and a reset sampled by stimulus processes, none of which
 # is design logic
-tb_flags=(--binary --timing --assert -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
+tb_flags=($coverage --binary --timing --assert -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
   -Wno-BLKSEQ -Wno-INITIALDLY -Wno-PROCASSINIT -Wno-SYNCASYNCNET
   --x-assign unique --x-initial unique -j "${CRN_JOBS:-0}" --timescale 1ns/1ps)
 run_flags=(+verilator+rand+reset+2 +verilator+seed+"$seed")
@@ -80,7 +84,7 @@ fi
 if wanted shift_tb && build_tb shift_tb rtl/crn_pkg.sv rtl/core/crn_shift.sv dv/chk/crn_shift_chk.sv \
     dv/core/crn_core_binds.sv dv/core/shift_tb.sv; then
   echo "core: running shift_tb"
-  "$build/shift_tb/tb" "${run_flags[@]}" >"$build/shift_tb.log" 2>&1
+  "$build/shift_tb/tb" "${run_flags[@]}" $(covfile "$build/shift_tb.dat") >"$build/shift_tb.log" 2>&1
   tally "$build/shift_tb.log"
 fi
 
@@ -88,7 +92,7 @@ fi
 if wanted layer_seq_tb && build_tb layer_seq_tb rtl/crn_pkg.sv rtl/core/crn_layer_seq.sv dv/chk/crn_layer_seq_chk.sv \
     dv/core/crn_core_binds.sv dv/core/layer_seq_tb.sv; then
   echo "core: running layer_seq_tb"
-  "$build/layer_seq_tb/tb" "${run_flags[@]}" >"$build/layer_seq_tb.log" 2>&1
+  "$build/layer_seq_tb/tb" "${run_flags[@]}" $(covfile "$build/layer_seq_tb.dat") >"$build/layer_seq_tb.log" 2>&1
   tally "$build/layer_seq_tb.log"
 fi
 
@@ -96,7 +100,7 @@ fi
 if wanted scoreboard_tb && build_tb scoreboard_tb rtl/crn_pkg.sv rtl/core/crn_col_scoreboard.sv \
     dv/formal/scoreboard/crn_col_scoreboard_formal.sv dv/core/scoreboard_tb.sv; then
   echo "core: running scoreboard_tb"
-  "$build/scoreboard_tb/tb" "${run_flags[@]}" >"$build/scoreboard_tb.log" 2>&1
+  "$build/scoreboard_tb/tb" "${run_flags[@]}" $(covfile "$build/scoreboard_tb.dat") >"$build/scoreboard_tb.log" 2>&1
   tally "$build/scoreboard_tb.log"
 fi
 
@@ -142,8 +146,10 @@ if [ ${#runs[@]} -gt 0 ] && build_tb crn_core_tb "${core_files[@]}"; then
       xargs -P "$jobs" -L 1 bash -c '
         name=$0; mode=$1
         log='"$build"'/cases/${name}_${mode}.log
+        cov=""
+        [ -n "'"$coverage"'" ] && cov=+verilator+coverage+file+'"$build"'/cases/${name}_${mode}.dat
         timeout 3000 '"$build"'/crn_core_tb/tb '"${run_flags[*]}"' +case='"$vectors"'/$name \
-          +name=$name +mode=$mode >"$log" 2>&1
+          +name=$name +mode=$mode $cov >"$log" 2>&1
         echo "core: $name $mode done, $(grep -c "^PASS" "$log") passed, $(grep -c "^FAIL" "$log") failed"'
     for run in "${runs[@]}"; do
       tally "$build/cases/${run% *}_${run#* }.log"

@@ -5,11 +5,16 @@ build=${1:-build}/crc
 seed=${2:-1}
 mkdir -p "$build"
 root=$(cd "$(dirname "$0")/../.." && pwd)
+# Coverage build with CRN_COVERAGE=1, one data file per run
+coverage=""
+[ "${CRN_COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user"
+covfile() { [ -n "$coverage" ] && echo "+verilator+coverage+file+$1"; }
 echo "crc: generating vectors"
 python3 "$root/dv/crc/gen_crc_vectors.py" --out "$build/crc_vectors.txt" --seed "$seed" || {
   echo "FAIL tb_crn_crc32 (vector generation)"; exit 1; }
 echo "crc: building"
-if ! verilator --binary --timing --assert -Wall -j 0 --x-assign unique --x-initial unique \
+# shellcheck disable=SC2086
+if ! verilator $coverage --binary --timing --assert -Wall -j 0 --x-assign unique --x-initial unique \
     -Wno-fatal --top-module tb_crn_crc32 --Mdir "$build/obj" \
     "$root/rtl/crn_pkg.sv" "$root/rtl/rx/crn_crc32.sv" "$root/dv/crc/tb_crn_crc32.sv" \
     >"$build/build.log" 2>&1; then
@@ -18,6 +23,6 @@ if ! verilator --binary --timing --assert -Wall -j 0 --x-assign unique --x-initi
   exit 1
 fi
 echo "crc: running"
-"$build/obj/Vtb_crn_crc32" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+"$build/obj/Vtb_crn_crc32" +verilator+rand+reset+2 +verilator+seed+"$seed" $(covfile "$build/tb_crn_crc32.dat") \
   +vectors="$build/crc_vectors.txt" | tee "$build/run.log"
 grep -q "^PASS tb_crn_crc32" "$build/run.log"

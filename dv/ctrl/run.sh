@@ -8,11 +8,16 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 cd "$root"
+# Coverage build with CRN_COVERAGE=1, one data file per run
+coverage=""
+[ "${CRN_COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user"
+covfile() { [ -n "$coverage" ] && echo "+verilator+coverage+file+$1"; }
 echo "ctrl: building in $build"
 # Waivers: the testbench models update shared queues with blocking assignments in clocked
 # processes, checkers see more of a unit than they test, and assertions sample the reset that
 # the flops use asynchronously
-if ! verilator --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-INITIALDLY \
+# shellcheck disable=SC2086
+if ! verilator $coverage --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-INITIALDLY \
     -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
     --x-assign unique --x-initial unique -j 0 \
     --top-module tb_crn_ctrl --Mdir "$build/obj" -o tb_crn_ctrl \
@@ -28,7 +33,7 @@ if ! verilator --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-INITIALDLY \
   exit 1
 fi
 echo "ctrl: running with seed $seed"
-"$build/obj/tb_crn_ctrl" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" "${@:3}" | tee "$build/run.log"
+"$build/obj/tb_crn_ctrl" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" $(covfile "$build/tb_crn_ctrl.dat") "${@:3}" | tee "$build/run.log"
 # An assertion stops the simulation before its result line
 if ! grep -qE '^[0-9]+ passed, [0-9]+ failed' "$build/run.log"; then
   echo "FAIL tb_crn_ctrl stopped early, see $build/run.log"

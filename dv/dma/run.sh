@@ -7,8 +7,13 @@ seed=${2:-1}
 mkdir -p "$build"
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
+# Coverage build with CRN_COVERAGE=1, one data file per run
+coverage=""
+[ "${CRN_COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user"
+covfile() { [ -n "$coverage" ] && echo "+verilator+coverage+file+$1"; }
 echo "dma: building"
-if ! verilator --binary --timing --assert -Wall -j 0 --x-assign unique --x-initial unique --timescale 1ns/1ps \
+# shellcheck disable=SC2086
+if ! verilator $coverage --binary --timing --assert -Wall -j 0 --x-assign unique --x-initial unique --timescale 1ns/1ps \
     --top-module tb_crn_dma --Mdir "$build/obj" \
     rtl/lint/waivers.vlt dv/dma/waivers.vlt \
     rtl/crn_pkg.sv rtl/common/crn_secded_enc.sv rtl/common/crn_secded_dec.sv \
@@ -21,5 +26,5 @@ if ! verilator --binary --timing --assert -Wall -j 0 --x-assign unique --x-initi
   exit 1
 fi
 echo "dma: running seed $seed"
-"$build/obj/Vtb_crn_dma" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" "${@:3}" | tee "$build/run.log"
+"$build/obj/Vtb_crn_dma" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" $(covfile "$build/tb_crn_dma.dat") "${@:3}" | tee "$build/run.log"
 grep -q "^PASS tb_crn_dma" "$build/run.log"

@@ -7,11 +7,16 @@ seed=${2:-1}
 mkdir -p "$build"
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
+# Coverage build with CRN_COVERAGE=1, one data file per run
+coverage=""
+[ "${CRN_COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user"
+covfile() { [ -n "$coverage" ] && echo "+verilator+coverage+file+$1"; }
 echo "unload: generating vectors"
 python3 dv/dma/gen_unload_vectors.py --out "$build/unload_vectors.txt" --seed "$seed" || {
   echo "FAIL tb_crn_unload (vector generation)"; exit 1; }
 echo "unload: building"
-if ! verilator --binary --timing --assert -Wall -j 0 --x-assign unique --x-initial unique \
+# shellcheck disable=SC2086
+if ! verilator $coverage --binary --timing --assert -Wall -j 0 --x-assign unique --x-initial unique \
     --timescale 1ns/1ps --top-module tb_crn_unload --Mdir "$build/obj" \
     rtl/lint/waivers.vlt dv/dma/waivers.vlt \
     rtl/crn_pkg.sv rtl/rx/crn_crc32.sv rtl/rx/crn_unload.sv rtl/rx/crn_unload_pack.sv dv/chk/crn_unload_chk.sv \
@@ -21,6 +26,6 @@ if ! verilator --binary --timing --assert -Wall -j 0 --x-assign unique --x-initi
   exit 1
 fi
 echo "unload: running seed $seed"
-"$build/obj/Vtb_crn_unload" +verilator+rand+reset+2 +verilator+seed+"$seed" \
+"$build/obj/Vtb_crn_unload" +verilator+rand+reset+2 +verilator+seed+"$seed" $(covfile "$build/tb_crn_unload.dat") \
   +vectors="$build/unload_vectors.txt" "${@:3}" | tee "$build/run.log"
 grep -q "^PASS tb_crn_unload" "$build/run.log"

@@ -10,6 +10,10 @@ build=$(cd "${1:-build/rxtests}" && pwd)
 seed=${2:-1}
 time_limit=${CRN_RX_TIME_LIMIT:-600}
 cd "$root"
+# Coverage build with CRN_COVERAGE=1, one data file per run
+coverage=""
+[ "${CRN_COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user"
+covfile() { [ -n "$coverage" ] && echo "+verilator+coverage+file+$1"; }
 
 passed=0
 failed=0
@@ -39,7 +43,8 @@ build_tb() {
   local top=$1
   shift
   echo "rx: building $top"
-  if ! verilator --binary --timing --assert -Wall -j 0 \
+  # shellcheck disable=SC2086
+  if ! verilator $coverage --binary --timing --assert -Wall -j 0 \
       --x-assign unique --x-initial unique --timescale 1ns/1ps \
       --top-module "$top" --Mdir "$build/$top" \
       rtl/lint/waivers.vlt dv/rx/waivers.vlt \
@@ -58,7 +63,7 @@ run_tb() {
   echo "rx: running $name, seed $seed"
   # Indent the simulator output so that only this script's result lines start a line
   (cd "$build" && timeout "$time_limit" "$build/$top/V$top" \
-    +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" "$@") 2>&1 | tee "$log" | sed -u 's/^/  /'
+    +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" $(covfile "$build/$name.dat") "$@") 2>&1 | tee "$log" | sed -u 's/^/  /'
   local rc=${PIPESTATUS[0]}
   if [ $rc -eq 124 ]; then
     fail "$name" "time-out after $time_limit s"

@@ -14,6 +14,10 @@ tests=${*:-${ARQ_TESTS:-merge rate abort error}}
 time_limit=${CRN_RX_TIME_LIMIT:-600}
 jobs=${CRN_JOBS:-2}
 cd "$root"
+# Coverage build with CRN_COVERAGE=1, one data file per run
+coverage=""
+[ "${CRN_COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user"
+covfile() { [ -n "$coverage" ] && echo "+verilator+coverage+file+$1"; }
 
 passed=0
 failed=0
@@ -44,7 +48,8 @@ fi
 
 # Build once, fail on any warning
 echo "arq: building tb_crn_arq"
-if ! verilator --binary --timing --assert -Wall -j "$jobs" \
+# shellcheck disable=SC2086
+if ! verilator $coverage --binary --timing --assert -Wall -j "$jobs" \
     --x-assign unique --x-initial unique --timescale 1ns/1ps \
     --top-module tb_crn_arq --Mdir "$build/tb_crn_arq" \
     rtl/lint/waivers.vlt dv/rx/waivers.vlt dv/rx/arq_waivers.vlt dv/dma/waivers.vlt \
@@ -62,7 +67,7 @@ for test in $tests; do
   log=$build/$test.log
   echo "arq: running $test, seed $seed"
   (cd "$build" && timeout "$time_limit" "$build/tb_crn_arq/Vtb_crn_arq" \
-    +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" +test="$test" \
+    +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" +test="$test" $(covfile "$build/$test.dat") \
     +vectors="$build/arq.txt") 2>&1 | tee "$log" | sed -u 's/^/  /'
   rc=${PIPESTATUS[0]}
   if [ "$rc" -eq 124 ]; then

@@ -12,6 +12,10 @@ time_limit=${CRN_RX_TIME_LIMIT:-300}
 shift 2 2>/dev/null || shift $#
 tests=${*:-"fault_first repeat_fault all_faulted fault_limit fault_limit_loading dr3 watchdog abort abort_wait"}
 cd "$root"
+# Coverage build with CRN_COVERAGE=1, one data file per run
+coverage=""
+[ "${CRN_COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user"
+covfile() { [ -n "$coverage" ] && echo "+verilator+coverage+file+$1"; }
 
 passed=0
 failed=0
@@ -23,7 +27,8 @@ if [ ! -f rtl/crn_top.f ] || [ ! -f dv/macros/macros.f ]; then
 fi
 grep -v '^rtl/crn_top\.sv$' rtl/crn_top.f >"$build/rtl.f"
 echo "recovery: building tb_crn_recovery"
-if ! verilator --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" \
+# shellcheck disable=SC2086
+if ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" \
     --x-assign unique --x-initial unique --timescale 1ns/1ps \
     --top-module tb_crn_recovery --Mdir "$build/obj" \
     rtl/lint/waivers.vlt dv/rx/waivers.vlt -f dv/macros/macros.f -f "$build/rtl.f" \
@@ -38,7 +43,7 @@ for test in $tests; do
   log=$build/$test.log
   echo "recovery: running $test"
   timeout "$time_limit" "$build/obj/Vtb_crn_recovery" +test="$test" +verilator+seed+"$seed" \
-    +verilator+rand+reset+2 >"$log" 2>&1
+    +verilator+rand+reset+2 $(covfile "$build/$test.dat") >"$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ] && grep -q "^PASS recovery_$test\$" "$log"; then
     echo "PASS recovery_$test"

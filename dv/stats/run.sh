@@ -7,10 +7,15 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 cd "$root"
+# Coverage build with CRN_COVERAGE=1, one data file per run
+coverage=""
+[ "${CRN_COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user"
+covfile() { [ -n "$coverage" ] && echo "+verilator+coverage+file+$1"; }
 echo "stats: building in $build"
 # Waivers: the testbench updates its reference with blocking assignments in a clocked
 # process, and the package holds parameters of other units
-if ! verilator --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
+# shellcheck disable=SC2086
+if ! verilator $coverage --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
     --x-assign unique --x-initial unique -j "${CRN_JOBS:-2}" \
     --top-module tb_crn_stats --Mdir "$build/obj" -o tb_crn_stats \
     rtl/crn_pkg.sv rtl/ctrl/crn_stats_counter.sv rtl/ctrl/crn_stats.sv \
@@ -22,7 +27,7 @@ if ! verilator --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -W
   exit 1
 fi
 echo "stats: running with seed $seed"
-"$build/obj/tb_crn_stats" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" | tee "$build/run.log"
+"$build/obj/tb_crn_stats" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" $(covfile "$build/tb_crn_stats.dat") | tee "$build/run.log"
 # An assertion stops the simulation before its result line
 if ! grep -qE '^[0-9]+ passed, [0-9]+ failed' "$build/run.log"; then
   echo "FAIL tb_crn_stats stopped early, see $build/run.log"

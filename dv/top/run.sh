@@ -8,12 +8,20 @@
 #
 # Environment: CRN_JOBS (build jobs, 0 for all cores), CRN_TEST_JOBS (tests at
 # a time, default all cores), CRN_TOP_BUILD (build folder), CRN_TOP_TIME_LIMIT
-# (seconds per test), CRN_KNOWN_LIMIT (cycle watchdog of known failures)
+# (seconds per test), CRN_KNOWN_LIMIT (cycle watchdog of known failures),
+# CRN_COVERAGE=1 (line and user coverage, build in build/top_cov by default)
 
 set -u
 
 ROOT=$(cd "$(dirname "$0")/../.." && pwd)
-BUILD=${CRN_TOP_BUILD:-$ROOT/build/top}
+COVERAGE=${CRN_COVERAGE:-0}
+if [ "$COVERAGE" = 1 ]; then
+  BUILD=${CRN_TOP_BUILD:-$ROOT/build/top_cov}
+  COVERAGE_FLAGS="--coverage-line --coverage-user"
+else
+  BUILD=${CRN_TOP_BUILD:-$ROOT/build/top}
+  COVERAGE_FLAGS=""
+fi
 TIME_LIMIT=${CRN_TOP_TIME_LIMIT:-3600}
 KNOWN=$ROOT/dv/top/known_failures.txt
 
@@ -66,6 +74,7 @@ build() {
     echo "run.sh: unknown build $name"
     return 1
   fi
+  [ -n "$COVERAGE_FLAGS" ] && options="${options:+$options }$COVERAGE_FLAGS"
   design=$(design_files) || return 1
   bin=$dir/obj/crn_tb
   stamp=$dir/obj/options.txt
@@ -104,6 +113,11 @@ run_one() {
   local log=$BUILD/logs/${test}_s${seed}.log
   local bin
   bin=$(build_dir "$(test_build "$test")")/obj/crn_tb
+  # Write each test's coverage to its own file, because tests run side by side
+  if [ "$COVERAGE" = 1 ]; then
+    mkdir -p "$BUILD/coverage"
+    extra="$extra +verilator+coverage+file+$BUILD/coverage/${test}_s${seed}.dat"
+  fi
   [ -z "$quiet" ] && echo "=== $test seed $seed"
   if ! (cd "$ROOT" && python3 dv/top/gen_top_vectors.py "$test" "$seed" "$vec") >"$log" 2>&1; then
     [ -z "$quiet" ] && cat "$log"

@@ -1,0 +1,214 @@
+#!/usr/bin/env python3
+"""Per-unit coverage report from a merged Verilator coverage data file"""
+
+import argparse
+import os
+import re
+import sys
+from collections import defaultdict
+
+TARGET = 90.0
+KINDS = ("line", "branch")
+
+
+# Read one data file into points keyed by source position, summed over instances
+def read_points(path, root):
+    points = defaultdict(int)
+    pattern = re.compile(r"^C '(.*)' (\d+)$")
+    with open(path, encoding="latin-1") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.rstrip("\n")
+            if not text or text.startswith("#"):
+                continue
+            match = pattern.match(text)
+            if not match:
+                raise ValueError(f"{path}:{number}: unparsed line")
+            fields = {}
+            for item in match.group(1).split("\x01"):
+                if item:
+                    key, _, value = item.partition("\x02")
+                    fields[key] = value
+            kind = fields.get("t", "")
+            if not kind:
+                page = fields.get("page", "")
+                kind = "user" if page.startswith("v_user") else page.split("/")[0]
+            source = fields.get("f", "")
+            if os.path.isabs(source):
+                source = os.path.relpath(source, root)
+            key = (source, int(fields.get("l", "0")), fields.get("n", ""), kind, fields.get("o", ""))
+            points[key] += int(match.group(2))
+    return points
+
+
+# Read the exclusion list: file, line, kind and a reason
+def read_exclusions(path):
+    exclusions = []
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = text.split(None, 3)
+            if len(parts) < 4:
+                raise ValueError(f"{path}:{number}: needs a file, a line, a kind and a reason")
+            source, line, kind, reason = parts
+            kind, _, arm = kind.partition(":")
+            if kind not in KINDS + ("unit",) or not (line.isdigit() or line == "-"):
+                raise ValueError(f"{path}:{number}: unknown kind or line")
+            exclusions.append({"file": source, "line": line, "kind": kind, "arm": arm,
+                               "reason": reason, "where": f"{path}:{number}", "used": 0})
+    return exclusions
+
+
+def excluded(exclusions, key):
+    source, line, _, kind, arm = key
+    for entry in exclusions:
+        if entry["kind"] != kind or entry["file"] != source or entry["line"] != str(line):
+            continue
+        if entry["arm"] and entry["arm"] != arm:
+            continue
+        entry["used"] += 1
+        return True
+    return False
+
+
+# Module files under rtl, a package file is no unit
+def rtl_units(root):
+    units = []
+    for folder, _, names in os.walk(os.path.join(root, "rtl")):
+        for name in names:
+            if not name.endswith(".sv"):
+                continue
+            path = os.path.join(folder, name)
+            with open(path, encoding="utf-8") as handle:
+                if re.search(r"^\s*module\s", handle.read(), re.MULTILINE):
+                    units.append(os.path.relpath(path, root))
+    return sorted(units)
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("data", help="merged coverage data file")
+    parser.add_argument("--root", required=True)
+    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("--runs", help="run list: name, PASS or FAIL, detail")
+    parser.add_argument("--table", help="write the per-unit table here as reStructuredText")
+    args = parser.parse_args()
+    root = os.path.abspath(args.root)
+
+    try:
+        points = read_points(args.data, root)
+        exclusions = read_exclusions(args.exclusions)
+    except (OSError, ValueError) as error:
+        print(f"coverage: FAIL {error}")
+        print("0 passed, 1 failed")
+        return 1
+
+    passed = 0
+    failed = 0
+
+    # Runs that gave no data
+    if args.runs:
+        with open(args.runs, encoding="utf-8") as handle:
+            for text in handle:
+                name, verdict, *detail = text.rstrip("\n").split("\t")
+                if verdict == "PASS":
+                    passed += 1
+                else:
+                    failed += 1
+                    print(f"FAIL run {name}: {' '.join(detail)}")
+
+    # Count points of every unit
+    counts = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0], "excluded": 0})
+    covers = defaultdict(int)
+    for key, count in points.items():
+        source, line, _, kind, name = key
+        if kind == "user":
+            label = f"{os.path.basename(source)[:-3]}.{name or 'cover'}:{line}"
+            covers[label] += count
+            continue
+        if kind not in KINDS or not source.startswith("rtl/"):
+            continue
+        if excluded(exclusions, key):
+            counts[source]["excluded"] += 1
+            continue
+        counts[source][kind][1] += 1
+        if count:
+            counts[source][kind][0] += 1
+
+    # Judge every unit
+    units = rtl_units(root)
+    rows = []
+    print(f"{'unit':44} {'lines':>16} {'branches':>16} {'excl':>5}  verdict")
+    for unit in units:
+        waived = [entry for entry in exclusions if entry["kind"] == "unit" and entry["file"] == unit]
+        unit_counts = counts.get(unit)
+        if waived:
+            waived[0]["used"] += 1
+            print(f"{unit:44} {'':>16} {'':>16} {'':>5}  EXCLUDED {waived[0]['reason']}")
+            rows.append((unit, None, None, 0, "excluded"))
+            passed += 1
+            continue
+        if unit_counts is None:
+            print(f"FAIL {unit}: no coverage point in the data")
+            rows.append((unit, None, None, 0, "no data"))
+            failed += 1
+            continue
+        lines = unit_counts["line"]
+        branches = unit_counts["branch"]
+        met = percent(*lines) >= TARGET and percent(*branches) >= TARGET
+        verdict = "PASS" if met else "FAIL"
+        print(f"{unit:44} {lines[0]:>6}/{lines[1]:<5} {percent(*lines):3.0f}% "
+              f"{branches[0]:>6}/{branches[1]:<5} {percent(*branches):3.0f}% "
+              f"{unit_counts['excluded']:>5}  {verdict}")
+        rows.append((unit, lines, branches, unit_counts["excluded"], "met" if met else "below"))
+        if met:
+            passed += 1
+        else:
+            failed += 1
+
+    # Judge every cover point, a point never hit fails
+    print(f"cover points: {sum(1 for count in covers.values() if count)} of {len(covers)} hit")
+    for label in sorted(covers):
+        if covers[label]:
+            print(f"PASS cover {label} ({covers[label]} times)")
+            passed += 1
+        else:
+            print(f"FAIL cover {label} never hit")
+            failed += 1
+    if not covers:
+        print("coverage: no cover point in the data")
+
+    # An exclusion that matches nothing is stale
+    for entry in exclusions:
+        if not entry["used"]:
+            print(f"FAIL exclusion {entry['where']} matches no point")
+            failed += 1
+
+    if args.table:
+        write_table(args.table, rows)
+
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+def write_table(path, rows):
+    def cell(pair):
+        if pair is None:
+            return "none"
+        return f"{pair[0]}/{pair[1]} ({percent(*pair):.0f}%)"
+
+    with open(path, "w", encoding="utf-8") as handle:
+        handle.write(".. list-table::\n   :header-rows: 1\n\n")
+        handle.write("   * - unit\n     - lines\n     - branches\n     - excluded\n     - target\n")
+        for unit, lines, branches, excluded_count, verdict in rows:
+            handle.write(f"   * - ``{unit}``\n     - {cell(lines)}\n     - {cell(branches)}\n"
+                         f"     - {excluded_count}\n     - {verdict}\n")
+
+
+if __name__ == "__main__":
+    sys.exit(main())
