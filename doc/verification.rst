@@ -776,3 +776,71 @@ every job completed exactly once and that every buffer is free.
    * - ``abort_wait``
      - abort while a ninth line frame waits for a buffer behind eight decodes
      - all nine ABORTED
+
+Coverage
+--------
+
+``make coverage`` measures how much of the RTL the tests reach. It builds
+every unit testbench and the top-level testbench with Verilator's
+``--coverage-line`` and ``--coverage-user``, runs the unit suites and the
+top-level tests two at a time, merges every run's data file with
+``verilator_coverage`` into ``build/coverage/merged.dat``, and reports each
+module file under ``rtl`` on its own. The target comes from the Caroni-LDPC
+requirements (Verification and sign-off): at least 90% of the lines and 90%
+of the branches of every unit, and every cover point hit. The target exits
+non-zero and closes with ``N passed, M failed`` when a unit is below target,
+a cover point is never hit, a run gives no data file, an exclusion matches no
+point, or the data file has a line it cannot parse. A module file with no
+point in the data fails as well, because then it was never measured.
+
+Each run script builds with coverage when ``CRN_COVERAGE=1`` is set, into
+the build folder it is given, and names its data file after the run. The
+top-level testbench is built into ``build/top_cov`` and writes one file per
+test. Toggle coverage is left out. It would count every bit of the 256-lane
+datapath buses, which adds far more build time than the top-level build can
+spare, and the target asks for lines and branches only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - variable
+     - effect
+   * - ``CRN_COVERAGE_UNITS``
+     - unit suites to run, by the names of ``make test``, or ``none``
+   * - ``CRN_COVERAGE_TESTS``
+     - top-level tests to run, every test of ``dv/top/tests.txt`` by default,
+       or ``none``
+   * - ``CRN_COVERAGE_JOBS``
+     - runs at a time, 2 by default
+   * - ``CRN_COVERAGE_KEEP``
+     - 1 adds the runs to the data of the previous run instead of starting
+       afresh
+
+Every point in the data file carries its type, file, line, column and
+instance. ``--coverage-line`` writes two types. A point of type ``line``
+stands for one block of statements that always run together, listed under
+its first line. A point of type ``branch`` is one arm of an ``if``, a
+``case`` item or a ``?:`` operand (``if``, ``else``, ``elsif``, ``case``,
+``cond_then``, ``cond_else``), and an ``if`` with no ``else`` still has an
+``else`` point. ``verilator_coverage --annotate`` counts both types as lines,
+so its summary is not the figure used here. The report keeps the two types
+apart, merges the instances of one point (a point counts as hit when any
+instance in any run hit it), and counts only points whose file is under
+``rtl``. Cover points are the points of ``--coverage-user``, which are the
+``cover property`` statements of the bound checkers and the bins of any
+covergroup. They are named by checker, label and line.
+
+An exclusion is listed in ``dv/coverage/exclusions.txt`` with its file,
+line, kind (``line``, ``branch``, ``branch:ARM`` for one arm, or ``unit`` for
+a whole file) and reason. Only points that no stimulus can reach are
+excluded, such as the default arm of a case that is complete, or a generate
+branch that the shipped parameters never select. Excluded points are counted
+in a column of their own and left out of both totals. A point that no test
+reaches but a test could is not excluded, and its unit is reported below
+target.
+
+The coverage target is not part of CI. CI is held under 80 CPU-minutes, it
+is close to that already, and the coverage builds take longer than the plain
+ones. You run it by hand with ``make coverage``. It writes the report to
+``build/coverage/report.txt`` and the table below to
+``build/coverage/table.rst``.
