@@ -66,7 +66,7 @@ run_unit() {
   while IFS= read -r file; do
     count=$((count + 1))
     cp "$file" "$out/data/unit_${name}_$count.dat"
-  done < <(find "$out/units/$name" -name '*.dat')
+  done < <(find "$out/units/$name" -name '*.dat' ! -name '*__verFiles.dat')
   if [ "$count" -eq 0 ]; then
     verdict=FAIL
     detail="no coverage data${detail:+, $detail}"

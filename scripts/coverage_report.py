@@ -40,7 +40,7 @@ def read_points(path, root):
     return points
 
 
-# Read the exclusion list: file, line, kind and a reason
+# Read the exclusion list: file, line or range of lines, kind and a reason
 def read_exclusions(path):
     exclusions = []
     with open(path, encoding="utf-8") as handle:
@@ -53,9 +53,11 @@ def read_exclusions(path):
                 raise ValueError(f"{path}:{number}: needs a file, a line, a kind and a reason")
             source, line, kind, reason = parts
             kind, _, arm = kind.partition(":")
-            if kind not in KINDS + ("unit",) or not (line.isdigit() or line == "-"):
+            span = re.fullmatch(r"(\d+)(?:-(\d+))?|-", line)
+            if kind not in KINDS + ("unit",) or not span:
                 raise ValueError(f"{path}:{number}: unknown kind or line")
-            exclusions.append({"file": source, "line": line, "kind": kind, "arm": arm,
+            first, last = (0, 0) if line == "-" else (int(span.group(1)), int(span.group(2) or span.group(1)))
+            exclusions.append({"file": source, "first": first, "last": last, "kind": kind, "arm": arm,
                                "reason": reason, "where": f"{path}:{number}", "used": 0})
     return exclusions
 
@@ -63,7 +65,7 @@ def read_exclusions(path):
 def excluded(exclusions, key):
     source, line, _, kind, arm = key
     for entry in exclusions:
-        if entry["kind"] != kind or entry["file"] != source or entry["line"] != str(line):
+        if entry["kind"] != kind or entry["file"] != source or not entry["first"] <= line <= entry["last"]:
             continue
         if entry["arm"] and entry["arm"] != arm:
             continue

@@ -10,9 +10,11 @@ ONLY=${3:-}
 mkdir -p "$BUILD"
 BUILD=$(cd "$BUILD" && pwd)
 cd "$ROOT"
-# Coverage build with CRN_COVERAGE=1, one data file per run
+# Coverage build with CRN_COVERAGE=1, one data file per run. Its counters keep
+# Verilator from splitting always blocks, which it then reports as loops
+# (UNOPTFLAT), so that warning is off in the coverage build only.
 coverage=""
-[ "${CRN_COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user"
+[ "${CRN_COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user -Wno-UNOPTFLAT"
 covfile() { [ -n "$coverage" ] && echo "+verilator+coverage+file+$1"; }
 
 FLAGS=($coverage --binary --timing --assert -Wall -j 0 --x-assign unique --x-initial unique)

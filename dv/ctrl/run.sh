@@ -8,9 +8,11 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 cd "$root"
-# Coverage build with CRN_COVERAGE=1, one data file per run
+# Coverage build with CRN_COVERAGE=1, one data file per run. Its counters keep
+# Verilator from splitting always blocks, which it then reports as loops
+# (UNOPTFLAT), so that warning is off in the coverage build only.
 coverage=""
-[ "${CRN_COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user"
+[ "${CRN_COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user -Wno-UNOPTFLAT"
 covfile() { [ -n "$coverage" ] && echo "+verilator+coverage+file+$1"; }
 echo "ctrl: building in $build"
 # Waivers: the testbench models update shared queues with blocking assignments in clocked

@@ -7,9 +7,11 @@ seed=${2:-1}
 mkdir -p "$build"
 root=$(cd "$(dirname "$0")/../.." && pwd)
 cd "$root"
-# Coverage build with CRN_COVERAGE=1, one data file per run
+# Coverage build with CRN_COVERAGE=1, one data file per run. Its counters keep
+# Verilator from splitting always blocks, which it then reports as loops
+# (UNOPTFLAT), so that warning is off in the coverage build only.
 coverage=""
-[ "${CRN_COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user"
+[ "${CRN_COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user -Wno-UNOPTFLAT"
 covfile() { [ -n "$coverage" ] && echo "+verilator+coverage+file+$1"; }
 echo "dma: building"
 # shellcheck disable=SC2086

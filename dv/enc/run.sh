@@ -6,9 +6,11 @@ seed=${2:-1}
 only=${3:-}
 mkdir -p "$build"
 root=$(cd "$(dirname "$0")/../.." && pwd)
-# Coverage build with CRN_COVERAGE=1, one data file per run
+# Coverage build with CRN_COVERAGE=1, one data file per run. Its counters keep
+# Verilator from splitting always blocks, which it then reports as loops
+# (UNOPTFLAT), so that warning is off in the coverage build only.
 coverage=""
-[ "${CRN_COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user"
+[ "${CRN_COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user -Wno-UNOPTFLAT"
 covfile() { [ -n "$coverage" ] && echo "+verilator+coverage+file+$1"; }
 echo "enc: generating vectors"
 python3 "$root/dv/enc/gen_enc_vectors.py" --out "$build/enc_vectors.txt" --seed "$seed" \

@@ -10,9 +10,11 @@ build=$(cd "${1:-build/rxtests}" && pwd)
 seed=${2:-1}
 time_limit=${CRN_RX_TIME_LIMIT:-600}
 cd "$root"
-# Coverage build with CRN_COVERAGE=1, one data file per run
+# Coverage build with CRN_COVERAGE=1, one data file per run. Its counters keep
+# Verilator from splitting always blocks, which it then reports as loops
+# (UNOPTFLAT), so that warning is off in the coverage build only.
 coverage=""
-[ "${CRN_COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user"
+[ "${CRN_COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user -Wno-UNOPTFLAT"
 covfile() { [ -n "$coverage" ] && echo "+verilator+coverage+file+$1"; }
 
 passed=0

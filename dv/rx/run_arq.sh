@@ -14,9 +14,11 @@ tests=${*:-${ARQ_TESTS:-merge rate abort error}}
 time_limit=${CRN_RX_TIME_LIMIT:-600}
 jobs=${CRN_JOBS:-2}
 cd "$root"
-# Coverage build with CRN_COVERAGE=1, one data file per run
+# Coverage build with CRN_COVERAGE=1, one data file per run. Its counters keep
+# Verilator from splitting always blocks, which it then reports as loops
+# (UNOPTFLAT), so that warning is off in the coverage build only.
 coverage=""
-[ "${CRN_COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user"
+[ "${CRN_COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user -Wno-UNOPTFLAT"
 covfile() { [ -n "$coverage" ] && echo "+verilator+coverage+file+$1"; }
 
 passed=0

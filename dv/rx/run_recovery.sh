@@ -12,9 +12,11 @@ time_limit=${CRN_RX_TIME_LIMIT:-300}
 shift 2 2>/dev/null || shift $#
 tests=${*:-"fault_first repeat_fault all_faulted fault_limit fault_limit_loading dr3 watchdog abort abort_wait"}
 cd "$root"
-# Coverage build with CRN_COVERAGE=1, one data file per run
+# Coverage build with CRN_COVERAGE=1, one data file per run. Its counters keep
+# Verilator from splitting always blocks, which it then reports as loops
+# (UNOPTFLAT), so that warning is off in the coverage build only.
 coverage=""
-[ "${CRN_COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user"
+[ "${CRN_COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user -Wno-UNOPTFLAT"
 covfile() { [ -n "$coverage" ] && echo "+verilator+coverage+file+$1"; }
 
 passed=0

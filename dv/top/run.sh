@@ -17,7 +17,9 @@ ROOT=$(cd "$(dirname "$0")/../.." && pwd)
 COVERAGE=${CRN_COVERAGE:-0}
 if [ "$COVERAGE" = 1 ]; then
   BUILD=${CRN_TOP_BUILD:-$ROOT/build/top_cov}
-  COVERAGE_FLAGS="--coverage-line --coverage-user"
+  # Coverage counters keep Verilator from splitting always blocks, which it then
+  # reports as combinational loops; the plain build still checks for those
+  COVERAGE_FLAGS="--coverage-line --coverage-user -Wno-UNOPTFLAT"
 else
   BUILD=${CRN_TOP_BUILD:-$ROOT/build/top}
   COVERAGE_FLAGS=""
