@@ -816,19 +816,39 @@ spare, and the target asks for lines and branches only.
      - 1 adds the runs to the data of the previous run instead of starting
        afresh
 
-Every point in the data file carries its type, file, line, column and
-instance. ``--coverage-line`` writes two types. A point of type ``line``
-stands for one block of statements that always run together, listed under
-its first line. A point of type ``branch`` is one arm of an ``if``, a
-``case`` item or a ``?:`` operand (``if``, ``else``, ``elsif``, ``case``,
-``cond_then``, ``cond_else``), and an ``if`` with no ``else`` still has an
-``else`` point. ``verilator_coverage --annotate`` counts both types as lines,
-so its summary is not the figure used here. The report keeps the two types
-apart, merges the instances of one point (a point counts as hit when any
-instance in any run hit it), and counts only points whose file is under
-``rtl``. Cover points are the points of ``--coverage-user``, which are the
-``cover property`` statements of the bound checkers and the bins of any
-covergroup. They are named by checker, label and line.
+Every point in the data file carries its type (``t``), file, line, column,
+instance and a comment (``o``) that names what it counts. ``--coverage-line``
+writes points of type ``line`` and ``branch``, but the type does not follow
+the code. Only the arms of a plain ``if`` and of a ``?:`` are typed
+``branch``, while case items and the arms of an ``if`` and ``else if``
+chain are typed ``line``. ``verilator_coverage --annotate`` counts every
+point as a line, so its summary is not the figure used here. The report
+counts a point by its comment instead.
+
+.. list-table::
+   :header-rows: 1
+
+   * - comment
+     - counted as
+     - what it stands for
+   * - ``block``
+     - line
+     - a run of statements that always execute together, listed under its
+       first line
+   * - ``if``, ``else``, ``elsif``, ``case``
+     - branch
+     - one arm of an ``if`` or one case item, and an ``if`` with no ``else``
+       still has an ``else`` point
+   * - ``cond_then``, ``cond_else``
+     - branch
+     - one operand of a ``?:``
+
+The report merges the instances of one point, so a point counts as hit when
+any instance in any run hit it. It counts only points whose file is under
+``rtl``, which leaves the testbench and the macro models out. Cover points
+are the points of ``--coverage-user``, which are the ``cover property``
+statements of the bound checkers and the bins of any covergroup. They are
+named by checker, label and line.
 
 An exclusion is listed in ``dv/coverage/exclusions.txt`` with its file,
 line, kind (``line``, ``branch``, ``branch:ARM`` for one arm, or ``unit`` for

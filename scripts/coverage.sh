@@ -5,7 +5,8 @@
 # Environment: CRN_COVERAGE_UNITS (unit suites, default all), CRN_COVERAGE_TESTS
 # (top-level tests, default every test of dv/top/tests.txt, "none" for none),
 # CRN_COVERAGE_JOBS (runs at a time, default 2), CRN_JOBS (build jobs),
-# CRN_COVERAGE_KEEP=1 (add to the data of the previous run instead of starting afresh)
+# CRN_COVERAGE_KEEP=1 (add to the data of the previous run instead of starting afresh),
+# CRN_COVERAGE_MINUTES (start no run after this many minutes, default no limit)
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 mkdir -p "${1:-build}"
@@ -13,6 +14,7 @@ build=$(cd "${1:-build}" && pwd)
 seed=${2:-1}
 out=$build/coverage
 jobs=${CRN_COVERAGE_JOBS:-2}
+minutes=${CRN_COVERAGE_MINUTES:-0}
 units=${CRN_COVERAGE_UNITS:-ram secded_code ctrl stats crc dma unload rx recovery arq enc core}
 tests=${CRN_COVERAGE_TESTS:-$("$root/dv/top/run.sh" list)}
 [ "$tests" = none ] && tests=""
@@ -91,11 +93,16 @@ run_test() {
   echo "coverage: test $name done in $((SECONDS - began)) s${detail:+, $detail}"
 }
 
-# Wait for a free slot
+# Wait for a free slot, fail when the time budget is spent
 slot() {
   while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
     wait -n
   done
+  if [ "$minutes" -gt 0 ] && [ $((SECONDS - start)) -ge $((minutes * 60)) ]; then
+    printf '%s\tFAIL\tnot started within %s minutes\n' "$1" "$minutes" >>"$out/runs.txt"
+    echo "coverage: $1 not started, time budget of $minutes minutes spent"
+    return 1
+  fi
 }
 
 echo "coverage: unit suites: $units"
@@ -113,7 +120,7 @@ done
 
 # Run the unit suites and the tests, a few at a time
 for name in $units; do
-  slot
+  slot "unit_$name" || continue
   echo "coverage: start unit $name"
   run_unit "$name" &
 done
@@ -123,7 +130,7 @@ for name in $tests; do
     printf 'top_%s\tFAIL\tbuild %s failed\n' "$name" "$needed" >>"$out/runs.txt"
     continue
   fi
-  slot
+  slot "top_$name" || continue
   echo "coverage: start test $name"
   run_test "$name" &
 done

@@ -9,6 +9,7 @@ from collections import defaultdict
 
 TARGET = 90.0
 KINDS = ("line", "branch")
+ARMS = ("if", "else", "elsif", "case", "cond_then", "cond_else")
 
 
 # Read one data file into points keyed by source position, summed over instances
@@ -29,6 +30,9 @@ def read_points(path, root):
                     key, _, value = item.partition("\x02")
                     fields[key] = value
             kind = fields.get("t", "")
+            # Verilator types case items and elsif arms as lines, count every arm as a branch
+            if kind in KINDS:
+                kind = "branch" if fields.get("o") in ARMS else kind
             if not kind:
                 page = fields.get("page", "")
                 kind = "user" if page.startswith("v_user") else page.split("/")[0]
@@ -149,6 +153,11 @@ def main():
     for unit in units:
         waived = [entry for entry in exclusions if entry["kind"] == "unit" and entry["file"] == unit]
         unit_counts = counts.get(unit)
+        if waived and unit_counts is not None:
+            print(f"FAIL exclusion {waived[0]['where']}: {unit} has points in the data")
+            rows.append((unit, None, None, 0, "stale exclusion"))
+            failed += 1
+            continue
         if waived:
             waived[0]["used"] += 1
             print(f"{unit:44} {'':>16} {'':>16} {'':>5}  EXCLUDED {waived[0]['reason']}")
