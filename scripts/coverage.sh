@@ -6,7 +6,8 @@
 # (top-level tests, default every test of dv/top/tests.txt, "none" for none),
 # CRN_COVERAGE_JOBS (runs at a time, default 2), CRN_JOBS (build jobs),
 # CRN_COVERAGE_KEEP=1 (add to the data of the previous run instead of starting afresh),
-# CRN_COVERAGE_MINUTES (start no run after this many minutes, default no limit)
+# CRN_COVERAGE_MINUTES (start no run after this many minutes, default no limit),
+# CRN_COVERAGE_LANES (lanes of the top-level coverage build, default 256)
 set -u
 root=$(cd "$(dirname "$0")/.." && pwd)
 mkdir -p "${1:-build}"
@@ -20,7 +21,13 @@ tests=${CRN_COVERAGE_TESTS:-$("$root/dv/top/run.sh" list)}
 [ "$tests" = none ] && tests=""
 [ "$units" = none ] && units=""
 export CRN_COVERAGE=1 CRN_JOBS=${CRN_JOBS:-2}
-export CRN_TOP_BUILD=$build/top_cov
+lanes=${CRN_COVERAGE_LANES:-256}
+export CRN_COVERAGE_LANES=$lanes
+if [ "$lanes" = 256 ]; then
+  export CRN_TOP_BUILD=$build/top_cov
+else
+  export CRN_TOP_BUILD=$build/top_cov_$lanes
+fi
 cd "$root"
 
 # Start from empty data unless told to add to it, keep the builds
@@ -106,7 +113,7 @@ slot() {
 }
 
 echo "coverage: unit suites: $units"
-echo "coverage: top-level tests: ${tests:-none}"
+echo "coverage: top-level tests: ${tests:-none}, on $lanes lanes"
 
 # Build the top-level testbenches first, one at a time
 builds=$(for name in $tests; do

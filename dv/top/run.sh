@@ -9,7 +9,8 @@
 # Environment: CRN_JOBS (build jobs, 0 for all cores), CRN_TEST_JOBS (tests at
 # a time, default all cores), CRN_TOP_BUILD (build folder), CRN_TOP_TIME_LIMIT
 # (seconds per test), CRN_KNOWN_LIMIT (cycle watchdog of known failures),
-# CRN_COVERAGE=1 (line and user coverage, build in build/top_cov by default)
+# CRN_COVERAGE=1 (line and user coverage, build in build/top_cov by default),
+# CRN_COVERAGE_LANES (lanes of the coverage build, default 256)
 
 set -u
 
@@ -20,6 +21,9 @@ if [ "$COVERAGE" = 1 ]; then
   # Coverage counters keep Verilator from splitting always blocks, which it then
   # reports as combinational loops; the plain build still checks for those
   COVERAGE_FLAGS="--coverage-line --coverage-user -Wno-UNOPTFLAT"
+  if [ "${CRN_COVERAGE_LANES:-256}" != 256 ]; then
+    COVERAGE_FLAGS="$COVERAGE_FLAGS -GLANES=$CRN_COVERAGE_LANES"
+  fi
 else
   BUILD=${CRN_TOP_BUILD:-$ROOT/build/top}
   COVERAGE_FLAGS=""
