@@ -130,6 +130,7 @@ def main():
 
     # Count points of every unit
     counts = defaultdict(lambda: {"line": [0, 0], "branch": [0, 0], "excluded": 0})
+    missed = defaultdict(list)
     covers = defaultdict(int)
     for key, count in points.items():
         source, line, _, kind, name = key
@@ -145,6 +146,8 @@ def main():
         counts[source][kind][1] += 1
         if count:
             counts[source][kind][0] += 1
+        else:
+            missed[source].append((line, name))
 
     # Judge every unit
     units = rtl_units(root)
@@ -177,6 +180,10 @@ def main():
               f"{branches[0]:>6}/{branches[1]:<5} {percent(*branches):3.0f}% "
               f"{unit_counts['excluded']:>5}  {verdict}")
         rows.append((unit, lines, branches, unit_counts["excluded"], "met" if met else "below"))
+        # List the points not reached of a unit below target
+        if not met:
+            for line, name in sorted(set(missed[unit])):
+                print(f"  not reached {unit}:{line} {name}")
         if met:
             passed += 1
         else:
