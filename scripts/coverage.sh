@@ -160,7 +160,8 @@ fi
 verilator_coverage --annotate "$out/annotated" "$out/merged.dat" >"$out/logs/annotate.log" 2>&1
 
 # Report per unit against the target
-cpu=$(times | tail -1)
+times >"$out/logs/times.txt"
+cpu=$(tail -1 "$out/logs/times.txt")
 echo "coverage: runs took $((SECONDS - start)) s, CPU of the runs (user, system) $cpu"
 python3 scripts/coverage_report.py "$out/merged.dat" --root "$root" \
   --exclusions dv/coverage/exclusions.txt --runs "$out/runs.txt" --table "$out/table.rst" |
