@@ -864,3 +864,288 @@ is close to that already, and the coverage builds take longer than the plain
 ones. You run it by hand with ``make coverage``. It writes the report to
 ``build/coverage/report.txt`` and the table below to
 ``build/coverage/table.rst``.
+
+The table below was measured with ``make coverage`` on the twelve unit
+suites only, seed 1 (``CRN_COVERAGE_TESTS=none make coverage``), and the
+report was made again from the same data with ``CRN_COVERAGE_KEEP=1`` once
+the last exclusions were listed. The top-level suite was not run. Its coverage build did not finish in the time available on a loaded
+machine with two compile jobs, so ``crn_enc_in``, ``crn_enc_out`` and
+``crn_enc_table``, which only the top-level testbench instantiates, have no
+data and fail. The run ended with ``59 passed, 7 failed``. The unit suites
+took 30 minutes of wall time, two at a time, and their CPU time was not
+recorded. The one cover point in the data, ``c_wrap`` of the layer
+sequencer checker, was hit 5,395 times. The testbench has no covergroup.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+     - excluded
+     - target
+   * - ``rtl/code/crn_code_check.sv``
+     - 17/17 (100%)
+     - 106/109 (97%)
+     - 0
+     - met
+   * - ``rtl/code/crn_code_store.sv``
+     - 28/28 (100%)
+     - 85/86 (99%)
+     - 0
+     - met
+   * - ``rtl/code/crn_code_table.sv``
+     - 15/15 (100%)
+     - 34/37 (92%)
+     - 0
+     - met
+   * - ``rtl/common/crn_ram_1p.sv``
+     - 5/5 (100%)
+     - 10/10 (100%)
+     - 37
+     - met
+   * - ``rtl/common/crn_ram_1r1w.sv``
+     - 5/5 (100%)
+     - 10/10 (100%)
+     - 19
+     - met
+   * - ``rtl/common/crn_rst_sync.sv``
+     - 1/1 (100%)
+     - 2/2 (100%)
+     - 0
+     - met
+   * - ``rtl/common/crn_secded_dec.sv``
+     - 0/0 (100%)
+     - 2/2 (100%)
+     - 6
+     - met
+   * - ``rtl/common/crn_secded_enc.sv``
+     - 0/0 (100%)
+     - 0/0 (100%)
+     - 6
+     - met
+   * - ``rtl/core/crn_check_issue.sv``
+     - 11/11 (100%)
+     - 50/52 (96%)
+     - 0
+     - met
+   * - ``rtl/core/crn_check_pipe.sv``
+     - 21/21 (100%)
+     - 67/67 (100%)
+     - 0
+     - met
+   * - ``rtl/core/crn_check_update.sv``
+     - 10/10 (100%)
+     - 48/49 (98%)
+     - 0
+     - met
+   * - ``rtl/core/crn_col_scoreboard.sv``
+     - 4/4 (100%)
+     - 11/14 (79%)
+     - 0
+     - below
+   * - ``rtl/core/crn_core_mem.sv``
+     - none
+     - none
+     - 0
+     - excluded
+   * - ``rtl/core/crn_dec_core.sv``
+     - 19/19 (100%)
+     - 80/80 (100%)
+     - 1
+     - met
+   * - ``rtl/core/crn_iter_ctrl.sv``
+     - 3/3 (100%)
+     - 16/16 (100%)
+     - 0
+     - met
+   * - ``rtl/core/crn_layer_seq.sv``
+     - 10/10 (100%)
+     - 43/43 (100%)
+     - 0
+     - met
+   * - ``rtl/core/crn_parity_gen.sv``
+     - none
+     - none
+     - 0
+     - excluded
+   * - ``rtl/core/crn_popcount.sv``
+     - 8/8 (100%)
+     - 6/6 (100%)
+     - 0
+     - met
+   * - ``rtl/core/crn_shift.sv``
+     - 3/3 (100%)
+     - 19/19 (100%)
+     - 0
+     - met
+   * - ``rtl/crn_top.sv``
+     - none
+     - none
+     - 0
+     - excluded
+   * - ``rtl/ctrl/crn_cq.sv``
+     - 10/10 (100%)
+     - 45/46 (98%)
+     - 0
+     - met
+   * - ``rtl/ctrl/crn_ctrl.sv``
+     - none
+     - none
+     - 0
+     - excluded
+   * - ``rtl/ctrl/crn_fault_log.sv``
+     - 10/10 (100%)
+     - 29/30 (97%)
+     - 0
+     - met
+   * - ``rtl/ctrl/crn_irq.sv``
+     - 3/3 (100%)
+     - 15/15 (100%)
+     - 0
+     - met
+   * - ``rtl/ctrl/crn_log_hold.sv``
+     - 2/2 (100%)
+     - 16/16 (100%)
+     - 0
+     - met
+   * - ``rtl/ctrl/crn_regs.sv``
+     - 9/9 (100%)
+     - 107/116 (92%)
+     - 1
+     - met
+   * - ``rtl/ctrl/crn_ring_mgr.sv``
+     - 14/14 (100%)
+     - 71/71 (100%)
+     - 1
+     - met
+   * - ``rtl/ctrl/crn_stats.sv``
+     - 3/3 (100%)
+     - 9/9 (100%)
+     - 0
+     - met
+   * - ``rtl/ctrl/crn_stats_counter.sv``
+     - 4/4 (100%)
+     - 20/20 (100%)
+     - 0
+     - met
+   * - ``rtl/dma/crn_dma_rd.sv``
+     - 30/30 (100%)
+     - 97/98 (99%)
+     - 0
+     - met
+   * - ``rtl/dma/crn_dma_wr.sv``
+     - 30/30 (100%)
+     - 113/114 (99%)
+     - 0
+     - met
+   * - ``rtl/rx/crn_arq_combine.sv``
+     - 15/15 (100%)
+     - 52/52 (100%)
+     - 0
+     - met
+   * - ``rtl/rx/crn_crc32.sv``
+     - 7/7 (100%)
+     - 27/27 (100%)
+     - 11
+     - met
+   * - ``rtl/rx/crn_derate.sv``
+     - 17/17 (100%)
+     - 66/67 (99%)
+     - 0
+     - met
+   * - ``rtl/rx/crn_disp_admit.sv``
+     - 13/13 (100%)
+     - 53/57 (93%)
+     - 1
+     - met
+   * - ``rtl/rx/crn_disp_bufs.sv``
+     - 9/9 (100%)
+     - 69/78 (88%)
+     - 1
+     - below
+   * - ``rtl/rx/crn_disp_copy.sv``
+     - 15/15 (100%)
+     - 32/34 (94%)
+     - 0
+     - met
+   * - ``rtl/rx/crn_disp_cores.sv``
+     - 21/21 (100%)
+     - 35/40 (88%)
+     - 0
+     - below
+   * - ``rtl/rx/crn_disp_records.sv``
+     - 9/9 (100%)
+     - 21/22 (95%)
+     - 0
+     - met
+   * - ``rtl/rx/crn_dispatch.sv``
+     - none
+     - none
+     - 0
+     - excluded
+   * - ``rtl/rx/crn_ingress.sv``
+     - 6/6 (100%)
+     - 48/57 (84%)
+     - 1
+     - below
+   * - ``rtl/rx/crn_load_bus.sv``
+     - 3/3 (100%)
+     - 12/12 (100%)
+     - 0
+     - met
+   * - ``rtl/rx/crn_mem_src.sv``
+     - 8/8 (100%)
+     - 35/35 (100%)
+     - 0
+     - met
+   * - ``rtl/rx/crn_rob.sv``
+     - 27/27 (100%)
+     - 61/65 (94%)
+     - 0
+     - met
+   * - ``rtl/rx/crn_unload.sv``
+     - 22/22 (100%)
+     - 142/145 (98%)
+     - 1
+     - met
+   * - ``rtl/rx/crn_unload_pack.sv``
+     - 18/18 (100%)
+     - 48/50 (96%)
+     - 0
+     - met
+   * - ``rtl/rx/crn_watchdog.sv``
+     - 1/1 (100%)
+     - 6/6 (100%)
+     - 0
+     - met
+   * - ``rtl/tx/crn_enc_core.sv``
+     - 15/15 (100%)
+     - 63/63 (100%)
+     - 0
+     - met
+   * - ``rtl/tx/crn_enc_in.sv``
+     - none
+     - none
+     - 0
+     - no data
+   * - ``rtl/tx/crn_enc_out.sv``
+     - none
+     - none
+     - 0
+     - no data
+   * - ``rtl/tx/crn_enc_table.sv``
+     - none
+     - none
+     - 0
+     - no data
+   * - ``rtl/tx/crn_encoder.sv``
+     - none
+     - none
+     - 0
+     - excluded
+   * - ``rtl/tx/crn_tx_reject.sv``
+     - 5/5 (100%)
+     - 14/15 (93%)
+     - 0
+     - met
