@@ -815,6 +815,11 @@ spare, and the target asks for lines and branches only.
    * - ``CRN_COVERAGE_KEEP``
      - 1 adds the runs to the data of the previous run instead of starting
        afresh
+   * - ``CRN_COVERAGE_MINUTES``
+     - no run starts after this many minutes, and each run left out fails
+   * - ``CRN_COVERAGE_LANES``
+     - lanes of the top-level coverage build, 256 by default, built into
+       ``build/top_cov_LANES`` when another number is given
 
 Every point in the data file carries its type (``t``), file, line, column,
 instance and a comment (``o``) that names what it counts. ``--coverage-line``
