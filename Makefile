@@ -3,7 +3,7 @@
 BUILD ?= build
 SEED ?= 1
 
-.PHONY: ci lint test elab formal model mutants mutants-ci montecarlo vectors soak synth pnr clean
+.PHONY: ci lint test elab formal model mutants mutants-ci montecarlo vectors soak coverage synth pnr clean
 
 ci:
 	@scripts/ci.sh $(BUILD) $(SEED)
@@ -31,6 +31,9 @@ montecarlo:
 
 soak:
 	@scripts/soak.sh $(SOAK_SEEDS)
+
+coverage:
+	@scripts/coverage.sh $(BUILD) $(SEED)
 
 mutants:
 	@scripts/mutants.sh $(BUILD)/mutants $(UNITS)
