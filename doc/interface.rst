@@ -1190,7 +1190,9 @@ Every core fault writes one fault log record with the core, the kind
 (parity or watchdog), the memory and word address of a parity error, and the
 ring and descriptor index of the job. LOG_DATA3[0] is set when the fault hit
 a re-decode, so it ended the job with REPEAT_FAULT. Two faults in one cycle
-are logged lower core first.
+are logged lower core first. Every record of a fault found in a job's data in
+a core names the job's ring and descriptor index, also when the unload, the
+save pass or a copy reads the channel store word.
 
 Meeting requests
 ----------------

@@ -310,6 +310,9 @@ module crn_top
   logic          [    NUM_CORES-1:0]                   core_log_valid;
   fault_event_t  [    NUM_CORES-1:0]                   core_log_event;
   logic          [    NUM_CORES-1:0]                   core_log_lost;
+  fault_event_t  [    NUM_CORES-1:0]                   core_log_job_event;
+  logic          [    NUM_CORES-1:0][CHAN_BUFS:0][    RING_W-1:0] disp_log_ring;
+  logic          [    NUM_CORES-1:0][CHAN_BUFS:0][RING_IDX_W-1:0] disp_log_desc_index;
 
   // Statistics
   logic                                                regs_stats_snap;
@@ -728,6 +731,8 @@ module crn_top
       .copy_core_rd_buffer   (copy_core_rd_buffer),
       .copy_core_rd_col      (copy_core_rd_col),
       .core_copy_rd_word     (core_copy_rd_word),
+      .disp_log_ring         (disp_log_ring),
+      .disp_log_desc_index   (disp_log_desc_index),
       .disp_dma_rd_req_valid (cl_dma_rd_req_valid[RD_FRAME]),
       .dma_disp_rd_req_ready (dma_cl_rd_req_ready[RD_FRAME]),
       .disp_dma_rd_req       (disp_rd_req),
@@ -891,6 +896,21 @@ module crn_top
     );
   end
 
+  // Name the job of the buffer that each channel parity event read. The lookup
+  // is made as the event leaves the core, because a freed buffer soon takes a
+  // new job.
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_log_job
+    logic [CHAN_SEL_W-1:0] buffer;
+
+    assign buffer = core_log_event[c].addr[COL_W+:CHAN_SEL_W];
+
+    always_comb begin
+      core_log_job_event[c]            = core_log_event[c];
+      core_log_job_event[c].ring       = disp_log_ring[c][buffer];
+      core_log_job_event[c].desc_index = disp_log_desc_index[c][buffer];
+    end
+  end
+
   // Hold channel parity events for the log
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_log
     crn_log_hold #(
@@ -899,7 +919,7 @@ module crn_top
         .clk           (clk),
         .rst_n         (sync_rst_n),
         .src_hold_valid(core_log_valid[c]),
-        .src_hold_event(core_log_event[c]),
+        .src_hold_event(core_log_job_event[c]),
         .hold_log_valid(log_src_valid[LOG_CORE+c]),
         .hold_log_event(log_src_event[LOG_CORE+c]),
         .log_hold_ready(log_src_ready[LOG_CORE+c]),

@@ -64,6 +64,10 @@ module crn_dispatch
     output logic      [     COL_W-1:0] copy_core_rd_col,
     input  col_word_t [ NUM_CORES-1:0] core_copy_rd_word,
 
+    // Jobs held in the channel buffers
+    output logic [NUM_CORES-1:0][SLOTS-1:0][    RING_W-1:0] disp_log_ring,
+    output logic [NUM_CORES-1:0][SLOTS-1:0][RING_IDX_W-1:0] disp_log_desc_index,
+
     // Frame reads
     output logic         disp_dma_rd_req_valid,
     input  logic         dma_disp_rd_req_ready,
@@ -186,6 +190,8 @@ module crn_dispatch
       assign buf_copy_wait[c][s] = buf_state_q[c][s] == BUF_COPY_WAIT &&
           !ring_aborting[buf_job_q[c][s].ring];
       assign buf_n_b[c][s] = buf_code_q[c][s].n_b;
+      assign disp_log_ring[c][s] = buf_job_q[c][s].ring;
+      assign disp_log_desc_index[c][s] = buf_job_q[c][s].desc_index;
     end
   end
 
