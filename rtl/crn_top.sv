@@ -285,6 +285,9 @@ module crn_top
   mem_id_e       [    NUM_CORES-1:0]                   core_disp_unld_mem;
   logic          [    NUM_CORES-1:0][            15:0] core_disp_unld_addr;
   logic          [    NUM_CORES-1:0]                   disp_core_kill;
+  fault_event_t  [    NUM_CORES-1:0]                   core_log_job_event;
+  logic          [    NUM_CORES-1:0][CHAN_BUFS:0][    RING_W-1:0] disp_log_ring;
+  logic          [    NUM_CORES-1:0][CHAN_BUFS:0][RING_IDX_W-1:0] disp_log_desc_index;
   logic          [    NUM_CORES-1:0]                   unld_core_start;
   logic          [    NUM_CORES-1:0]                   core_unld_valid;
   logic          [    NUM_CORES-1:0]                   unld_core_ready;
@@ -310,9 +313,6 @@ module crn_top
   logic          [    NUM_CORES-1:0]                   core_log_valid;
   fault_event_t  [    NUM_CORES-1:0]                   core_log_event;
   logic          [    NUM_CORES-1:0]                   core_log_lost;
-  fault_event_t  [    NUM_CORES-1:0]                   core_log_job_event;
-  logic          [    NUM_CORES-1:0][CHAN_BUFS:0][    RING_W-1:0] disp_log_ring;
-  logic          [    NUM_CORES-1:0][CHAN_BUFS:0][RING_IDX_W-1:0] disp_log_desc_index;
 
   // Statistics
   logic                                                regs_stats_snap;
@@ -850,6 +850,21 @@ module crn_top
     assign unld_core_mem[c] = core_disp_unld_mem[c];
   end
 
+  // Name the job of the buffer that each channel parity event read. The lookup
+  // is made as the event leaves the core, because a freed buffer soon takes a
+  // new job.
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_log_job
+    logic [CHAN_SEL_W-1:0] buffer;
+
+    assign buffer = core_log_event[c].addr[COL_W+:CHAN_SEL_W];
+
+    always_comb begin
+      core_log_job_event[c]            = core_log_event[c];
+      core_log_job_event[c].ring       = disp_log_ring[c][buffer];
+      core_log_job_event[c].desc_index = disp_log_desc_index[c][buffer];
+    end
+  end
+
   // Decoder cores
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     crn_dec_core #(
@@ -894,21 +909,6 @@ module crn_top
         .core_perf_cause      (core_perf_cause[c]),
         .core_perf_distance   (core_perf_distance[c])
     );
-  end
-
-  // Name the job of the buffer that each channel parity event read. The lookup
-  // is made as the event leaves the core, because a freed buffer soon takes a
-  // new job.
-  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_log_job
-    logic [CHAN_SEL_W-1:0] buffer;
-
-    assign buffer = core_log_event[c].addr[COL_W+:CHAN_SEL_W];
-
-    always_comb begin
-      core_log_job_event[c]            = core_log_event[c];
-      core_log_job_event[c].ring       = disp_log_ring[c][buffer];
-      core_log_job_event[c].desc_index = disp_log_desc_index[c][buffer];
-    end
   end
 
   // Hold channel parity events for the log
