@@ -616,6 +616,17 @@ in LOG_STATUS[31:16]. The DMA read engine reports the buffer errors of other
 clients that meet a logged one, and the DMA write engine reports a staging
 error that meets a pending one.
 
+The core leaves the ring and descriptor index of its events at zero. The top
+fills them in the cycle that the event leaves the core, from the dispatcher's
+buffer table (``disp_log_ring``, ``disp_log_desc_index``) at the buffer named
+in the event's address. A decode or unload event leaves while its buffer still
+holds the job, because a stopped decode sends no further event and the buffer
+of a job that has reached its unload is freed only after the job's record is
+written. A copy event that waits in the core's one-deep register can leave
+after the copy has ended, and if the source buffer has meanwhile taken a new
+frame, its record names that frame's job. This needs decode or unload events
+on every cycle from the copy's last read until the new frame is placed.
+
 ARQ combiner
 ------------
 
