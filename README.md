@@ -176,6 +176,11 @@ as KNOWN by `make test`.
   dv/top/known_failures.txt), so the use case 3 figure is not a pass. The
   other fault recovery tests pass, `redecode_line_rate` included, except
   `all_buffers_faulted`.
+- A copy read's channel parity event that waits in the core's one-deep
+  register can leave after the copy has ended, and it then names the job of
+  any new frame placed in the source buffer meanwhile. This needs decode or
+  unload events on every cycle from the copy's last read until the placement,
+  and no test reaches it.
 - Top-level test `all_buffers_faulted` faults only 5 of its 8 jobs, because
   it cannot tell whether a core's next decode is a re-decode or a loaded
   frame, so the case of every buffer holding a faulted job is not reached.
