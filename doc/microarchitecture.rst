@@ -623,6 +623,18 @@ in LOG_STATUS[31:16]. The DMA read engine reports the buffer errors of other
 clients that meet a logged one, and the DMA write engine reports a staging
 error that meets a pending one.
 
+The core leaves the ring and descriptor index of its events at zero. The top
+fills them in the cycle that the event leaves the core, from the dispatcher's
+buffer table (``disp_log_ring``, ``disp_log_desc_index``) at the buffer named
+in the event's address. A decode or unload event leaves while its buffer still
+holds the job, because a stopped decode sends no further event and the buffer
+of a job that has reached its unload is freed only after the job's record is
+written. A copy event leaves the core on an output of its own two cycles
+after its read, and is named the same way from the source buffer in its
+address. The event of a copy's last column leaves two cycles after the copy
+ends, so a new frame placed in the source buffer within those two cycles
+would be named in its place. No test reaches that case.
+
 ARQ combiner
 ------------
 

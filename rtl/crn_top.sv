@@ -286,6 +286,10 @@ module crn_top
   mem_id_e       [    NUM_CORES-1:0]                   core_disp_unld_mem;
   logic          [    NUM_CORES-1:0][            15:0] core_disp_unld_addr;
   logic          [    NUM_CORES-1:0]                   disp_core_kill;
+  fault_event_t  [    NUM_CORES-1:0]                   core_log_job_event;
+  fault_event_t  [    NUM_CORES-1:0]                   core_copy_log_job_event;
+  logic          [    NUM_CORES-1:0][CHAN_BUFS:0][    RING_W-1:0] disp_log_ring;
+  logic          [    NUM_CORES-1:0][CHAN_BUFS:0][RING_IDX_W-1:0] disp_log_desc_index;
   logic          [    NUM_CORES-1:0]                   unld_core_start;
   logic          [    NUM_CORES-1:0]                   core_unld_valid;
   logic          [    NUM_CORES-1:0]                   unld_core_ready;
@@ -733,6 +737,8 @@ module crn_top
       .copy_core_rd_buffer   (copy_core_rd_buffer),
       .copy_core_rd_col      (copy_core_rd_col),
       .core_copy_rd_word     (core_copy_rd_word),
+      .disp_log_ring         (disp_log_ring),
+      .disp_log_desc_index   (disp_log_desc_index),
       .disp_dma_rd_req_valid (cl_dma_rd_req_valid[RD_FRAME]),
       .dma_disp_rd_req_ready (dma_cl_rd_req_ready[RD_FRAME]),
       .disp_dma_rd_req       (disp_rd_req),
@@ -851,6 +857,26 @@ module crn_top
     assign unld_core_mem[c] = core_disp_unld_mem[c];
   end
 
+  // Name the job of the buffer that each channel parity event read. The lookup
+  // is made as the event leaves the core, because a freed buffer soon takes a
+  // new job.
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_log_job
+    logic [CHAN_SEL_W-1:0] buffer;
+    logic [CHAN_SEL_W-1:0] copy_buffer;
+
+    assign buffer      = core_log_event[c].addr[COL_W+:CHAN_SEL_W];
+    assign copy_buffer = core_copy_log_event[c].addr[COL_W+:CHAN_SEL_W];
+
+    always_comb begin
+      core_log_job_event[c]                 = core_log_event[c];
+      core_log_job_event[c].ring            = disp_log_ring[c][buffer];
+      core_log_job_event[c].desc_index      = disp_log_desc_index[c][buffer];
+      core_copy_log_job_event[c]            = core_copy_log_event[c];
+      core_copy_log_job_event[c].ring       = disp_log_ring[c][copy_buffer];
+      core_copy_log_job_event[c].desc_index = disp_log_desc_index[c][copy_buffer];
+    end
+  end
+
   // Decoder cores
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     crn_dec_core #(
@@ -909,7 +935,7 @@ module crn_top
         .clk           (clk),
         .rst_n         (sync_rst_n),
         .src_hold_valid({core_copy_log_valid[c], core_log_valid[c]}),
-        .src_hold_event({core_copy_log_event[c], core_log_event[c]}),
+        .src_hold_event({core_copy_log_job_event[c], core_log_job_event[c]}),
         .hold_log_valid(log_src_valid[LOG_CORE+c]),
         .hold_log_event(log_src_event[LOG_CORE+c]),
         .log_hold_ready(log_src_ready[LOG_CORE+c]),
