@@ -171,22 +171,30 @@ EOF
 }
 
 # Prove a copy's module equivalent to the product's, for a row whose command
-# reads "equiv MODULE FILELIST". Yosys's equivalence passes run on the whole
+# reads "equiv MODULE FILELIST [OPTION...]". The options go to read_slang on
+# both sides, for example -G LANES=16 to prove a line that does not depend on
+# the parameter at a size that finishes. Yosys's equivalence passes run on the whole
 # module, the same SAT and induction proof that eqy runs per partition,
 # because eqy's partitioning of a module into single bits takes far longer.
 prove_equivalent() {
-  local copy=$1 build=$2 module=$3 list=$4 side tree
+  local copy=$1 build=$2 module=$3 list=$4 options=${5:-} side tree lib macros
   mkdir -p "$build"
   if ! command -v yosys >/dev/null 2>&1; then
     echo "FAIL yosys not found"
     echo "0 passed, 1 failed"
     return 1
   fi
+  # Read the register file macros of the RAM wrapper as black boxes
+  macros=""
+  for lib in "${FLOW_HOME:-/opt/orfs/flow}"/platforms/asap7/lib/NLDM/fakeregfile*.lib; do
+    [ -f "$lib" ] && macros+="read_liberty -lib $lib; "
+  done
   {
     for side in gold gate; do
       tree=$root
       [ $side = gate ] && tree=$copy
-      echo "read_slang --top $module $(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' -e "s|^|$tree/|" "$copy/$list" | tr '\n' ' ')"
+      echo "$macros"
+      echo "read_slang --top $module $options $(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' -e "s|^|$tree/|" "$copy/$list" | tr '\n' ' ')"
       echo "prep -top $module"
       echo "flatten"
       echo "rename $module $side"
@@ -194,6 +202,7 @@ prove_equivalent() {
     done
     echo "design -copy-from gold -as gold gold"
     echo "design -copy-from gate -as gate gate"
+    echo "$macros"
     echo "async2sync"
     echo "equiv_make gold gate equiv"
     echo "hierarchy -top equiv"
@@ -257,9 +266,9 @@ run_one() {
   fi
   echo "mutant $id: $unit $kind, $file $where, running $test"
   if [[ $test == "equiv "* ]]; then
-    read -r _ module list <<<"$test"
+    read -r _ module list options <<<"$test"
     (ulimit -t "$limit"; timeout -k 60 "$wall" bash -c "$(declare -f prove_equivalent); root=$root; \
-      prove_equivalent $dir/tree $dir/build $module $list") >"$dir/test.log" 2>&1
+      prove_equivalent $dir/tree $dir/build $module $list '${options:-}'") >"$dir/test.log" 2>&1
   elif [ $ci -eq 1 ]; then
     # Compile the mutated testbench without optimisation: its build costs far
     # more than the few seconds of simulation that a targeted test runs.
