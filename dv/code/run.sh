@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
 # Build and run the code-memory testbenches
 set -u
-# Usage: dv/code/run.sh [build folder] [seed] [testbench]
-# The optional testbench (secded or code) runs that one alone.
+# Usage: dv/code/run.sh [build folder] [seed] [testbench] [+test=NAME]
+# The optional testbench (secded or code) runs that one alone. A plusarg after
+# it goes to tb_crn_code, which then runs the validation cases and that test.
 ROOT=$(cd "$(dirname "$0")/../.." && pwd)
 BUILD=${1:-${BUILD:-$ROOT/build/code}}
 SEED=${2:-${SEED:-1}}
@@ -85,7 +86,7 @@ if verilator "${FLAGS[@]}" --top-module tb_crn_code -Mdir "$BUILD/code" \
   >"$BUILD/code_build.log" 2>&1; then
   echo "Running tb_crn_code"
   timeout 1200 "$BUILD/code/Vtb_crn_code" +verilator+rand+reset+2 +verilator+seed+"$SEED" \
-    +cases="$BUILD/check_cases.txt" +seed="$SEED" 2>&1 | tee "$BUILD/code_run.log"
+    +cases="$BUILD/check_cases.txt" +seed="$SEED" "${@:4}" 2>&1 | tee "$BUILD/code_run.log"
   judge tb_crn_code "$BUILD/code_run.log"
 else
   tail -30 "$BUILD/code_build.log"

@@ -688,6 +688,61 @@ module tb_crn_code;
     end_test();
   endtask
 
+  // Jobs start on both generations after a recommit
+  task automatic test_generation_starts();
+    int index;
+    check_result_e result;
+    int entry;
+    int info;
+    int old_generation;
+    int new_generation;
+    code_params_t params;
+    bit valid;
+    begin_test("job starts counted against their own generation");
+    index = find_case("valid_z16_mb3");
+    lookup(1, valid, params);
+    if (!valid) error("code 1 not valid");
+    old_generation = int'(params.generation);
+    new_generation = (old_generation == 255) ? 1 : old_generation + 1;
+
+    // Recommit with one job of the old snapshot running
+    job_start(1, old_generation);
+    commit(1, stage_of(cases[index]), result, entry);
+    if (result != CHK_OK) error($sformatf("recommit gave %0d", result));
+    lookup(1, valid, params);
+    if (!valid || int'(params.generation) != new_generation) error("generation after recommit");
+
+    // Start a late job of the old snapshot and one of the new
+    job_start(1, old_generation);
+    job_start(1, new_generation);
+    read_info(1, info);
+    if (info[7:0] != 8'(new_generation) || info[15:8] != 1 || info[23:16] != 2) begin
+      error($sformatf("info %h with two old and one new job", info));
+    end
+
+    // Check the old snapshot is held until its last job is done
+    job_done(1, old_generation);
+    commit(1, stage_of(cases[index]), result, entry);
+    if (result != CHK_BUSY) error($sformatf("recommit with one old job left gave %0d", result));
+    read_info(1, info);
+    if (info[15:8] != 1 || info[23:16] != 1) error($sformatf("info %h with one old job", info));
+    job_done(1, old_generation);
+    wait_cycles(3);
+    read_info(1, info);
+    if (info[23:16] != 0) error($sformatf("info %h after the old jobs", info));
+
+    // Check the new generation drains the same way
+    commit(1, stage_of(cases[index]), result, entry);
+    if (result != CHK_OK) error($sformatf("recommit after drain gave %0d", result));
+    read_info(1, info);
+    if (info[15:8] != 0 || info[23:16] != 1) error($sformatf("info %h after the second recommit", info));
+    job_done(1, new_generation);
+    wait_cycles(3);
+    read_info(1, info);
+    if (info[23:16] != 0) error($sformatf("info %h after the last job", info));
+    end_test();
+  endtask
+
   task automatic test_corrected_read();
     int index;
     int entry;
@@ -883,6 +938,7 @@ module tb_crn_code;
 
   initial begin
     string case_file;
+    string only_test;
     int seed;
     if (!$value$plusargs("seed=%d", seed)) seed = 2718;
     void'($urandom(seed));
@@ -921,16 +977,27 @@ module tb_crn_code;
     rst_n = 1'b1;
     wait_cycles(5);
 
-    test_window();
-    test_rules();
-    test_generations();
-    test_live_regions();
-    test_corrected_read();
-    test_uncorrectable();
-    test_scrubber();
-    test_check_ecc();
-    test_encoder_port();
-    test_traffic();
+    // Run the validation cases ahead of a single named test
+    if ($value$plusargs("test=%s", only_test)) begin
+      test_rules();
+      if (only_test == "generation_starts") test_generation_starts();
+      else begin
+        $display("FAIL no test named %s", only_test);
+        failed++;
+      end
+    end else begin
+      test_window();
+      test_rules();
+      test_generations();
+      test_live_regions();
+      test_generation_starts();
+      test_corrected_read();
+      test_uncorrectable();
+      test_scrubber();
+      test_check_ecc();
+      test_encoder_port();
+      test_traffic();
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed == 0) $display("PASS tb_crn_code");

@@ -1228,6 +1228,112 @@ module tb_crn_ctrl;
     end_test();
   endtask
 
+  // Stamps follow the cycles between events on an idle log
+  task automatic test_log_stamps();
+    logic [31:0] low;
+    logic [31:0] high;
+    longint stamp[4];
+    int sent[4];
+    int gaps[3] = '{3, 7, 40};
+    begin_test("log_stamps");
+    repeat (50) @(posedge clk);
+
+    // Send one event at a time with growing gaps
+    for (int n = 0; n < 4; n++) begin
+      if (n > 0) repeat (gaps[n-1] - 1) @(posedge clk);
+      sent[n] = cycle;
+      pulse_source(0, n, 1);
+    end
+    repeat (16) @(posedge clk);
+    apb_expect(REG_LOG_STATUS, 4);
+
+    // Read the stamps oldest first
+    for (int n = 0; n < 4; n++) begin
+      apb_read(REG_LOG_DATA0, low);
+      apb_read(REG_LOG_DATA2, high);
+      stamp[n] = longint'({high[31:16], low});
+      expect_record(1, n);
+    end
+
+    // Check every stamp against the cycles between the sends
+    for (int n = 1; n < 4; n++) begin
+      check(stamp[n] > stamp[n-1], $sformatf(
+            "stamp %0d of record %0d is not above %0d", stamp[n], n, stamp[n-1]));
+      check(stamp[n] - stamp[n-1] == longint'(sent[n]) - longint'(sent[n-1]), $sformatf(
+            "records %0d and %0d stamped %0d apart, sent %0d cycles apart", n - 1, n,
+            stamp[n] - stamp[n-1], sent[n] - sent[n-1]));
+    end
+    end_test();
+  endtask
+
+  // An abort counts in STOPPING and is ignored in DISABLED and STOPPED
+  task automatic test_abort_stopping();
+    int ring;
+    int seen;
+    begin_test("abort_stopping");
+    ring = 1;
+    setup_ring(ring, RING_RX_MEM, 3, 1);
+
+    // Abort a disabled ring
+    apb_write(ring_reg(ring, RING_CONTROL), 2);
+    repeat (4) @(posedge clk);
+    apb_expect(ring_reg(ring, RING_STATUS), 32'(RING_DISABLED), 32'h7);
+    check(!ring_aborting[ring], "aborting after an abort in DISABLED");
+
+    // Stop with two jobs waiting for completion queue room
+    post_descriptors(ring, 3, 0, 4);
+    apb_write(ring_reg(ring, RING_PRODUCER), 4);
+    apb_write(ring_reg(ring, RING_CONTROL), 1);
+    repeat (600) @(posedge clk);
+    apb_expect(ring_reg(ring, RING_CONSUMER), 4);
+    apb_expect(ring_reg(ring, RING_CQ_TAIL), 2);
+    apb_write(ring_reg(ring, RING_CONTROL), 0);
+    repeat (4) @(posedge clk);
+    apb_expect(ring_reg(ring, RING_STATUS), 32'(RING_STOPPING), 32'h7);
+    check(!ring_aborting[ring], "aborting after a plain disable");
+
+    // Abort the stopping ring
+    apb_write(ring_reg(ring, RING_CONTROL), 2);
+    repeat (4) @(posedge clk);
+    check(ring_aborting[ring], "abort in STOPPING not taken");
+    apb_write(ring_reg(ring, RING_CQ_HEAD), 2);
+    wait_state(ring, RING_STOPPED);
+    apb_expect(ring_reg(ring, RING_CQ_TAIL), 4);
+
+    // Abort the stopped ring, then run it again
+    apb_write(ring_reg(ring, RING_CONTROL), 2);
+    repeat (4) @(posedge clk);
+    apb_expect(ring_reg(ring, RING_STATUS), 32'(RING_STOPPED), 32'h7);
+    check(!ring_aborting[ring], "aborting after an abort in STOPPED");
+    apb_write(ring_reg(ring, RING_CQ_HEAD), 4);
+    post_descriptors(ring, 3, 4, 4);
+    apb_write(ring_reg(ring, RING_PRODUCER), 8);
+    apb_write(ring_reg(ring, RING_CONTROL), 1);
+    apb_expect(ring_reg(ring, RING_STATUS), 32'(RING_RUNNING), 32'h7);
+    seen = 0;
+    for (int t = 0; t < 600; t++) begin
+      @(posedge clk);
+      if (ring_aborting[ring]) seen++;
+    end
+    apb_expect(ring_reg(ring, RING_CONSUMER), 8);
+    apb_expect(ring_reg(ring, RING_CQ_TAIL), 6);
+    apb_write(ring_reg(ring, RING_CQ_HEAD), 6);
+
+    // Check a plain disable after the restart does not abort
+    apb_write(ring_reg(ring, RING_CONTROL), 0);
+    for (int t = 0; t < 600; t++) begin
+      @(posedge clk);
+      if (ring_aborting[ring]) seen++;
+    end
+    check(seen == 0, $sformatf("aborting for %0d cycles after the restart", seen));
+    apb_expect(ring_reg(ring, RING_STATUS), 32'(RING_STOPPED), 32'h7);
+    apb_expect(ring_reg(ring, RING_CQ_TAIL), 8);
+    check_completions(ring, 3, 1, 0, 8, 0);
+    check(popped[ring] == 8 && retired[ring] == 8, $sformatf(
+          "%0d popped, %0d retired, 8 expected", popped[ring], retired[ring]));
+    end_test();
+  endtask
+
   // Two events a cycle into a holding queue: every event is logged or counted
   task automatic test_log_hold_pairs();
     begin_test("log_hold_pairs");
@@ -1534,6 +1640,14 @@ module tb_crn_ctrl;
     if (only_test == "" || only_test == "fault_log") begin
       do_reset();
       test_fault_log();
+    end
+    if (only_test == "" || only_test == "log_stamps") begin
+      do_reset();
+      test_log_stamps();
+    end
+    if (only_test == "" || only_test == "abort_stopping") begin
+      do_reset();
+      test_abort_stopping();
     end
     if (only_test == "" || only_test == "log_hold_pairs") begin
       do_reset();
