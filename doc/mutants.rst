@@ -118,10 +118,11 @@ changes, and takes the others from the cache. The runner prints the cache's
 hits and misses at the end. Without ``ccache`` it says so and compiles every
 file.
 
-A row whose command reads ``equiv MODULE FILELIST`` is not simulated. The
-runner proves the module of the mutated copy equivalent to the product's
-(files from the list, read by slang and flattened) with Yosys's equivalence
-passes: ``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct -seq 2`` and
+A row whose command reads ``equiv MODULE FILELIST [OPTION...]`` is not
+simulated. The runner proves the module of the mutated copy equivalent to the
+product's (files from the list, read by slang with the options and flattened,
+and the register file macros of the RAM wrapper read from the ASAP7 Liberty
+files as black boxes) with Yosys's equivalence passes: ``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct -seq 2`` and
 ``equiv_status -assert``. These are the SAT and induction proofs that ``eqy``
 runs on each of its partitions. ``eqy`` itself splits a module into one
 partition per output and register bit, and on the gearbox it ran past the
@@ -445,7 +446,7 @@ M57 is killed by that watchdog
    * - M58
      - data
      - page room taken also when it equals the burst length
-     - survived
+     - proved equivalent
      - see below
    * - M59
      - control
@@ -694,7 +695,7 @@ the result of each row with its last command.
    * - M93, M94
      - killed, check pipeline and check update checker assertions
    * - M95
-     - survived the core case, equivalence proof not finished, see below
+     - survived the core case, then proved equivalent at 16 lanes, see below
    * - M96, M97, M98, M99
      - killed by ``iter_ctrl_tb``
    * - M100 to M105
@@ -707,13 +708,15 @@ the result of each row with its last command.
        because the holding register they were drawn from was replaced by the
        four-event queue and their lines are gone
    * - M116, M121
-     - survived, see below
+     - survived, then killed by ``log_stamps`` and ``abort_stopping``, see
+       below
    * - M124, M126
      - killed by the DMA testbench
    * - M127 to M132, M135 to M141
      - killed by the CRC, code memory and SECDED testbenches
    * - M133
-     - survived, see below
+     - survived, then killed by the code testbench's
+       ``generation_starts``, see below
    * - M134
      - survived the code testbench, then proved equivalent
    * - M82, M90, M92, M125
@@ -746,19 +749,44 @@ word) and M134 (code table: ``>`` turned into ``>=`` in the job count that
 saturates at 255) survive because both arms agree where the operators
 differ: the ``==`` branch before M95's line takes the equal slot, and a count
 of 255 reads 255 either way. Their rows are now equivalence proofs
-(``equiv crn_check_update dv/mutants/crn_check_update.f`` and ``equiv
-crn_code_table dv/mutants/crn_code_table.f``). M134 was proved equivalent in
-about four minutes, after its baseline passed. The baseline proof of
-``crn_check_update`` at 256 lanes ran for more than 20 minutes on a shared
-machine and was stopped, so M95's proof has not been completed.
+(``equiv crn_check_update dv/mutants/crn_check_update.f -G LANES=16`` and
+``equiv crn_code_table dv/mutants/crn_code_table.f``). M134 was proved
+equivalent in about four minutes, after its baseline passed. The baseline
+proof of ``crn_check_update`` at 256 lanes ran for more than 20 minutes on a
+shared machine and was stopped, so M95 is proved at 16 lanes instead, where
+its baseline and the mutant each take about ten seconds. The proof holds at
+256 lanes because the operands of M95's line (the slot index, the entry's slot
+and the number of edges in a message word) do not depend on ``LANES``, which
+sets only the width of each slot's data.
 
 M116 (fault log: the time stamp counts down), M121 (ring manager: an abort
 command is latched in a ring that is not stopping) and M133 (code table: a job
 start is counted against the previous snapshot only when it also starts the
-current one) survive their unit testbenches. No test checks the stamp's
-direction, an abort of an idle ring, or a job start on a code whose snapshot
-was replaced while jobs of the old one ran. They stay in CI as failing rows
-until such tests are written.
+current one) survived their unit testbenches. No test checked the stamp's
+direction, an abort of a ring that is not running, or a job start on a code
+whose snapshot was replaced while jobs of the old one ran. Each now has a
+targeted test written from the specification:
+
+- ``log_stamps`` (control testbench) sends four fault events 3, 7 and 40
+  cycles apart to an idle log and checks that each record's stamp exceeds
+  the one before by exactly the cycles between the sends. M116 fails it.
+- ``abort_stopping`` (control testbench) aborts a disabled ring, which must
+  be ignored, then disables a running ring while two of its jobs wait for
+  completion queue room and aborts it in STOPPING, where the abort must be
+  taken (``ring_aborting`` is raised). It then aborts the stopped ring, which
+  must be ignored, restarts it and checks that its next jobs run and complete
+  normally with ``ring_aborting`` never raised. M121 ignores the abort in
+  STOPPING after a plain disable and fails it.
+- ``generation_starts`` (code testbench, ``dv/code/run.sh BUILD SEED code
+  +test=generation_starts``, which runs the validation cases first) recommits
+  code 1 while a job of the old generation runs, starts a late job on the old
+  generation and one on the new, and checks CODE_INFO's job counts and that a
+  recommit is refused with result 11 until the old generation's last job is
+  done. M133 counts no late start on the old generation and fails it.
+
+The three rows were run with ``MUTANT_IDS="M116 M121" scripts/mutants.sh --ci
+build/mutants`` and ``MUTANT_IDS=M133 scripts/mutants.sh --ci build/mutants``.
+Every baseline passed and every mutant was killed by a failed check.
 
 M88 (ingress: a frame accepted when either a reorder entry is free or a core
 is in service) survived because the receive path testbench never took a core
@@ -780,8 +808,11 @@ signals with ``equiv_make`` and proves all 20,803 pairs with ``equiv_simple``
 and ``equiv_induct`` in about four minutes. The proof is not an ``eqy`` run.
 ``eqy`` splits the 288-bit buffer datapath into per-bit partitions (11,016
 of them even with one client and an eight-beat buffer) and proved about 100
-a minute, so that run was stopped after a few minutes. The mutant runner does not read this proof, so
-``make mutants-ci`` still reports M58 as a survivor.
+a minute, so that run was stopped after a few minutes. The same proof now
+runs in the mutant runner. M58's row is ``equiv crn_dma_rd
+dv/mutants/crn_dma_rd.f``, and ``MUTANT_IDS=M58 scripts/mutants.sh --ci
+build/mutants`` proves its baseline and the mutant equivalent in about 80
+seconds each.
 
 M17 survived the first run because no test injected a staging-buffer error
 during a write. The DMA testbench now flips one bit and then two bits of a
