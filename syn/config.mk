@@ -8,7 +8,7 @@ export LANES  ?= 256
 
 export PLATFORM        = asap7
 export DESIGN_NAME     = $(DESIGN)
-export DESIGN_NICKNAME = $(DESIGN)_lanes$(LANES)
+export DESIGN_NICKNAME = $(DESIGN)$(if $(LANES),_lanes$(LANES))
 
 # Sources, resolved to absolute paths by the run script
 export VERILOG_FILES     := $(shell cat $(CRN_SOURCES))
@@ -29,7 +29,8 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
-# RAM macros used by the RAM wrappers
+# RAM macros used by the RAM wrappers, and the models of blocks synthesized
+# on their own below the top level
 MACROS = fakeram7_256x256 \
          fakeram7_64x256 \
          fakeram7_2048x39 \
@@ -43,8 +44,8 @@ MACROS = fakeram7_256x256 \
          fakeregfile_64x64 \
          fakeregfile_32x46
 
-export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef) $(CRN_BLOCK_LEFS)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib) $(CRN_BLOCK_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan and placement
@@ -54,3 +55,4 @@ export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
 export SKIP_LAST_GASP    = 1
+

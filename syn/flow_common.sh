@@ -55,6 +55,7 @@ resolve_sources() {
 # Set up the flow command for one block
 flow_command() {
   local work=$1 sources=$2
+  shift 2
   flow=(make -f "$FLOW_HOME/Makefile"
     DESIGN_CONFIG="$repo/syn/config.mk"
     WORK_HOME="$work"
@@ -62,9 +63,17 @@ flow_command() {
     LANES="$lanes"
     CRN_SOURCES="$sources"
     CRN_TOP_PARAMS="$top_params"
-    NUM_CORES="$(nproc)")
+    NUM_CORES="$(nproc)"
+    "$@")
 }
 
 # Abc can stall on a long temporary path without a terminal type
 export TMPDIR=/tmp
 export TERM=${TERM:-dumb}
+
+# Whether a module takes the LANES parameter
+takes_lanes() {
+  local file
+  file=$(grep -lE "^module $1\b" "$repo"/rtl/*/*.sv "$repo"/rtl/*.sv | head -1)
+  [ -n "$file" ] && grep -qE "parameter +int +LANES\b" "$file"
+}

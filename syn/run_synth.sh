@@ -5,18 +5,22 @@ set -u -o pipefail
 repo=$(cd "$(dirname "$0")/.." && pwd)
 out=$(mkdir -p "${1:-build/synth}" && cd "${1:-build/synth}" && pwd)
 flow_name=synth
-design=${DESIGN:-crn_top}
+top_design=${DESIGN:-crn_top}
+design=$top_design
 lanes=${LANES:-256}
 path_count=${PATH_COUNT:-10}
 result_file=$out/result.txt
 : >"$result_file"
 source "$repo/syn/flow_common.sh"
 
-# Builds of crn_top, each with one option off by top-level parameter
-if [ "$design" = crn_top ]; then
+# Builds of crn_top, each with one option off by top-level parameter, and the
+# blocks synthesized once and placed in the top level as timing models
+if [ "$top_design" = crn_top ]; then
   builds=${SYNTH_BUILDS:-default no_encoder no_arq no_stats}
+  hier_blocks=${HIER_BLOCKS:-crn_dec_core crn_enc_core}
 else
   builds=default
+  hier_blocks=${HIER_BLOCKS:-}
 fi
 
 build_params() {
@@ -30,54 +34,137 @@ build_params() {
 }
 
 check_tools
-filelist=$(pick_filelist "$design")
-sources=$out/sources_$design.txt
-resolve_sources "$filelist" "$sources"
 cell_table=$out/cells.txt
 : >"$cell_table"
 
-for build in $builds; do
-  top_params="LANES $lanes $(build_params "$build")"
-  work=$out
-  [ "$build" != default ] && work=$out/$build
+# Synthesize the current design into a work folder and count its cells
+synthesize() {
+  local work=$1 label=$2
+  shift 2
   mkdir -p "$work"
-  flow_command "$work" "$sources"
-
-  # Synthesize
-  echo "synth: $design $build LANES=$lanes from $filelist"
+  echo "synth: $design $label LANES=$lanes"
   start=$(date +%s)
+
+  # Yosys sees the blocks below as black boxes from their source, because a
+  # Liberty cell cannot take the parameters of the instances. OpenROAD then
+  # links the netlist against the models.
+  if [ -n "$hier_blocks" ] && [ "$design" = "$top_design" ]; then
+    flow_command "$work" "$sources" SYNTH_BLACKBOXES="$hier_blocks"
+    netlist=$work/results/asap7/${design}_lanes$lanes/base/1_2_yosys.v
+    if ! "${flow[@]}" "$netlist" >"$work/yosys.log" 2>&1; then
+      tail -30 "$work/yosys.log"
+      fail "synthesis of $design $label failed, see $work/yosys.log"
+    fi
+
+    # Drop the parameter values of the block instances, which OpenROAD does
+    # not read, because each model stands for the block at this run's LANES
+    for block in $hier_blocks; do
+      perl -0pi -e "s/^(\s*)$block\s*#\((?:[^()]|\([^()]*\))*\)\s*/\$1$block /mg" "$netlist" ||
+        fail "parameters of $block not removed from $netlist"
+    done
+    if grep -qE "^\s*($(echo "$hier_blocks" | tr ' ' '|'))\s*#" "$netlist"; then
+      fail "parameters of a block instance left in $netlist"
+    fi
+  fi
+  flow_command "$work" "$sources" "$@"
   if ! "${flow[@]}" synth >"$work/synth.log" 2>&1; then
     tail -30 "$work/synth.log"
-    fail "synthesis of $build failed, see $work/synth.log"
+    fail "synthesis of $design $label failed, see $work/synth.log"
   fi
-  echo "synth: $build done in $(($(date +%s) - start)) s"
+  echo "synth: $design $label done in $(($(date +%s) - start)) s"
 
   results=$work/results/asap7/${design}_lanes$lanes/base
   reports=$work/reports/asap7/${design}_lanes$lanes/base
-  [ -f "$results/1_synth.odb" ] || fail "synthesized database of $build missing"
-
-  # Count the cells and area
+  [ -f "$results/1_synth.odb" ] || fail "synthesized database of $design $label missing"
   cells=$(grep -m1 -E "cells$|Number of cells" "$reports/synth_stat.txt" | grep -oE "[0-9]+" | head -1)
   area=$(grep -m1 -E "Chip area" "$reports/synth_stat.txt" | grep -oE "[0-9.]+$")
-  [ -n "$cells" ] || fail "no cell count for $build in $reports/synth_stat.txt"
-  printf '%-12s %10s cells %14s um2\n' "$build" "$cells" "${area:-unknown}" | tee -a "$cell_table"
+  [ -n "$cells" ] || fail "no cell count for $design $label in $reports/synth_stat.txt"
+  [ -n "$area" ] || fail "no area for $design $label in $reports/synth_stat.txt"
+}
+
+# Time the synthesized design, optionally writing its model
+time_design() {
+  local work=$1 summary=$2 model_dir=$3
+  echo "synth: timing $design at WC"
+  if ! "${flow[@]}" run RUN_SCRIPT="$repo/syn/synth_timing.tcl" \
+    CRN_CORNER=WC CRN_SUMMARY="$summary" CRN_MODEL_DIR="$model_dir" \
+    CRN_PATH_COUNT="$path_count" >"$work/timing.log" 2>&1; then
+    tail -30 "$work/timing.log"
+    fail "timing of $design failed, see $work/timing.log"
+  fi
+  if grep -q "^Error\|^\[ERROR" "$work/timing.log"; then
+    fail "timing of $design reported errors, see $work/timing.log"
+  fi
+  [ -s "$summary" ] || fail "no timing summary written for $design"
+  sed -i "3a cells         ${cells}\narea          ${area} um2" "$summary"
+  cat "$summary"
+}
+
+# Blocks below the top level, each synthesized and timed once at full size
+model_dir=$out/models
+mkdir -p "$model_dir"
+block_libs=
+block_lefs=
+declare -A block_cells block_area
+for block in $hier_blocks; do
+  design=$block
+  top_params=
+  takes_lanes "$block" && top_params="LANES $lanes"
+  sources=$out/sources_$block.txt
+  resolve_sources "$(pick_filelist "$block")" "$sources"
+  synthesize "$out/$block" block
+  block_cells[$block]=$cells
+  block_area[$block]=$area
+
+  # Time the block and write its model, unless a model of this netlist exists
+  if [ -s "$model_dir/$block.lib" ] && [ "$model_dir/$block.lib" -nt "$results/1_synth.odb" ] &&
+    [ -s "$out/summary_${block}_lanes$lanes.txt" ]; then
+    echo "synth: $block model is newer than its netlist and is reused"
+  else
+    time_design "$out/$block" "$out/summary_${block}_lanes$lanes.txt" "$model_dir"
+  fi
+  [ -s "$model_dir/$block.lib" ] && [ -s "$model_dir/$block.lef" ] ||
+    fail "timing model of $block not written"
+  wns=$(awk '/^wns/ {value = $2} END {print value}' "$out/summary_${block}_lanes$lanes.txt")
+  if awk -v wns="$wns" 'BEGIN {exit !(wns < 0)}'; then
+    echo "FAIL synth $block LANES=$lanes: WNS $wns ps at WC" | tee -a "$result_file"
+  fi
+  block_libs="$block_libs $model_dir/$block.lib"
+  block_lefs="$block_lefs $model_dir/$block.lef"
+done
+
+# The top level, with the blocks above as black boxes
+design=$top_design
+sources=$out/sources_$design.txt
+resolve_sources "$(pick_filelist "$design")" "$sources"
+for build in $builds; do
+  top_params="$(build_params "$build")"
+  takes_lanes "$design" && top_params="LANES $lanes $top_params"
+  work=$out/$build
+  [ "$build" = default ] && [ -z "$hier_blocks" ] && work=$out
+  synthesize "$work" "$build" CRN_BLOCK_LIBS="$block_libs" CRN_BLOCK_LEFS="$block_lefs"
+
+  # Add the cells and area of every block instance
+  total_cells=$cells
+  total_area=$area
+  parts="top level $cells cells"
+  netlist=$results/1_2_yosys.v
+  [ -f "$netlist" ] || fail "netlist of $build missing"
+  for block in $hier_blocks; do
+    count=$(grep -cE "^\s*$block\s" "$netlist")
+    total_cells=$((total_cells - count + count * block_cells[$block]))
+    total_area=$(awk -v a="$total_area" -v n="$count" -v b="${block_area[$block]}" \
+      'BEGIN {printf "%.1f", a + n * b}')
+    parts="$parts, $count x $block"
+  done
+  printf '%-12s %10s cells %14s um2  (%s)\n' "$build" "$total_cells" "$total_area" "$parts" |
+    tee -a "$cell_table"
 
   # Time the default build only, the others differ by a unit left out
   [ "$build" = default ] || continue
-  echo "synth: timing at WC"
-  summary=$out/summary_${design}_lanes$lanes.txt
-  if ! "${flow[@]}" run RUN_SCRIPT="$repo/syn/synth_timing.tcl" \
-    CRN_CORNER=WC CRN_SUMMARY="$summary" \
-    CRN_PATH_COUNT="$path_count" >"$out/timing.log" 2>&1; then
-    tail -30 "$out/timing.log"
-    fail "timing failed, see $out/timing.log"
-  fi
-  if grep -q "^Error\|^\[ERROR" "$out/timing.log"; then
-    fail "timing reported errors, see $out/timing.log"
-  fi
-  [ -s "$summary" ] || fail "no timing summary written"
-  sed -i "3a cells         ${cells}\narea          ${area:-unknown} um2" "$summary"
-  cat "$summary"
+  cells=$total_cells
+  area=$total_area
+  time_design "$work" "$out/summary_${design}_lanes$lanes.txt" ""
 done
 
 echo "synth: cells of each build"
@@ -89,6 +176,10 @@ if [[ " $builds " != *" default "* ]]; then
   exit 0
 fi
 wns=$(awk '/^wns/ {value = $2} END {print value}' "$out/summary_${design}_lanes$lanes.txt")
+if grep -q "^FAIL" "$result_file"; then
+  echo "FAIL synth $design LANES=$lanes: a block below the top level fails timing" | tee -a "$result_file"
+  exit 1
+fi
 if awk -v wns="$wns" 'BEGIN {exit !(wns < 0)}'; then
   echo "FAIL synth $design LANES=$lanes: WNS $wns ps at WC" | tee -a "$result_file"
   exit 1

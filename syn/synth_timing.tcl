@@ -41,11 +41,13 @@ proc group_name {pin} {
   return $name
 }
 
-# Name the unit of an endpoint by its leading chain of u_ instances
+# Name the unit of an endpoint by its leading chain of u_ instances, with
+# the generate blocks that hold them
 proc unit_name {pin} {
   set name [get_full_name $pin]
-  if {[regexp {^((u_[A-Za-z0-9_]+[.])+)} $name match chain]} {
-    return [string trimright $chain .]
+  set part {(?:g_[A-Za-z0-9_]+(?:\[[0-9]+\])?[.])*u_[A-Za-z0-9_]+}
+  if {[regexp "^((?:$part\[./\])+)" $name match chain]} {
+    return [string trimright $chain ./]
   }
   return top
 }
@@ -147,7 +149,13 @@ report_checks -corner $corner -path_delay max -group_path_count $path_count \
 # Synthesis leaves nets of high fanout on small drivers, which the floorplan
 # step repairs, so the repaired figures are the ones that predict placement.
 repair_design
-set worst [write_timing $stream "After repair_design"]
+set worst [write_timing $stream "After repair_design" 1]
 report_checks -corner $corner -path_delay max -group_path_count $path_count \
   -endpoint_path_count 1 -fields {slew cap fanout} -digits 1
 close $stream
+
+# Write the repaired block as a model for the hierarchical top level
+if {[info exists ::env(CRN_MODEL_DIR)] && $::env(CRN_MODEL_DIR) ne ""} {
+  source [file join [file dirname [info script]] block_model.tcl]
+  write_block_model $::env(CRN_MODEL_DIR) $::env(DESIGN_NAME) $corner
+}
