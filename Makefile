@@ -3,7 +3,7 @@
 BUILD ?= build
 SEED ?= 1
 
-.PHONY: ci lint test elab formal model mutants mutants-ci montecarlo vectors synth pnr clean
+.PHONY: ci lint test elab formal model mutants mutants-ci montecarlo vectors synth pnr gls clean
 
 ci:
 	@scripts/ci.sh $(BUILD) $(SEED)
@@ -40,6 +40,9 @@ synth:
 
 pnr:
 	@syn/run_pnr.sh $(BUILD)/pnr
+
+gls:
+	@syn/run_gls.sh $(BUILD)/gls
 
 clean:
 	rm -rf $(BUILD)

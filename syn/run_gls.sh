@@ -1,0 +1,88 @@
+#!/usr/bin/env bash
+# Gate-level runs of the synthesized control unit and decoder core in Icarus
+set -u -o pipefail
+
+repo=$(cd "$(dirname "$0")/.." && pwd)
+out=$(mkdir -p "${1:-build/gls}" && cd "${1:-build/gls}" && pwd)
+flow_name=gls
+design=all
+lanes=${GLS_LANES:-32}
+case_name=${GLS_CASE:-z16_clean}
+vectors=${GLS_VECTORS:-$out/vectors}
+result_file=$out/result.txt
+: >"$result_file"
+source "$repo/syn/flow_common.sh"
+cd "$repo"
+
+check_tools
+command -v iverilog >/dev/null || fail "iverilog not found"
+command -v vvp >/dev/null || fail "vvp not found"
+cells_dir=$FLOW_HOME/platforms/asap7/verilog/stdcell
+cell_models=()
+for group in AO_RVT_TT_201020 INVBUF_RVT_TT_201020 OA_RVT_TT_201020 SEQ_RVT_TT_220101 \
+  SIMPLE_RVT_TT_201020; do
+  [ -f "$cells_dir/asap7sc7p5t_$group.v" ] || fail "cell models $group not found"
+  cell_models+=("$cells_dir/asap7sc7p5t_$group.v")
+done
+passed=0
+failed=0
+
+# Synthesize a block with the project flow and give its netlist
+synthesize() {
+  local block=$1 block_lanes=$2
+  echo "gls: synthesizing $block LANES=$block_lanes"
+  if ! DESIGN=$block LANES=$block_lanes HIER_BLOCKS= PATH_COUNT=1 \
+    syn/run_synth.sh "$out/synth_$block" >"$out/synth_$block.log" 2>&1; then
+    grep -E "^FAIL" "$out/synth_$block.log" | head -3
+    # A block that misses timing is still simulated, its netlist is complete
+    grep -qE "^FAIL synth $block LANES=$block_lanes: WNS" "$out/synth_$block.log" ||
+      fail "synthesis of $block failed, see $out/synth_$block.log"
+  fi
+  netlist=$out/synth_$block/results/asap7/${block}_lanes$block_lanes/base/1_2_yosys.v
+  [ -s "$netlist" ] || fail "netlist of $block missing"
+}
+
+# Compile one testbench against a netlist and run it
+run_bench() {
+  local name=$1
+  shift
+  echo "gls: compiling $name"
+  if ! iverilog -g2012 -o "$out/$name.vvp" -s "$name" "$@" >"$out/$name.build.log" 2>&1; then
+    grep -v "sorry: ifnone" "$out/$name.build.log" | head -20
+    echo "FAIL $name: build failed, see $out/$name.build.log" | tee -a "$result_file"
+    failed=$((failed + 1))
+    return
+  fi
+  echo "gls: running $name"
+  timeout "${GLS_TIMEOUT:-7200}" vvp -n "$out/$name.vvp" "${plusargs[@]}" >"$out/$name.log" 2>&1
+  grep -E "^(PASS|FAIL)" "$out/$name.log" | tee -a "$result_file"
+  if ! grep -qE "^[0-9]+ passed, [0-9]+ failed" "$out/$name.log"; then
+    echo "FAIL $name: no result line, see $out/$name.log" | tee -a "$result_file"
+    failed=$((failed + 1))
+  fi
+  passed=$((passed + $(grep -c "^PASS" "$out/$name.log")))
+  failed=$((failed + $(grep -c "^FAIL" "$out/$name.log")))
+}
+
+# RAM macro models that start unknown
+python3 dv/gls/gen_macros.py "$out/macros.v" || fail "macro models not written"
+
+# Control unit, reset and one APB and ring sequence
+synthesize crn_ctrl 256
+plusargs=()
+run_bench tb_gls_ctrl rtl/crn_pkg.sv "${cell_models[@]}" "$netlist" dv/gls/tb_gls_ctrl.sv
+
+# Decoder core at reduced lanes, reset and one decode vector of the reference model
+if [ ! -s "$vectors/$case_name/code.hex" ]; then
+  echo "gls: writing vectors to $vectors"
+  python3 dv/model/gen_core_vectors.py --out "$vectors" >"$out/vectors.log" 2>&1 ||
+    fail "vectors not written, see $out/vectors.log"
+fi
+[ -s "$vectors/$case_name/code.hex" ] || fail "vector $case_name not found in $vectors"
+synthesize crn_dec_core "$lanes"
+plusargs=("+case=$vectors/$case_name")
+run_bench tb_gls_core -Ptb_gls_core.LANES="$lanes" rtl/crn_pkg.sv "${cell_models[@]}" \
+  "$out/macros.v" "$netlist" dv/gls/tb_gls_core.sv
+
+echo "$passed passed, $failed failed" | tee -a "$result_file"
+[ "$failed" -eq 0 ]
