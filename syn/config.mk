@@ -56,3 +56,8 @@ export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
 export SKIP_LAST_GASP    = 1
 
+# Clock tree
+# The port clock takes the built tree's insertion delay before timing repair,
+# so the flow's own repair after the tree is replaced by the hook's.
+export SKIP_CTS_REPAIR_TIMING = 1
+export POST_CTS_TCL           = $(SYN_DIR)/cts_port_latency.tcl

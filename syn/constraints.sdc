@@ -5,11 +5,13 @@ set clock_period 1667
 create_clock -name clk -period $clock_period [get_ports clk]
 
 # Clock tree insertion delay
-# Ports are timed against a virtual clock that carries the expected tree
-# delay, because the neighbouring flop that drives or samples a port hangs on
-# the same tree. Without it every input gets a chain of hold buffers once the
+# Ports are timed against a virtual clock that carries the tree delay,
+# because the neighbouring flop that drives or samples a port hangs on the
+# same tree. Without it every input gets a chain of hold buffers once the
 # tree is built. The real clock carries the same latency while it is ideal, so
-# ports and flops stay aligned before clock tree synthesis.
+# ports and flops stay aligned before clock tree synthesis. Once the tree is
+# built, the layout flow replaces the port clock's latency with the block's
+# own insertion delays (syn/cts_port_latency.tcl).
 set tree_latency 350
 set_clock_latency $tree_latency [get_clocks clk]
 create_clock -name clk_io -period $clock_period

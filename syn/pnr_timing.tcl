@@ -32,11 +32,41 @@ foreach net [[ord::get_db_block] getNets] {
   }
 }
 
+# Count logic cells and their area, leaving out fill, tap and macro cells
+set block [ord::get_db_block]
+set dbu [$block getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set cell_area 0.0
+set macro_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set area [expr {double([$master getWidth]) * [$master getHeight] / $dbu / $dbu}]
+  if {[$master isBlock]} {
+    incr macros
+    set macro_area [expr {$macro_area + $area}]
+  } elseif {![$master isFiller] && ![$master isEndCap] &&
+            ![string match -nocase "*TAPCELL*" [$master getName]] &&
+            ![string match -nocase "*DECAP*" [$master getName]] &&
+            ![string match -nocase "*FILL*" [$master getName]]} {
+    incr cells
+    set cell_area [expr {$cell_area + $area}]
+  }
+}
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / $dbu / $dbu}]
+set utilization [expr {100.0 * ($cell_area + $macro_area) / $core_area}]
+
 # Write the summary
 set stream [open $::env(CRN_SUMMARY) w]
 puts $stream "design        $::env(DESIGN_NAME)"
 puts $stream "parameters    $::env(CRN_TOP_PARAMS)"
-puts $stream "instances     [llength [get_cells *]]"
+puts $stream "cells         $cells"
+puts $stream "macros        $macros"
+puts $stream [format "cell area     %.1f um2" $cell_area]
+puts $stream [format "macro area    %.1f um2" $macro_area]
+puts $stream [format "core area     %.1f um2" $core_area]
+puts $stream [format "utilization   %.1f %%" $utilization]
 puts $stream "unrouted nets $unrouted"
 foreach corner $::env(CORNERS) {
   set setup [worst_slack -corner $corner -max]

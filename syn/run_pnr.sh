@@ -10,11 +10,19 @@ result_file=$out/result.txt
 : >"$result_file"
 source "$repo/syn/flow_common.sh"
 
-# Blocks as name:LANES, the core at a reduced width
-default_blocks="crn_dec_core:32 crn_ctrl crn_dma_rd crn_dma_wr crn_code_table crn_code_store
-  crn_ingress crn_dispatch crn_rob"
+# Blocks as module or module:LANES, the cores at a reduced width
+default_blocks="crn_ctrl crn_stats crn_dma_rd crn_dma_wr crn_code_store crn_code_table
+  crn_ingress crn_arq_combine crn_dispatch crn_unload crn_rob
+  crn_enc_in crn_enc_table crn_enc_out crn_enc_core:32 crn_dec_core:32"
 blocks=${PNR_BLOCKS:-$default_blocks}
 timeout_hours=${PNR_TIMEOUT_HOURS:-4}
+
+# Floorplan settings of a block that differ from the configuration
+block_settings() {
+  case "$1" in
+    *) echo "" ;;
+  esac
+}
 
 check_tools
 passed=0
@@ -23,9 +31,15 @@ failed=0
 for block in $blocks; do
   design=${block%%:*}
   lanes=${block#*:}
-  [ "$lanes" = "$block" ] && lanes=256
-  top_params="LANES $lanes"
-  work=$out/${design}_lanes$lanes
+  if [ "$lanes" = "$block" ]; then
+    lanes=
+    top_params=
+    nickname=$design
+  else
+    top_params="LANES $lanes"
+    nickname=${design}_lanes$lanes
+  fi
+  work=$out/$nickname
   mkdir -p "$work"
 
   filelist=$(pick_filelist "$design")
@@ -34,40 +48,41 @@ for block in $blocks; do
     failed=$((failed + 1))
     continue
   }
-  flow_command "$work" "$sources"
+  read -r -a settings <<<"$(block_settings "$design")"
+  flow_command "$work" "$sources" "${settings[@]}"
 
   # Run the flow through detailed routing
-  echo "pnr: $design LANES=$lanes, log $work/flow.log"
+  echo "pnr: $nickname ${settings[*]}, log $work/flow.log"
   start=$(date +%s)
   timeout "${timeout_hours}h" "${flow[@]}" route >"$work/flow.log" 2>&1 &
   flow_pid=$!
   while kill -0 "$flow_pid" 2>/dev/null; do
     sleep 60
-    stage=$(ls -t "$work/logs/asap7/${design}_lanes$lanes/base" 2>/dev/null | head -1)
-    echo "pnr: $design running $(($(date +%s) - start)) s, latest log ${stage:-none}"
+    stage=$(ls -t "$work/logs/asap7/$nickname/base" 2>/dev/null | head -1)
+    echo "pnr: $nickname running $(($(date +%s) - start)) s, latest log ${stage:-none}"
   done
   wait "$flow_pid"
   status=$?
   if [ "$status" -ne 0 ]; then
     tail -20 "$work/flow.log"
-    echo "FAIL pnr $design LANES=$lanes: flow stopped with status $status" | tee -a "$result_file"
+    echo "FAIL pnr $nickname: flow stopped with status $status" | tee -a "$result_file"
     failed=$((failed + 1))
     continue
   fi
-  echo "pnr: $design routed in $(($(date +%s) - start)) s"
+  echo "pnr: $nickname routed in $(($(date +%s) - start)) s"
 
   # Extract and time both corners
   summary=$work/summary.txt
   if ! "${flow[@]}" run RUN_SCRIPT="$repo/syn/pnr_timing.tcl" \
     CRN_SUMMARY="$summary" >"$work/timing.log" 2>&1; then
     tail -20 "$work/timing.log"
-    echo "FAIL pnr $design LANES=$lanes: timing script failed" | tee -a "$result_file"
+    echo "FAIL pnr $nickname: timing script failed" | tee -a "$result_file"
     failed=$((failed + 1))
     continue
   fi
 
   # Count router violations
-  drc_report=$work/reports/asap7/${design}_lanes$lanes/base/5_route_drc.rpt
+  drc_report=$work/reports/asap7/$nickname/base/5_route_drc.rpt
   if [ -f "$drc_report" ]; then
     drc=$(grep -c "violation type" "$drc_report")
   else
@@ -85,10 +100,10 @@ for block in $blocks; do
       print bad
     }' "$summary")
   if [ -z "$verdict" ]; then
-    echo "PASS pnr $design LANES=$lanes" | tee -a "$result_file"
+    echo "PASS pnr $nickname" | tee -a "$result_file"
     passed=$((passed + 1))
   else
-    echo "FAIL pnr $design LANES=$lanes:$verdict" | tee -a "$result_file"
+    echo "FAIL pnr $nickname:$verdict" | tee -a "$result_file"
     failed=$((failed + 1))
   fi
 done
