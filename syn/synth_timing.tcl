@@ -45,7 +45,7 @@ proc group_name {pin} {
 # the generate blocks that hold them
 proc unit_name {pin} {
   set name [get_full_name $pin]
-  set part {(?:g_[A-Za-z0-9_]+(?:\[[0-9]+\])?[.])*u_[A-Za-z0-9_]+}
+  set part {(?:g_[A-Za-z0-9_]+(?:\[[0-9]+\])?[.])?u_[A-Za-z0-9_]+}
   if {[regexp "^((?:$part\[./\])+)" $name match chain]} {
     return [string trimright $chain ./]
   }
