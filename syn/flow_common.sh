@@ -63,7 +63,7 @@ flow_command() {
     LANES="$lanes"
     CRN_SOURCES="$sources"
     CRN_TOP_PARAMS="$top_params"
-    NUM_CORES="$(nproc)"
+    NUM_CORES="${FLOW_CORES:-$(nproc)}"
     "$@")
 }
 
