@@ -58,10 +58,19 @@ synthesize() {
 
     # Drop the parameter values of the block instances, which OpenROAD does
     # not read, because each model stands for the block at this run's LANES
-    for block in $hier_blocks; do
-      perl -0pi -e "s/^(\s*)$block\s*#\((?:[^()]|\([^()]*\))*\)\s*/\$1$block /mg" "$netlist" ||
-        fail "parameters of $block not removed from $netlist"
-    done
+    awk -v blocks=" $hier_blocks " '
+      skip && /^ *\) / {sub(/^ *\) /, ""); print indent name " " $0; skip = 0; next}
+      skip {next}
+      /^ *[A-Za-z_0-9]+ *#\( *$/ {
+        name = $1
+        if (index(blocks, " " name " ") > 0) {
+          indent = substr($0, 1, index($0, name) - 1)
+          skip = 1
+          next
+        }
+      }
+      {print}' "$netlist" >"$netlist.strip" && mv "$netlist.strip" "$netlist" ||
+      fail "parameters of the block instances not removed from $netlist"
     if grep -qE "^\s*($(echo "$hier_blocks" | tr ' ' '|'))\s*#" "$netlist"; then
       fail "parameters of a block instance left in $netlist"
     fi
