@@ -2,10 +2,11 @@
 
 # The flops that drive and sample a block's ports in the neighbouring units
 # hang on the same tree, so once the tree is built the virtual port clock
-# takes this block's own insertion delays. Setup takes the middle of the slow
-# corner's spread. Hold takes the middle between the fast corner's earliest
-# and the slow corner's latest insertion, because inputs are at risk at the
-# slow corner and outputs at the fast one. A fixed latency would leave every
+# takes this block's own insertion delay: the middle between the fast corner's
+# earliest and the slow corner's latest, because inputs are most at risk of
+# hold at the slow corner and outputs at the fast one. One value serves both
+# checks, since a hold check takes the capture clock's late latency and an
+# output's capture clock is the port clock. A fixed latency would leave every
 # output of a block with a short tree, or every input of a block with a long
 # one, in need of hold buffers.
 proc tree_latency {corner} {
@@ -22,11 +23,9 @@ proc tree_latency {corner} {
 
 lassign [tree_latency WC] slow_earliest slow_latest
 lassign [tree_latency BC] fast_earliest fast_latest
-set setup_latency [expr {($slow_earliest + $slow_latest) / 2.0}]
-set hold_latency [expr {($fast_earliest + $slow_latest) / 2.0}]
-set_clock_latency -max $setup_latency [get_clocks clk_io]
-set_clock_latency -min $hold_latency [get_clocks clk_io]
-puts [format "Port clock latency %.1f ps for setup, %.1f ps for hold" $setup_latency $hold_latency]
+set port_latency [expr {($fast_earliest + $slow_latest) / 2.0}]
+set_clock_latency $port_latency [get_clocks clk_io]
+puts [format "Port clock latency %.1f ps" $port_latency]
 puts [format "Tree %.1f to %.1f ps at WC, %.1f to %.1f ps at BC" $slow_earliest $slow_latest \
         $fast_earliest $fast_latest]
 
