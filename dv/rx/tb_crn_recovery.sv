@@ -118,9 +118,11 @@ module tb_crn_recovery;
   logic         [NC-1:0]                        disp_stats_fault;
   logic                                         disp_log_valid;
   fault_event_t                                 disp_log_event;
+  logic [NC-1:0][SLOTS-1:0][RING_W-1:0]          disp_log_ring;
+  logic [NC-1:0][SLOTS-1:0][RING_IDX_W-1:0]      disp_log_desc_index;
   logic                                         unused;
 
-  assign unused = ^{disp_ring_pop, disp_rob_alloc, disp_code_job_start, disp_code_job_id,
+  assign unused = ^{disp_log_ring, disp_log_desc_index, disp_ring_pop, disp_rob_alloc, disp_code_job_start, disp_code_job_id,
                     disp_code_job_gen, disp_ingr_rsp_code, disp_dma_rd_req_valid,
                     disp_dma_rd_req, disp_dma_rd_ready, disp_regs_busy, disp_regs_core_left,
                     disp_stats_fault, disp_code_lookup_id, disp_rob_rec.core};
@@ -212,7 +214,9 @@ module tb_crn_recovery;
       .regs_disp_watchdog    (watchdog),
       .disp_log_valid        (disp_log_valid),
       .disp_log_event        (disp_log_event),
-      .log_disp_ready        (1'b1)
+      .log_disp_ready        (1'b1),
+      .disp_log_ring         (disp_log_ring),
+      .disp_log_desc_index   (disp_log_desc_index)
   );
 
   // Column word of job id and column, so a copy that moves the wrong data shows

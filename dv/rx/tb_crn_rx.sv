@@ -333,11 +333,13 @@ module tb_crn_rx;
   logic      [COL_W-1:0] copy_core_rd_col;
   col_word_t [NC-1:0] core_copy_rd_word;
   logic               disp_unld_kill;
+  logic      [NC-1:0][CHAN_BUFS:0][RING_W-1:0] disp_log_ring;
+  logic      [NC-1:0][CHAN_BUFS:0][RING_IDX_W-1:0] disp_log_desc_index;
   logic               unused_recovery;
 
   assign core_copy_rd_word = '0;
   assign unused_recovery = ^{copy_core_rd_valid, copy_core_rd_buffer, copy_core_rd_col,
-                             disp_unld_kill};
+                             disp_unld_kill, disp_log_ring, disp_log_desc_index};
 
   crn_dispatch #(
       .NUM_CORES(NC)
@@ -416,7 +418,9 @@ module tb_crn_rx;
       .regs_disp_watchdog    (regs_disp_watchdog),
       .disp_log_valid        (disp_log_valid),
       .disp_log_event        (disp_log_event),
-      .log_disp_ready        (1'b1)
+      .log_disp_ready        (1'b1),
+      .disp_log_ring         (disp_log_ring),
+      .disp_log_desc_index   (disp_log_desc_index)
   );
 
   // Memory model, one request at a time, beat b of a request carries b / 2
