@@ -344,4 +344,13 @@ module tb_gls_core;
     $finish;
   end
 
+  // Cycle watchdog
+  always @(posedge clk) begin
+    if (cycle > 100000) begin
+      $display("FAIL core: cycle watchdog");
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $finish;
+    end
+  end
+
 endmodule
