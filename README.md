@@ -46,12 +46,15 @@ one 600 MHz clock on ASAP7.
 - Output packing of the information or the whole codeword, CRC-32 check and
   corrected-bit count, saved channel copies on failure.
 - 256-bit AXI4 manager with 32 read bursts and 16 write bursts in flight,
-  bursts that never cross 4 KB, SLVERR and DECERR handling.
+  bursts that never cross 4 KB, SLVERR and DECERR handling, and return
+  buffers sized for a read latency of 200 cycles (256 beats for first copies,
+  128 for memory frames).
 - Reorder buffer with 32 entries per ring, completions in descriptor order per
   ring, written only after the job's data writes have their responses.
 - Parity on every core RAM word with a post-decode sweep, SECDED on shared
-  RAMs, per-core watchdog, fault log with a count of lost events, and core
-  service control.
+  RAMs, per-core watchdog, and core service control. A fault log whose
+  records name the job, fed by a four-event queue per core and per reorder
+  buffer, so that the records plus the lost count account for every event.
 - Fault recovery: a job whose core faults is copied over the load bus from its
   retained channel buffer into a free or spare buffer of another core and
   decoded once more, marked retried. A second fault completes REPEAT_FAULT, a
@@ -61,10 +64,11 @@ one 600 MHz clock on ASAP7.
   through a snapshot.
 - Encoder for TX jobs: payload read from memory, zlib CRC-32 insertion,
   dual-diagonal parity with eight rotators into 32 row-sum registers at one
-  block column per cycle (256 bits per cycle at Z = 256), a column-ordered
-  copy of the active code rebuilt on a code or generation change, rate
-  matching and a 64-bit egress with TLAST, TDEST and a discard beat on abort
-  or read error.
+  block column per cycle (256 bits per cycle at Z = 256), rate matching and a
+  64-bit egress with TLAST, TDEST and a discard beat on abort or read error.
+  Jobs overlap: the descriptor, code lookup, table build and payload read of
+  the next job run while the current one encodes and leaves, and the
+  column-ordered tables of two codes are kept in two banks.
 
 The interface specification is `doc/interface.rst`. The units and their
 interfaces are in `doc/microarchitecture.rst`, and the C register header is
@@ -72,13 +76,18 @@ interfaces are in `doc/microarchitecture.rst`, and the C register header is
 
 ## Status
 
-This release decodes line and memory frames on the decoder cores, combines
-line retransmissions with their first copies, re-decodes a job whose core
-faults on another core, counts statistics, and encodes TX jobs, with the
-receive path, DMA, control and code memory around them. Every unit of the
-specification is built, and each of `ENABLE_ENCODER`, `ENABLE_ARQ` and
-`ENABLE_STATS` removes its unit when 0. Top-level tests that fail on this
-release are listed under Known issues.
+This is release 1.0. It decodes line and memory frames on the decoder cores,
+combines line retransmissions with their first copies, re-decodes a job whose
+core faults on another core, counts statistics, and encodes TX jobs back to
+back, with the receive path, DMA, control and code memory around them. Every
+unit of the specification is built, and each of `ENABLE_ENCODER`,
+`ENABLE_ARQ` and `ENABLE_STATS` removes its unit when 0.
+
+The release does not yet pass its sign-off checks. `make synth` fails on the
+reset path into one register group, `make pnr` passes one block, `make gls`
+fails the core's decode, use case 3 fails its own accounting of the flips,
+and coverage is below target in four units. Each is listed under Known
+issues with its measured figure.
 
 ## Running
 
@@ -88,10 +97,11 @@ The test command is:
 bash .ci/run
 ```
 
-It installs the Python packages of `dv/model/requirements.txt`, checks that
-Verilator, slang, Yosys and Python are present, and runs `make ci`. That runs
-`make lint`, `make test`, `make elab` and the mutants' targeted tests side by
-side, prints one result line per step, and ends with one line
+It installs ccache and the Python packages of `dv/model/requirements.txt`,
+checks that Verilator, slang, Yosys, SymbiYosys and Python are present, and
+runs `make ci`. That runs `make lint`, `make test`, `make elab`, `make
+formal` and the mutants' targeted tests side by side, prints one result line
+with the wall and CPU time of each step, and ends with one line
 `N passed, M failed`. The test suites also run side by side, and the
 top-level tests run one per core on a testbench built once. Other targets:
 
@@ -105,7 +115,52 @@ top-level tests run one per core on a testbench built once. Other targets:
 | `make mutants` | the mutant table of `doc/mutants.rst`, each row against its unit's whole suite |
 | `make mutants-ci` | the rows with a targeted command, as `make ci` runs them |
 | `make montecarlo` | BSC Monte Carlo of the use case 1 code |
-| `make synth`, `make pnr` | the OpenROAD flow of `doc/implementation.rst`; `make synth` also counts the cells of each build |
+| `make soak` | `uc3_flips` and `random_traffic` on seeds 2 and 3, outside CI |
+| `make coverage` | line, branch and cover point coverage of the unit and top-level suites per RTL unit, outside CI |
+| `make synth`, `make pnr` | the OpenROAD flow of `doc/implementation.rst`; `make synth` times the full design with the cores as timing models and counts the cells of each build |
+| `make gls` | the synthesized netlists of `crn_ctrl` and of a 32-lane decoder core in Icarus, from X with only the reset applied |
+
+## Measured results
+
+Figures are in cycles of the 600 MHz clock and come from the make target
+named in each row. Timing figures of whole units are from synthesis, and
+layout figures are in `doc/implementation.rst`.
+
+| figure | target | measured | target that measured it |
+|---|---|---|---|
+| use case 1: information throughput, rate-13/16 code, N = 32,768, Z = 256, 480 circulants, ten iterations, back-to-back line frames, four cores | at least 10 Gb/s | 12.75 Gb/s (12 frames, 319,488 bits in 15,039 cycles) | `make test`, top-level test `uc1_throughput` |
+| use case 1 from memory: the same frames as RX_MEM jobs, every read answered 200 cycles after its address | at least 10 Gb/s | 12.76 Gb/s (12 frames, 319,488 bits in 15,022 cycles) | `make test`, top-level test `uc1_mem_throughput` |
+| use case 2: last input beat to last output beat, ten iterations, idle core | at most 7,500 cycles | 4,989 cycles | `make test`, top-level test `uc2_latency` |
+| one decode of the use case 1 code, ten iterations, start to unload done | at most 6,389 cycles | 5,025 cycles, no stall of any cause | `make test`, decoder-core suite (`uc1_fixed10_0`) |
+| use case 3: 400 single-bit flips forced through the RAM wrappers during a back-to-back stream of 360 frames | no frame marked good with wrong data, every code flip corrected, every message or accumulator flip re-decoded once, every flip explained | fails: 400 flips forced, 94 logged, 0 frames marked good with wrong data, 0 CORE_FAULT completions without a logged fault, 48 of 48 code pool flips corrected, every message, accumulator and layer buffer flip re-decoded, repeat-faulted or overwritten before a read, 1 channel store flip not explained and 8 core records that name no flipped word (see Known issues) | `make test`, top-level test `uc3_flips` |
+| use case 4: a frame that exhausts its iterations | delivered flagged with its unsatisfied-check count and CRC result, rings keep running | as targeted | `make test`, top-level tests `decode_fail`, `arq_uc4` |
+| encoder core, use case 1 code (Z = 256), information columns without backpressure | one block column (256 bits) per cycle | 104 columns in 104 cycles, 256 bits per cycle | `make test`, encoder core suite |
+| TX back-to-back use case 1 frames, `tx_tready` always high, every read answered after 200 cycles | no idle egress cycle after the first frame | 0 idle cycles over 6 frames (3,072 beats in 3,072 cycles) | `make test`, top-level test `tx_b2b` |
+| TX back-to-back frames alternating the use case 1 code and a Z = 64 code, same conditions | no idle egress cycle | fails: 3 idle cycles between 8 frames and 16 inside the Z = 64 frames (2,136 beats in 2,155 cycles) | `make test`, top-level test `tx_b2b_alternate` |
+| use case 1 TX frame, PRODUCER write to last egress beat, `tx_tready` always high | none given | 1,087 cycles (worst of three frames) | `make test`, top-level test `tx_uc1_cycles` |
+| combined line frame at Z = 256: extra `rx_tready` low cycles at the start, beyond the first read's latency L, and later in the frame | at most L + 16, then none, for L up to 200 | L + 12, then none, at L = 20, 100 and 200 | `dv/rx/run_arq.sh`, test `arq_rate` |
+| line frame's wait for its descriptor at read latency L = 22, 102 and 202 cycles | at most 2L + 80 (124, 284, 484) | 44, 124 and 224 cycles | `make test`, top-level test `desc_wait` |
+| DMA bursts in flight | 32 reads, 16 writes | 32 reads, 16 writes | `make test`, DMA suite |
+| unload of 128 columns at Z = 256 | about 135 cycles | 136 cycles | `make test`, unload suite |
+| decoder core at 256 lanes, slow corner, ideal clock | no negative slack | 359,900 cells, 95,173 µm², worst slack +46.5 ps as synthesized, +480.8 ps after `repair_design` | `DESIGN=crn_dec_core LANES=256 make synth` |
+| full default `crn_top`, cores as timing models, slow corner, ideal clock | no negative slack | fails: 2,215,202 cells, 509,207 µm²; 8 endpoints at -43,407 ps after `repair_design` (the synchronized reset used as data in the dispatcher's buffer table), every other endpoint +67.2 ps or better | `make synth` |
+| cells of the builds without the encoder, the combiner or the statistics | counted | not measured | `make synth` |
+| units of the transmit path and the combiner on their own, slow corner | no negative slack | `crn_enc_in` 30,424 cells +144.0 ps, `crn_enc_table` 82,219 cells +540.1 ps, `crn_enc_out` 9,492 cells +195.3 ps, `crn_arq_combine` 9,000 cells +547.3 ps (RTL before the overlapped transmit path) | `DESIGN=<unit> make synth` |
+| layout of each block at both corners with extracted parasitics | every net routed, no DRC violation, no negative setup or hold slack | `crn_arq_combine` passes (10,785 cells, +361.0/+583.9 ps setup, +39.2/+8.7 ps hold); `crn_rob` fails hold at BC by 4.9 ps; the other blocks and the 32-lane core were not laid out | `make pnr` |
+| gate-level runs from X with only the reset applied | every control output known after reset, one decode and one ring sequence pass | `crn_ctrl` 5 of 5 pass; the 32-lane core leaves reset with known outputs, but its decode goes to X | `make gls` |
+| statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 31,938 cells, worst slack +292.8 ps as synthesized | `DESIGN=crn_stats make synth` |
+| encoder core (`crn_enc_core`) at 256 lanes, slow corner, ideal clock | no negative slack | 301,788 cells, 36,780 µm², worst slack +439.3 ps as synthesized (73,200 cells and +501.7 ps at 64 lanes) | `DESIGN=crn_enc_core LANES=256 make synth` |
+| mutants | 30 or more, every survivor killed, proved equivalent or one of at most two waivers | 131 rows, every one killed or proved equivalent (M58, M85, M95, M134) except the two waivers M27 and M39 | `make mutants-ci` |
+| RTL coverage | at least 90% of lines and of branches in every unit, every cover point hit | unit suites only: every unit at 100% of lines, four units below 90% of branches (worst `crn_col_scoreboard` at 79%), the three encoder units without data; the top-level suite was not measured | `make coverage` with `CRN_COVERAGE_TESTS=none` |
+| `bash .ci/run` on 8 cores | about 30 minutes wall, under 80 CPU-minutes | not measured on an idle machine on this release (140 CPU-minutes and 19 min 25 s before); the unit suites without the core and top-level suites took 12.4 CPU-minutes and lint 1.8 | `bash .ci/run` |
+| protocol models | no error, counterexamples where expected | 7 of 7 configurations as expected (not run on this release) | `make model` |
+| proofs | pass | 5 proofs; the dispatch proof is unbounded by k-induction; not run to completion on this release (`rob_order` used more than 700 s of solver time on a loaded machine) | `make formal` |
+
+BSC Monte Carlo of the use case 1 code |
+| `make soak` | `uc3_flips` and `random_traffic` on seeds 2 and 3, outside CI |
+| `make coverage` | line, branch and cover point coverage of the unit and top-level suites per RTL unit, outside CI |
+| `make synth`, `make pnr` | the OpenROAD flow of `doc/implementation.rst`; `make synth` times the full design with the cores as timing models and counts the cells of each build |
+| `make gls` | the synthesized netlists of `crn_ctrl` and of a 32-lane decoder core in Icarus, from X with only the reset applied |
 
 ## Measured results
 
@@ -147,116 +202,108 @@ termination, 256 frames a point, information bits (`make montecarlo`):
 
 Each line is a failing test, a missed or unmeasured target, a feature not
 yet built, or a weakness found by a probe or by reading. None of them fails
-CI; the failing top-level tests are listed with their reasons in
+CI. The failing top-level tests are listed with their reasons in
 `dv/top/known_failures.txt`, run with a shorter cycle watchdog, and reported
 as KNOWN by `make test`.
 
-- The unload kill (a parity fault found by the unload, or an abort during an
-  unload) is wired to the unload unit, but no test injects an unload fault,
-  and the recovery unit tests tie `unld_disp_killed` low.
-- Top-level test `random_traffic` fails on two of its cover checks (read data
-  and B responses out of order across IDs). Every job completes and matches
-  the model, but the test makes line jobs only, so its reads use one ID.
-- The bound on a line frame's wait for its descriptor (2L + 80 cycles) is
-  derived from the fetch path and is not checked against L by a test. The
-  ingress checker reports the waits: with seed 1 the longest is 157 cycles in
-  `random_traffic` (read latency up to 200 cycles), and no `uc1_throughput`
-  frame waits.
-- The top-level testbench compares every ring's DROPS with the model at the
-  end of a test, but a test stopped by its cycle watchdog ends without that
-  comparison, so a drop then shows only through the jobs that follow it.
-- Top-level test `reset_points` fails on its own trigger: with seed 1 the
-  reset point with read and write bursts outstanding at once is never reached,
-  because the memory model answers the writes before the next reads start.
-  The other four reset points are reached and every run after them matches
-  the model.
-- Top-level test `uc3_flips` fails with seed 1 on a CORE_FAULT completion
-  without a logged fault, on channel store records that do not match the
-  flipped words read, and on accumulator flips read without a record (see
-  dv/top/known_failures.txt), so the use case 3 figure is not a pass. The
-  other fault recovery tests pass, `redecode_line_rate` included, except
-  `all_buffers_faulted`.
-- Top-level test `all_buffers_faulted` faults only 5 of its 8 jobs, because
-  it cannot tell whether a core's next decode is a re-decode or a loaded
-  frame, so the case of every buffer holding a faulted job is not reached.
-- Top-level test `abort_unload` stops on a decoder core assertion
-  (`core_unload_stable`) after an RX_MEM ring is aborted during a save and
-  restarted.
-- Fault injection reaches only the RAM macros, one bit of one macro per clock
-  edge. The RAM wrappers' flop arrays have no flip facility, and two faults
-  from different sources meet in one cycle only by chance.
-- Top-level test `tx_abort` fails its cover point of an aborted TX job that
-  sent no beat, because no queued TX descriptor is consumed at the abort. The
-  test needs an abort timed inside a job's payload read.
-- An abort that reaches a TX job after its last beat has left completes OK,
-  as the specification says, but `tx_abort` accepts ABORTED there as well, so
-  the test does not check that rule.
-- `scrub_flip` finds the code pool RAM by the words "pool" or "code_store" in
-  the macro paths and flips word 0 of every such macro, so it relies on the
-  pool's first word sitting at address 0 of one of them.
-- Mutants: M27 (ABORTED answer to a waiting line frame) survives because
-  admission answers the held request again from the code lookup a few cycles
-  later, and M39 survives as an equivalent mutant by reading, not proved with
-  eqy. Both are the two waivers (`doc/mutants.rst`).
-- The ten-minute aim of `make ci` is missed. A run of `bash .ci/run` on a
-  clean clone with an empty HOME, on an otherwise idle 8-core machine, took
-  19 min 25 s of wall time and 140 min of CPU (684 passed, 0 failed). Lint,
-  test, elab and the mutants' targeted tests run side by side, so the wall
-  time is set by the CPU they need together: the top-level suite (testbench
-  builds, then 50 tests one per core) and the 40 mutant rows, each with its
-  own build.
-- Coverage (`make coverage`) is not set up, so the 90% line and branch target
-  is not measured.
-- The dispatch progress proof is bounded at depth 16. The unbounded proof did
-  not finish in 30 minutes.
-- Timing: the decoder core at 256 lanes has -528.6 ps slack as synthesized
-  (+480.8 ps after `repair_design`, before any wire delay), after two
-  attempts. The worst paths run from the first phase's end-of-layer stage
-  through the second phase's ready count (two adders and a zero test) to the
-  ready count and the layer buffer read enables (18 and 14 logic levels). A
-  shorter zero test is in the RTL but not timed, and registering the layer
-  buffer read is not made (`doc/implementation.rst`). `make synth` of the full
-  `crn_top` (about 1.5 million cells) did not finish on the shared 24 GB
-  machine (ended by the out-of-memory killer in Yosys, then starved of CPU),
-  so the full design and the per-build cell counts are not measured, `make pnr` of the
-  32-lane core stopped in detailed routing at its time limit, no shared unit
-  has been laid out, and the gate-level test of a synthesized netlist has not
-  been run. One 256-lane core synthesizes to 359,686 cells, well above the
-  architecture's estimate of 110,000 to 150,000.
-- The reorder buffer drops a fault event that meets a pending one and has no
-  loss output, so LOG_STATUS[31:16] does not count it. The code store counts
-  one loss per pool word it cannot queue, not per entry.
-- Each DMA read client has a 64-beat return buffer, so a long memory latency
-  limits a frame read to 64 beats per round trip.
-- A combined line frame at Z = 256 keeps line rate only while every
-  first-copy read burst returns within about 60 cycles, because the combiner
-  has only the 64 beats of its return buffer in flight. Slower memory holds
-  `rx_tready` low inside the frame.
+- Top-level test `uc3_flips` fails with seed 1 on nine errors. One channel
+  store flip is read and logged, but its record was measured before channel
+  parity records named their job, so the test could not tie it to the flip.
+  Eight core parity records (messages, accumulators and layer buffer) name a
+  ring, index and address that the test does not match to any flipped word.
+  The flips themselves are all classified and no frame is marked good with
+  wrong data. `make soak` showed failures of the same kinds on seeds 2 and 3
+  before the latest fixes and was not run again.
+- An unload stopped by a fault leaves the output it already wrote, as the
+  specification allows, so a job that then completes REPEAT_FAULT can have
+  written output. An earlier run of `uc3_flips` flagged such a job.
+- Top-level test `tx_b2b_alternate` fails: with the use case 1 code
+  alternating with a Z = 64 code, the egress idles 3 cycles between 8 frames
+  and 16 cycles inside the Z = 64 frames. At Z = 64 a block column is one
+  beat, so the encoder core's five cycles of parity latency per job and the
+  punctured last columns reach the port. Fixing it needs the core to end its
+  parity chain at the last transmitted column.
+- A table build places one code entry per cycle (up to 640). With three or
+  more codes in rotation on TX rings, a build longer than the frames ahead of
+  it still costs egress time.
+- Each encoder table bank is tagged with the code id and its 8-bit
+  generation, so a code committed 256 times while a bank still holds its old
+  table would match the stale table.
+- `tx_abort_overlap` reaches a next job in its payload read but never in the
+  encoder core. `tx_abort` accepts ABORTED as well as OK for an abort that
+  meets a job after its last beat, so that rule is not checked.
+- The unload kill is a one-cycle request without a job identity, and the kill
+  for an unload fault is sent only when no other kill is in flight. By timing
+  no fault meets a kill in flight, but nothing holds the request.
+- The event of a copy's last column leaves the core two cycles after the copy
+  ends, so a new frame placed in the source buffer within those two cycles
+  would be named in the record instead of the copied job. No test reaches it.
+- A channel store parity error found by the unload adds the slice's lanes to
+  the erased count and changes the corrected count. The specification says
+  they count as erased positions, but `unload_fault` does not check either
+  field.
+- `desc_wait` checks the descriptor wait bound at three latencies, but its
+  frames wait at most L + 22 cycles, so the bound's worst case is not reached.
+- `arq_rate` measures one combined frame at a time on an otherwise idle read
+  channel. Combined frames that share the channel with memory frames at a
+  read latency of 200 cycles are not measured.
+- The default build maps every RAM that use case 3 flips to macros, so the
+  flip port of the flop arrays is exercised only by unit tests. One flip is
+  requested per clock edge, so faults of two sources in one cycle meet only
+  by chance at the top level. `fault_layer` in the decoder-core suite at 64
+  lanes reaches 1 of 3 layer buffer flips.
+- Coverage: measured on the unit suites only. `crn_col_scoreboard` (79% of
+  branches), `crn_ingress` (84%), `crn_disp_bufs` (88%) and `crn_disp_cores`
+  (88%) are below the 90% target. The top-level suite was not measured,
+  because its coverage build did not finish in the time available, so
+  `crn_enc_in`, `crn_enc_out` and `crn_enc_table` have no data. `make
+  coverage` runs outside CI. The testbench has no covergroup, and the only
+  cover property in the unit data is `c_wrap` of the layer sequencer checker.
+- `crn_shift`, `crn_stats_counter` and `crn_popcount` have one mutant row
+  each and `crn_ctrl` none, because they have no other drawable line. The
+  dispatcher's sub-units, `crn_check_pipe`, `crn_core_mem`, `crn_parity_gen`,
+  `crn_unload_pack`, `crn_encoder`, `crn_tx_reject`, the RAM wrappers,
+  `crn_rst_sync` and `crn_top` have no rows of their own.
+- Mutants M27 (ABORTED answer to a waiting line frame, answered again a few
+  cycles later by admission) and M39 (equivalent by reading, and a Yosys
+  equivalence run proved every output and register bit but the mutated net)
+  are the two waivers (`doc/mutants.rst`). M95 is proved equivalent at 16
+  lanes, because its operands do not depend on `LANES`.
+- The reorder buffer proof (`rob_order`, `abc pdr`) took more than 700 s of
+  solver time on a loaded machine.
+- The CPU time of `bash .ci/run` after the changes of this release was not
+  measured on an idle machine, so the 80 CPU-minute target is not shown.
+  The machine was shared with layouts throughout.
+- `make synth` fails on 8 endpoints: the dispatcher's buffer table
+  (`buf_rec_status_q`) takes the synchronized reset as data, and the reset is
+  unbuffered before placement (-43,407 ps after `repair_design`). Every other
+  endpoint of the full design has +67.2 ps or more.
+- `make pnr` passes only `crn_arq_combine`. `crn_rob` misses hold at the fast
+  corner by 4.9 ps. `crn_dma_rd` and `crn_dma_wr` were stopped in global
+  routing, and the other blocks and the 32-lane core were not laid out this
+  release, so why the 32-lane core did not finish detailed routing before is
+  not established. The core accepts only multiples of 32 lanes.
+- `make gls`: the 32-lane core's control outputs go to X once it starts
+  decoding at gate level. The cause is not found.
+- One 256-lane core is 359,900 cells against the architecture's estimate of
+  110,000 to 150,000. The two rotators are 40% of it, and the RAM wrappers'
+  output hold registers are 7,314 flops, of which the message RAM's 2,081
+  have no reader. Neither is reduced yet.
+- The cell counts of the builds without the encoder, the combiner or the
+  statistics are not measured.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
   with the team's weight table and are reported DECODE_FAIL (`make
   montecarlo`).
-- The encoder runs one job at a time: the next descriptor is taken only after
-  the previous job's last information column has entered the core, so back
-  to back TX frames are separated by the payload read latency, and the core
-  adds five cycles plus m_b parity cycles per job before it takes the
-  next job's first column.
-- A table build places one code entry per cycle (up to 640 cycles) whenever
-  a TX job's code or generation differs from the last one, so alternating
-  codes on TX rings pay that time on every job.
-- The rest of the transmit path around the encoder core (intake, table, rate
-  matcher, egress) has not been synthesized, and the encoder has not been
-  laid out.
-- A core's copy reads log a channel parity event through a one-deep holding
-  register behind the decode and unload events, so a second copy event that
-  arrives while one waits is not logged. The copied slice is still erased.
+- Several scripts still have wall-clock limits (per test or per suite) that
+  a busy 2-core machine could reach.
 
 ## Repository
 
 | folder | contents |
 |---|---|
 | `rtl/` | the design, file lists `crn_top.f` and `build_*.f`, lint waivers |
-| `dv/` | reference model, testbenches, bound checkers, proofs, Murphi models, mutants, team codes (`dv/tests/cases`) |
+| `dv/` | reference model, testbenches, bound checkers, proofs, Murphi models, mutants, coverage exclusions, gate-level testbenches, team codes (`dv/tests/cases`) |
 | `doc/` | specification, microarchitecture, verification plan, design review, protocol models, implementation, mutants |
 | `syn/` | flow configuration, constraints and scripts |
 | `sw/` | C register header |
-| `scripts/` | CI, lint, elaboration, test, mutant and header scripts |
+| `scripts/` | CI, lint, elaboration, test, soak, coverage, mutant and header scripts |
