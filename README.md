@@ -207,13 +207,15 @@ CI. The failing top-level tests are listed with their reasons in
 as KNOWN by `make test`.
 
 - Top-level test `uc3_flips` fails with seed 1 on nine errors. One channel
-  store flip is read and logged, but its record was measured before channel
-  parity records named their job, so the test could not tie it to the flip.
-  Eight core parity records (messages, accumulators and layer buffer) name a
-  ring, index and address that the test does not match to any flipped word.
-  The flips themselves are all classified and no frame is marked good with
-  wrong data. `make soak` showed failures of the same kinds on seeds 2 and 3
-  before the latest fixes and was not run again.
+  store flip is read and logged, and eight core parity records (messages,
+  accumulators and layer buffer) are matched to no flipped word. The flips
+  themselves are all classified and no frame is marked good with wrong data.
+  The test compares the log's stamps, which count from the end of reset,
+  with testbench cycles counted from time zero, so it rejects a record that
+  appears stamped before its flip. That most likely explains all nine, and
+  the correction to the test is not made yet. `make soak` showed failures of
+  the same kinds on seeds 2 and 3 before the latest fixes and was not run
+  again.
 - An unload stopped by a fault leaves the output it already wrote, as the
   specification allows, so a job that then completes REPEAT_FAULT can have
   written output. An earlier run of `uc3_flips` flagged such a job.
