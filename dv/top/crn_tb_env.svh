@@ -705,6 +705,13 @@ endtask
 task automatic check_ring_counts(input int ring);
   logic [31:0] data;
   u_apb.expect_read(ring_reg(ring, RING_CONSUMER), ring_completed[ring] & 32'hFFFF, 32'hFFFF);
+  // CQ_TAIL moves after the last entry's B response, so it can trail the
+  // entries already seen in memory for a short time
+  for (int tries = 0; tries < 64; tries++) begin
+    u_apb.read(ring_reg(ring, RING_CQ_TAIL), data);
+    if (data[15:0] == 16'(cq_head[ring])) break;
+    wait_cycles(16);
+  end
   u_apb.expect_read(ring_reg(ring, RING_CQ_TAIL), cq_head[ring] & 32'hFFFF, 32'hFFFF);
   u_apb.expect_read(ring_reg(ring, RING_DROPS), ring_drops_expected[ring]);
   u_apb.read(ring_reg(ring, RING_STATUS), data);

@@ -216,6 +216,11 @@ as KNOWN by `make test`.
   the correction to the test is not made yet. `make soak` showed failures of
   the same kinds on seeds 2 and 3 before the latest fixes and was not run
   again.
+- Top-level test `reset_points` failed with seed 1 on its end-of-test read
+  of CQ_TAIL (3 against 4 entries already seen in memory), which the
+  specification allows for a short time. The test now polls CQ_TAIL before it
+  compares, but that was not run before this release, so the test stays
+  listed as a known failure.
 - An unload stopped by a fault leaves the output it already wrote, as the
   specification allows, so a job that then completes REPEAT_FAULT can have
   written output. An earlier run of `uc3_flips` flagged such a job.
