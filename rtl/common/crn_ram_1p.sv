@@ -1,9 +1,11 @@
 // One-port RAM wrapper
 
 module crn_ram_1p #(
-    parameter  int DEPTH  = 256,
-    parameter  int WIDTH  = 32,
-    localparam int ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+    parameter  int DEPTH      = 256,
+    parameter  int WIDTH      = 32,
+    // Keep the last read word on the output until the next read
+    parameter  bit HOLD_RDATA = 1'b1,
+    localparam int ADDR_W     = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              clk,
     input  logic              ram_en,
@@ -137,8 +139,6 @@ module crn_ram_1p #(
     logic [       PAD_W-1:0] macro_wdata;
     logic [       PAD_W-1:0] row_rdata        [ROWS];
     logic [        ROWS-1:0] row_enable;
-    logic                    read_fresh_q;
-    logic [       WIDTH-1:0] ram_rdata_hold_q;
     logic [       WIDTH-1:0] macro_rdata;
     logic                    unused_flip;
 
@@ -259,16 +259,24 @@ module crn_ram_1p #(
 
     // The macro output is not valid after a cycle without chip enable, so the
     // wrapper keeps its own copy of the last read word. The fresh flag needs no
-    // reset because the read data is undefined before the first read.
-    always_ff @(posedge clk) begin
-      read_fresh_q <= ram_en && !ram_we;
-    end
+    // reset because the read data is undefined before the first read. A user
+    // that takes every word in the cycle after its read turns the copy off.
+    if (HOLD_RDATA) begin : g_hold
+      logic             read_fresh_q;
+      logic [WIDTH-1:0] ram_rdata_hold_q;
 
-    always_ff @(posedge clk) begin
-      if (read_fresh_q) ram_rdata_hold_q <= macro_rdata;
-    end
+      always_ff @(posedge clk) begin
+        read_fresh_q <= ram_en && !ram_we;
+      end
 
-    assign ram_rdata = read_fresh_q ? macro_rdata : ram_rdata_hold_q;
+      always_ff @(posedge clk) begin
+        if (read_fresh_q) ram_rdata_hold_q <= macro_rdata;
+      end
+
+      assign ram_rdata = read_fresh_q ? macro_rdata : ram_rdata_hold_q;
+    end else begin : g_no_hold
+      assign ram_rdata = macro_rdata;
+    end
 
   end
 

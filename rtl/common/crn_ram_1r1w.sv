@@ -13,6 +13,9 @@ module crn_ram_1r1w #(
     input  logic [ADDR_W-1:0] ram_wr_addr,
     input  logic [ WIDTH-1:0] ram_wdata,
 
+    // Bits written, all unless a client packs several fields in a word
+    input logic [WIDTH-1:0] ram_wr_mask = '1,
+
     // Fault injection, tied off in the design
     input logic              ram_flip_en,
     input logic [ADDR_W-1:0] ram_flip_addr,
@@ -81,13 +84,17 @@ module crn_ram_1r1w #(
 
     logic [WIDTH-1:0] ram_array[DEPTH];
     logic [WIDTH-1:0] ram_rdata_q;
+    logic [WIDTH-1:0] wr_word;
+
+    // Keep the bits outside the mask
+    assign wr_word = (ram_wdata & ram_wr_mask) | (ram_array[ram_wr_addr] & ~ram_wr_mask);
 
     // Write, then invert the flipped bits of the same word
     always_ff @(posedge clk) begin
-      if (ram_wr_en) ram_array[ram_wr_addr] <= ram_wdata;
+      if (ram_wr_en) ram_array[ram_wr_addr] <= wr_word;
       if (ram_flip_en) begin
         ram_array[ram_flip_addr] <= ram_flip_mask ^
-            ((ram_wr_en && ram_wr_addr == ram_flip_addr) ? ram_wdata : ram_array[ram_flip_addr]);
+            ((ram_wr_en && ram_wr_addr == ram_flip_addr) ? wr_word : ram_array[ram_flip_addr]);
       end
     end
 
@@ -114,6 +121,7 @@ module crn_ram_1r1w #(
     logic [       ROW_W-1:0] macro_rd_row;
     logic [       ROW_W-1:0] macro_wr_row;
     logic [       PAD_W-1:0] macro_wdata;
+    logic [       PAD_W-1:0] macro_wmask;
     logic [       PAD_W-1:0] row_rdata        [ROWS];
     logic [        ROWS-1:0] row_rd_enable;
     logic [        ROWS-1:0] row_wr_enable;
@@ -123,7 +131,7 @@ module crn_ram_1r1w #(
     logic                    unused_flip;
 
     // Macros are flipped through their own simulation models
-    assign unused_flip = ^{ram_flip_en, ram_flip_addr, ram_flip_mask};
+    assign unused_flip   = ^{ram_flip_en, ram_flip_addr, ram_flip_mask};
 
     // Split addresses into row and macro word
     assign macro_rd_addr = MACRO_ADDR_W'(ram_rd_addr);
@@ -131,14 +139,14 @@ module crn_ram_1r1w #(
     assign macro_rd_row  = ROW_W'({{MACRO_ADDR_W{1'b0}}, ram_rd_addr} >> MACRO_ADDR_W);
     assign macro_wr_row  = ROW_W'({{MACRO_ADDR_W{1'b0}}, ram_wr_addr} >> MACRO_ADDR_W);
     assign macro_wdata   = PAD_W'(ram_wdata);
+    assign macro_wmask   = PAD_W'(ram_wr_mask);
 
     for (genvar row = 0; row < ROWS; row++) begin : g_row_enable
       assign row_rd_enable[row] = ram_rd_en && (macro_rd_row == ROW_W'(row));
       assign row_wr_enable[row] = ram_wr_en && (macro_wr_row == ROW_W'(row));
     end
 
-    // Macro tiles. The write mask is tied high because every write is a whole
-    // word.
+    // Macro tiles
     for (genvar row = 0; row < ROWS; row++) begin : g_row
       for (genvar col = 0; col < COLS; col++) begin : g_col
         logic [MACRO_WIDTH-1:0] tile_rdata;
@@ -153,7 +161,7 @@ module crn_ram_1r1w #(
               .wen_in   (row_wr_enable[row]),
               .waddr_in (macro_wr_addr),
               .wdata_in (macro_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in ('1)
+              .wmask_in (macro_wmask[col*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end else if (KIND == KIND_64X64) begin : g_64x64
           fakeregfile_64x64 u_macro (
@@ -165,7 +173,7 @@ module crn_ram_1r1w #(
               .wen_in   (row_wr_enable[row]),
               .waddr_in (macro_wr_addr),
               .wdata_in (macro_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in ('1)
+              .wmask_in (macro_wmask[col*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end else if (KIND == KIND_32X46) begin : g_32x46
           fakeregfile_32x46 u_macro (
@@ -177,7 +185,7 @@ module crn_ram_1r1w #(
               .wen_in   (row_wr_enable[row]),
               .waddr_in (macro_wr_addr),
               .wdata_in (macro_wdata[col*MACRO_WIDTH+:MACRO_WIDTH]),
-              .wmask_in ('1)
+              .wmask_in (macro_wmask[col*MACRO_WIDTH+:MACRO_WIDTH])
           );
         end
       end

@@ -99,8 +99,14 @@ module crn_check_issue
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (take_p0) begin
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_p0 <= '0;
+      index_p0 <= '0;
+      first_p0 <= 1'b0;
+      iter_last_p0 <= 1'b0;
+      uncorrectable_p0 <= 1'b0;
+    end else if (take_p0) begin
       entry_p0 <= seq_pipe_entry;
       index_p0 <= seq_pipe_index;
       first_p0 <= seq_pipe_first;
@@ -274,8 +280,12 @@ module crn_check_issue
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (issue_p0) issue_pipe_ctl_p1 <= ctl_p0;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_pipe_ctl_p1 <= '0;
+    end else if (issue_p0) begin
+      issue_pipe_ctl_p1 <= ctl_p0;
+    end
   end
 
   assign issue_pipe_code_fault = valid_p0 && active_p0 && uncorrectable_p0;

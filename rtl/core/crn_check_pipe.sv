@@ -180,12 +180,10 @@ module crn_check_pipe
   logic valid_p3;
   logic valid_p4;
   logic valid_p5;
-  logic valid_p6;
   issue_ctl_t ctl_p2;
   issue_ctl_t ctl_p3;
   issue_ctl_t ctl_p4;
   issue_ctl_t ctl_p5;
-  issue_ctl_t ctl_p6;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,28 +191,33 @@ module crn_check_pipe
       valid_p3 <= 1'b0;
       valid_p4 <= 1'b0;
       valid_p5 <= 1'b0;
-      valid_p6 <= 1'b0;
     end else if (clear) begin
       valid_p2 <= 1'b0;
       valid_p3 <= 1'b0;
       valid_p4 <= 1'b0;
       valid_p5 <= 1'b0;
-      valid_p6 <= 1'b0;
     end else begin
       valid_p2 <= valid_p1;
       valid_p3 <= valid_p2;
       valid_p4 <= valid_p3;
       valid_p5 <= valid_p4;
-      valid_p6 <= valid_p5;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (valid_p1) ctl_p2 <= ctl_p1;
-    if (valid_p2) ctl_p3 <= ctl_p2;
-    if (valid_p3) ctl_p4 <= ctl_p3;
-    if (valid_p4) ctl_p5 <= ctl_p4;
-    if (valid_p5) ctl_p6 <= ctl_p5;
+  // Stage controls are reset because the layer-end count of the second phase
+  // adds stage fields under a valid, and gates do not cancel an unknown there.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_p2 <= '0;
+      ctl_p3 <= '0;
+      ctl_p4 <= '0;
+      ctl_p5 <= '0;
+    end else begin
+      if (valid_p1) ctl_p2 <= ctl_p1;
+      if (valid_p2) ctl_p3 <= ctl_p2;
+      if (valid_p3) ctl_p4 <= ctl_p3;
+      if (valid_p4) ctl_p5 <= ctl_p4;
+    end
   end
 
   // RAM reads leave from the stage registers
@@ -231,10 +234,12 @@ module crn_check_pipe
   logic [ MSG_W-1:0] msg_word_p3;
   logic [ MSG_P-1:0] msg_parity_p3;
 
+  // Zero the accumulator word of a fresh column, whose RAM word has not been
+  // written in this frame, so that no unwritten contents reach the checks
   always_ff @(posedge clk) begin
     if (valid_p2) begin
-      acc_word_p3 <= acc_pipe_rd_word;
-      acc_parity_p3 <= acc_pipe_rd_parity;
+      acc_word_p3 <= acc_pipe_rd_word & {ACC_W{!ctl_p2.fresh}};
+      acc_parity_p3 <= acc_pipe_rd_parity & {ACC_P{!ctl_p2.fresh}};
       chan_word_p3 <= chan_pipe_rd_word;
       chan_parity_p3 <= chan_pipe_rd_parity;
     end
@@ -296,17 +301,17 @@ module crn_check_pipe
       sum = ctl_p3.fresh ? 5'd0 : acc_word_p3[lane*6+:5];
       fwd_in_p3[lane*8+:8] = {erase, hard, decision, sum};
     end
-    c2v_p3 = ctl_p3.msg_zero ? '0 : msg_word_p3[ctl_p3.slot*EDGE_W+:EDGE_W];
+    c2v_p3 = msg_word_p3[ctl_p3.slot*EDGE_W+:EDGE_W] & {EDGE_W{!ctl_p3.msg_zero}};
   end
 
   // Forward rotation
-  logic [LANES*8-1:0] fwd_out_p5;
+  logic [LANES*8-1:0] fwd_out_p4;
   logic [ EDGE_W-1:0] c2v_p4;
-  logic [ EDGE_W-1:0] c2v_p5;
 
   crn_shift #(
-      .LANES(LANES),
-      .WIDTH(8)
+      .LANES (LANES),
+      .WIDTH (8),
+      .STAGES(1)
   ) u_fwd_shift (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -314,30 +319,29 @@ module crn_check_pipe
       .shift_z     (core_pipe_z),
       .shift_amount(ctl_p3.shift),
       .shift_in    (fwd_in_p3),
-      .shift_out   (fwd_out_p5)
+      .shift_out   (fwd_out_p4)
   );
 
   always_ff @(posedge clk) begin
     if (valid_p3) c2v_p4 <= c2v_p3;
-    if (valid_p4) c2v_p5 <= c2v_p4;
   end
 
   // ---------------------------------------------------------------------------
   // First phase: lane arithmetic
 
-  logic [3:0] extrinsic_p6[LANES];
-  logic [LANES-1:0] hard_p6;
-  logic [LANES-1:0] erase_p6;
-  logic [1:0] old_decision_p6[LANES];
-  logic [LANES-1:0] v2c_zero_p6;
-  logic [LANES-1:0] v2c_negative_p6;
-  logic [LANES-1:0] decision_bit_p6;
-  logic [LANES-1:0] undecided_p6;
-
   logic [3:0] extrinsic_p5[LANES];
+  logic [LANES-1:0] hard_p5;
+  logic [LANES-1:0] erase_p5;
   logic [1:0] old_decision_p5[LANES];
   logic [LANES-1:0] v2c_zero_p5;
   logic [LANES-1:0] v2c_negative_p5;
+  logic [LANES-1:0] decision_bit_p5;
+  logic [LANES-1:0] undecided_p5;
+
+  logic [3:0] extrinsic_p4[LANES];
+  logic [1:0] old_decision_p4[LANES];
+  logic [LANES-1:0] v2c_zero_p4;
+  logic [LANES-1:0] v2c_negative_p4;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -347,31 +351,31 @@ module crn_check_pipe
       logic hard;
       logic erase;
       logic decision;
-      sum = 6'(signed'(fwd_out_p5[lane*8+:5]));
-      decision = fwd_out_p5[lane*8+5];
-      hard = fwd_out_p5[lane*8+6];
-      erase = fwd_out_p5[lane*8+7];
-      extrinsic = sum - value_of(c2v_p5[lane*2+:2]);
-      v2c = ternary_of(channel_term(ctl_p5.weight, hard, erase) + extrinsic);
-      extrinsic_p5[lane] = extrinsic[3:0];
-      v2c_zero_p5[lane] = v2c == TERN_ZERO;
-      v2c_negative_p5[lane] = v2c == TERN_MINUS;
-      if (erase && sum == 6'sd0) old_decision_p5[lane] = TERN_ZERO;
-      else old_decision_p5[lane] = decision ? TERN_MINUS : TERN_PLUS;
+      sum = 6'(signed'(fwd_out_p4[lane*8+:5]));
+      decision = fwd_out_p4[lane*8+5];
+      hard = fwd_out_p4[lane*8+6];
+      erase = fwd_out_p4[lane*8+7];
+      extrinsic = sum - value_of(c2v_p4[lane*2+:2]);
+      v2c = ternary_of(channel_term(ctl_p4.weight, hard, erase) + extrinsic);
+      extrinsic_p4[lane] = extrinsic[3:0];
+      v2c_zero_p4[lane] = v2c == TERN_ZERO;
+      v2c_negative_p4[lane] = v2c == TERN_MINUS;
+      if (erase && sum == 6'sd0) old_decision_p4[lane] = TERN_ZERO;
+      else old_decision_p4[lane] = decision ? TERN_MINUS : TERN_PLUS;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_p5) begin
+    if (valid_p4) begin
       for (int lane = 0; lane < LANES; lane++) begin
-        extrinsic_p6[lane] <= extrinsic_p5[lane];
-        hard_p6[lane] <= fwd_out_p5[lane*8+6];
-        erase_p6[lane] <= fwd_out_p5[lane*8+7];
-        old_decision_p6[lane] <= old_decision_p5[lane];
-        v2c_zero_p6[lane] <= v2c_zero_p5[lane];
-        v2c_negative_p6[lane] <= v2c_negative_p5[lane];
-        decision_bit_p6[lane] <= fwd_out_p5[lane*8+5];
-        undecided_p6[lane] <= old_decision_p5[lane] == TERN_ZERO;
+        extrinsic_p5[lane] <= extrinsic_p4[lane];
+        hard_p5[lane] <= fwd_out_p4[lane*8+6];
+        erase_p5[lane] <= fwd_out_p4[lane*8+7];
+        old_decision_p5[lane] <= old_decision_p4[lane];
+        v2c_zero_p5[lane] <= v2c_zero_p4[lane];
+        v2c_negative_p5[lane] <= v2c_negative_p4[lane];
+        decision_bit_p5[lane] <= fwd_out_p4[lane*8+5];
+        undecided_p5[lane] <= old_decision_p4[lane] == TERN_ZERO;
       end
     end
   end
@@ -391,18 +395,18 @@ module crn_check_pipe
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       logic [1:0] zero_base;
-      zero_base = ctl_p6.place == '0 ? ZC_NONE : zero_count_q[lane];
-      if (!v2c_zero_p6[lane]) zero_count_next[lane] = zero_base;
+      zero_base = ctl_p5.place == '0 ? ZC_NONE : zero_count_q[lane];
+      if (!v2c_zero_p5[lane]) zero_count_next[lane] = zero_base;
       else if (zero_base == ZC_NONE) zero_count_next[lane] = ZC_ONE;
       else zero_count_next[lane] = ZC_MANY;
-      sign_next[lane] = (ctl_p6.place != '0 && sign_q[lane]) ^ v2c_negative_p6[lane];
-      syndrome_next[lane] = (ctl_p6.place != '0 && syndrome_q[lane]) ^ decision_bit_p6[lane];
-      undecided_next[lane] = (ctl_p6.place != '0 && undecided_q[lane]) || undecided_p6[lane];
+      sign_next[lane] = (ctl_p5.place != '0 && sign_q[lane]) ^ v2c_negative_p5[lane];
+      syndrome_next[lane] = (ctl_p5.place != '0 && syndrome_q[lane]) ^ decision_bit_p5[lane];
+      undecided_next[lane] = (ctl_p5.place != '0 && undecided_q[lane]) || undecided_p5[lane];
     end
   end
 
   always_ff @(posedge clk) begin
-    if (valid_p6) begin
+    if (valid_p5) begin
       zero_count_q <= zero_count_next;
       sign_q <= sign_next;
       syndrome_q <= syndrome_next;
@@ -413,64 +417,66 @@ module crn_check_pipe
   // Finished layer
   logic rs_push;
 
-  assign rs_push = valid_p6 && ctl_p6.eol;
+  assign rs_push = valid_p5 && ctl_p5.eol;
 
   // Unsatisfied checks of the finished layer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pipe_iter_unsat_valid <= 1'b0;
+      pipe_iter_unsat_iter  <= '0;
+      pipe_iter_unsat_first <= 1'b0;
     end else begin
       pipe_iter_unsat_valid <= rs_push && !clear;
+      if (rs_push) begin
+        pipe_iter_unsat_iter  <= ctl_p5.iter;
+        pipe_iter_unsat_first <= ctl_p5.layer_first;
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (rs_push) begin
-      pipe_iter_unsat_lanes <= (syndrome_next | undecided_next) & lane_valid;
-      pipe_iter_unsat_iter  <= ctl_p6.iter;
-      pipe_iter_unsat_first <= ctl_p6.layer_first;
-    end
+    if (rs_push) pipe_iter_unsat_lanes <= (syndrome_next | undecided_next) & lane_valid;
   end
 
   // Reserved entry bits and the shift are not needed past the rotation
   logic unused_entry_bits;
 
-  assign unused_entry_bits = ^{ctl_p6.shift, ctl_p6.msg_read,
-                               ctl_p6.msg_zero, ctl_p6.fresh};
+  assign unused_entry_bits = ^{ctl_p5.shift, ctl_p5.msg_read,
+                               ctl_p5.msg_zero, ctl_p5.fresh};
 
   // Layer buffer write
   logic [LBUF_A_W-1:0] lbuf_wr_ptr_q;
-  lbuf_side_t side_p6;
+  lbuf_side_t side_p5;
 
   always_comb begin
-    side_p6.col = ctl_p6.col;
-    side_p6.inv_shift = ctl_p6.inv_shift;
-    side_p6.msg_word = ctl_p6.msg_word;
-    side_p6.slot = ctl_p6.slot;
-    side_p6.eol = ctl_p6.eol;
-    side_p6.iter_last = ctl_p6.iter_last;
+    side_p5.col = ctl_p5.col;
+    side_p5.inv_shift = ctl_p5.inv_shift;
+    side_p5.msg_word = ctl_p5.msg_word;
+    side_p5.slot = ctl_p5.slot;
+    side_p5.eol = ctl_p5.eol;
+    side_p5.iter_last = ctl_p5.iter_last;
     for (int lane = 0; lane < LANES; lane++) begin
       pipe_lbuf_wr_word[lane*8+:8] = {
-        old_decision_p6[lane], erase_p6[lane], hard_p6[lane], extrinsic_p6[lane]
+        old_decision_p5[lane], erase_p5[lane], hard_p5[lane], extrinsic_p5[lane]
       };
     end
-    pipe_lbuf_wr_word[LANES*8+:SIDE_W] = side_p6;
+    pipe_lbuf_wr_word[LANES*8+:SIDE_W] = side_p5;
   end
 
-  assign pipe_lbuf_wr_en   = valid_p6;
+  assign pipe_lbuf_wr_en   = valid_p5;
   assign pipe_lbuf_wr_addr = lbuf_wr_ptr_q;
 
   // ---------------------------------------------------------------------------
   // Second phase
 
-  logic [READY_W-1:0] ready_add_p5;
+  logic [READY_W-1:0] ready_add_p4;
   logic [LBUF_A_W-1:0] lbuf_fault_addr;
   logic lbuf_error;
   logic update_drained;
   logic [MSG_ADDR_W-1:0] update_msg_addr;
   logic [MSG_W-1:0] update_msg_word;
 
-  assign ready_add_p5 = (valid_p5 && ctl_p5.eol) ? READY_W'(ctl_p5.place) + READY_W'(1) : '0;
+  assign ready_add_p4 = (valid_p4 && ctl_p4.eol) ? READY_W'(ctl_p4.place) + READY_W'(1) : '0;
 
   crn_check_update #(
       .LANES   (LANES),
@@ -482,13 +488,13 @@ module crn_check_pipe
       .pipe_upd_run          (core_pipe_run),
       .pipe_upd_z            (core_pipe_z),
       .pipe_upd_lane_valid   (lane_valid),
-      .pipe_upd_ready_add    (ready_add_p5),
-      .pipe_upd_layer_end    (valid_p5 && ctl_p5.eol),
+      .pipe_upd_ready_add    (ready_add_p4),
+      .pipe_upd_layer_end    (valid_p4 && ctl_p4.eol),
       .pipe_upd_rs_push      (rs_push),
       .pipe_upd_rs_zero_count(zero_count_next),
       .pipe_upd_rs_sign      (sign_next),
-      .pipe_upd_rs_weight    (ctl_p6.weight),
-      .pipe_upd_rs_iter      (ctl_p6.iter),
+      .pipe_upd_rs_weight    (ctl_p5.weight),
+      .pipe_upd_rs_iter      (ctl_p5.iter),
       .upd_lbuf_rd_en        (pipe_lbuf_rd_en),
       .upd_lbuf_rd_addr      (pipe_lbuf_rd_addr),
       .lbuf_upd_rd_word      (lbuf_pipe_rd_word),
@@ -521,7 +527,7 @@ module crn_check_pipe
       lbuf_wr_ptr_q <= '0;
     end else if (clear) begin
       lbuf_wr_ptr_q <= '0;
-    end else if (valid_p6) begin
+    end else if (valid_p5) begin
       lbuf_wr_ptr_q <= lbuf_wr_ptr_q + LBUF_A_W'(1);
     end
   end

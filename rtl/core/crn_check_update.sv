@@ -97,6 +97,13 @@ module crn_check_update
       rs_zero_count_q[rs_wr_ptr_q] <= pipe_upd_rs_zero_count;
       rs_sign_q[rs_wr_ptr_q] <= pipe_upd_rs_sign;
       rs_weight_q[rs_wr_ptr_q] <= pipe_upd_rs_weight;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rs_iter_q <= '{default: '0};
+    end else if (pipe_upd_rs_push) begin
       rs_iter_q[rs_wr_ptr_q] <= pipe_upd_rs_iter;
     end
   end
@@ -106,6 +113,7 @@ module crn_check_update
 
   logic [READY_W-1:0] entries_ready_q;
   logic [READY_W-1:0] entries_ready_avail;
+  logic [READY_W-1:0] entries_ready_taken;
   logic [LBUF_A_W-1:0] lbuf_rd_ptr_q;
   logic p2_advance;
   logic issue_q0;
@@ -113,7 +121,6 @@ module crn_check_update
   logic valid_q2;
   logic valid_q3;
   logic valid_q4;
-  logic valid_q5;
   logic [LBUF_A_W-1:0] lbuf_addr_q1;
   logic [LBUF_A_W-1:0] lbuf_addr_q2;
   logic [LBUF_W-1:0] lbuf_word_q2;
@@ -121,15 +128,16 @@ module crn_check_update
   update_ctl_t ctl_q2;
   update_ctl_t ctl_q3;
   update_ctl_t ctl_q4;
-  update_ctl_t ctl_q5;
   logic commit_q3;
-  logic commit_q5;
+  logic commit_q4;
   logic wait_q3;
-  logic wait_q5;
+  logic wait_q4;
   logic msg_due_q3;
   logic wrq_full_q3;
 
   assign entries_ready_avail = entries_ready_q + pipe_upd_ready_add;
+  // Both next counts are formed before the late read decision picks one
+  assign entries_ready_taken = entries_ready_avail - READY_W'(1);
   // A layer that ends in this cycle adds at least one entry, so the read is
   // decided without waiting for the sum
   assign issue_q0 = pipe_upd_run && p2_advance && (entries_ready_q != '0 || pipe_upd_layer_end);
@@ -142,10 +150,10 @@ module crn_check_update
   // low two bits of the difference decide, which keeps a full compare out of
   // the write enables.
   assign commit_q3 = 2'(ctl_q3.iter - iter_upd_commit) != 2'd1;
-  assign commit_q5 = 2'(ctl_q5.iter - iter_upd_commit) != 2'd1;
+  assign commit_q4 = 2'(ctl_q4.iter - iter_upd_commit) != 2'd1;
   assign wait_q3 = valid_q3 && !commit_q3 && !iter_upd_stop;
-  assign wait_q5 = valid_q5 && !commit_q5 && !iter_upd_stop;
-  assign p2_advance = !wait_q3 && !wait_q5 && !wrq_full_q3;
+  assign wait_q4 = valid_q4 && !commit_q4 && !iter_upd_stop;
+  assign p2_advance = !wait_q3 && !wait_q4 && !wrq_full_q3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,7 +165,6 @@ module crn_check_update
       valid_q2 <= 1'b0;
       valid_q3 <= 1'b0;
       valid_q4 <= 1'b0;
-      valid_q5 <= 1'b0;
     end else if (pipe_upd_clear) begin
       entries_ready_q <= '0;
       lbuf_rd_ptr_q <= '0;
@@ -167,9 +174,8 @@ module crn_check_update
       valid_q2 <= 1'b0;
       valid_q3 <= 1'b0;
       valid_q4 <= 1'b0;
-      valid_q5 <= 1'b0;
     end else begin
-      entries_ready_q <= entries_ready_avail - READY_W'(issue_q0);
+      entries_ready_q <= issue_q0 ? entries_ready_taken : entries_ready_avail;
       if (issue_q0) lbuf_rd_ptr_q <= lbuf_rd_ptr_q + LBUF_A_W'(1);
       if (pipe_upd_rs_push) rs_wr_ptr_q <= rs_wr_ptr_q + RS_PTR_W'(1);
       if (rs_pop) rs_rd_ptr_q <= rs_rd_ptr_q + RS_PTR_W'(1);
@@ -178,16 +184,23 @@ module crn_check_update
         valid_q2 <= valid_q1;
         valid_q3 <= valid_q2;
         valid_q4 <= valid_q3;
-        valid_q5 <= valid_q4;
       end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lbuf_addr_q1 <= '0;
+      lbuf_addr_q2 <= '0;
+    end else begin
+      if (p2_advance && issue_q0) lbuf_addr_q1 <= lbuf_rd_ptr_q;
+      if (p2_advance && valid_q1) lbuf_addr_q2 <= lbuf_addr_q1;
     end
   end
 
   // The RAM output holds its word while the stage is stalled
   always_ff @(posedge clk) begin
-    if (p2_advance && issue_q0) lbuf_addr_q1 <= lbuf_rd_ptr_q;
     if (p2_advance && valid_q1) begin
-      lbuf_addr_q2   <= lbuf_addr_q1;
       lbuf_word_q2   <= lbuf_upd_rd_word;
       lbuf_parity_q2 <= lbuf_upd_rd_parity;
     end
@@ -265,17 +278,25 @@ module crn_check_update
   logic [EDGE_W-1:0] c2v_q3;
   logic [ ACC_W-1:0] update_q3;
   logic [ LANES-1:0] change_q3;
-  logic [ ACC_W-1:0] update_q5;
+  logic [ ACC_W-1:0] update_q4;
 
   always_ff @(posedge clk) begin
     if (p2_advance && valid_q2) begin
-      ctl_q3 <= ctl_q2;
       c2v_q3 <= c2v_next_q2;
       update_q3 <= update_next_q2;
       change_q3 <= change_next_q2;
     end
-    if (p2_advance && valid_q3) ctl_q4 <= ctl_q3;
-    if (p2_advance && valid_q4) ctl_q5 <= ctl_q4;
+  end
+
+  // Stage controls reach the commit compares and the drain test
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_q3 <= '0;
+      ctl_q4 <= '0;
+    end else begin
+      if (p2_advance && valid_q2) ctl_q3 <= ctl_q2;
+      if (p2_advance && valid_q3) ctl_q4 <= ctl_q3;
+    end
   end
 
   // Changed decisions for the stop decision
@@ -287,8 +308,9 @@ module crn_check_update
 
   // Inverse rotation
   crn_shift #(
-      .LANES(LANES),
-      .WIDTH(6)
+      .LANES (LANES),
+      .WIDTH (6),
+      .STAGES(1)
   ) u_inv_shift (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -296,15 +318,15 @@ module crn_check_update
       .shift_z     (pipe_upd_z),
       .shift_amount(ctl_q3.side.inv_shift),
       .shift_in    (update_q3),
-      .shift_out   (update_q5)
+      .shift_out   (update_q4)
   );
 
   // Accumulator write, dropped for a discarded iteration. A committed entry at
   // the last stage never waits itself, so the enable is built apart from the
   // widely loaded advance.
-  assign upd_acc_wr_en   = valid_q5 && commit_q5 && !wait_q3 && !wrq_full_q3;
-  assign upd_acc_wr_col  = ctl_q5.side.col;
-  assign upd_acc_wr_word = update_q5;
+  assign upd_acc_wr_en   = valid_q4 && commit_q4 && !wait_q3 && !wrq_full_q3;
+  assign upd_acc_wr_col  = ctl_q4.side.col;
+  assign upd_acc_wr_word = update_q4;
 
   // ---------------------------------------------------------------------------
   // Message words
@@ -365,7 +387,6 @@ module crn_check_update
 
   // Committed work left after the stop decision
   assign upd_pipe_drained = iter_upd_stop && !(valid_q3 && commit_q3) &&
-      !(valid_q4 && ctl_q4.iter <= iter_upd_commit) && !(valid_q5 && commit_q5) &&
-      wrq_count_q == '0;
+      !(valid_q4 && commit_q4) && wrq_count_q == '0;
 
 endmodule

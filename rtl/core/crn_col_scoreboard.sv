@@ -47,10 +47,12 @@ module crn_col_scoreboard
   // cycle are applied after the array read, so the lookup stays a plain mux
   // from flops.
   function automatic logic pending_next(input logic [COL_W-1:0] col);
-    if (sb_flush) return 1'b0;
-    if (pipe_sb_set_valid && pipe_sb_set_col == col) return 1'b1;
-    if (pipe_sb_clear_valid && pipe_sb_clear_col == col) return 1'b0;
-    return pending_q[col];
+    logic next_pending;
+    if (sb_flush) next_pending = 1'b0;
+    else if (pipe_sb_set_valid && pipe_sb_set_col == col) next_pending = 1'b1;
+    else if (pipe_sb_clear_valid && pipe_sb_clear_col == col) next_pending = 1'b0;
+    else next_pending = pending_q[col];
+    return next_pending;
   endfunction
 
   assign sb_pipe_hold_next  = pending_next(pipe_sb_hold_col);

@@ -90,9 +90,11 @@ module crn_core_mem
       .parity_bits(msg_wr_parity)
   );
 
+  // Both readers take the word in the cycle after the read
   crn_ram_1p #(
-      .DEPTH(MSG_WORDS),
-      .WIDTH(MSG_W + MSG_P)
+      .DEPTH     (MSG_WORDS),
+      .WIDTH     (MSG_W + MSG_P),
+      .HOLD_RDATA(1'b0)
   ) u_msg_ram (
       .clk          (clk),
       .ram_en       (core_msg_en),

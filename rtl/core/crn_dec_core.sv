@@ -271,8 +271,12 @@ module crn_dec_core
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (core_disp_start_ready && disp_core_start_valid) job_q <= disp_core_job;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_q <= '0;
+    end else if (core_disp_start_ready && disp_core_start_valid) begin
+      job_q <= disp_core_job;
+    end
   end
 
   // Result
