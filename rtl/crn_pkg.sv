@@ -339,6 +339,7 @@ package crn_pkg;
   // Unload request from the dispatcher
   typedef struct packed {
     logic [CORE_W-1:0]     core;
+    logic [CHAN_SEL_W-1:0] buffer;
     logic [ROB_ADDR_W-1:0] rob_index;
     logic                  retried;
     job_t                  job;

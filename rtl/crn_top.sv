@@ -290,6 +290,8 @@ module crn_top
   fault_event_t  [    NUM_CORES-1:0]                   core_copy_log_job_event;
   logic          [    NUM_CORES-1:0][CHAN_BUFS:0][    RING_W-1:0] disp_log_ring;
   logic          [    NUM_CORES-1:0][CHAN_BUFS:0][RING_IDX_W-1:0] disp_log_desc_index;
+  logic          [       RING_W-1:0]                               disp_log_copy_ring;
+  logic          [   RING_IDX_W-1:0]                               disp_log_copy_desc_index;
   logic          [    NUM_CORES-1:0]                   unld_core_start;
   logic          [    NUM_CORES-1:0]                   core_unld_valid;
   logic          [    NUM_CORES-1:0]                   unld_core_ready;
@@ -333,7 +335,12 @@ module crn_top
   logic          [       CORE_W-1:0]                   unld_disp_core;
   logic                                                unused_unld_done;
   logic                                                disp_unld_kill;
+  logic                                                unld_disp_kill_ready;
+  logic          [       CORE_W-1:0]                   disp_unld_kill_core;
+  logic          [   CHAN_SEL_W-1:0]                   disp_unld_kill_buffer;
   logic                                                unld_disp_killed;
+  logic          [       CORE_W-1:0]                   unld_disp_killed_core;
+  logic          [   CHAN_SEL_W-1:0]                   unld_disp_killed_buffer;
   mem_id_e                                             unld_core_mem               [ NUM_CORES];
 
   // Reset
@@ -739,6 +746,8 @@ module crn_top
       .core_copy_rd_word     (core_copy_rd_word),
       .disp_log_ring         (disp_log_ring),
       .disp_log_desc_index   (disp_log_desc_index),
+      .disp_log_copy_ring    (disp_log_copy_ring),
+      .disp_log_copy_desc_index(disp_log_copy_desc_index),
       .disp_dma_rd_req_valid (cl_dma_rd_req_valid[RD_FRAME]),
       .dma_disp_rd_req_ready (dma_cl_rd_req_ready[RD_FRAME]),
       .disp_dma_rd_req       (disp_rd_req),
@@ -759,7 +768,12 @@ module crn_top
       .unld_disp_ready       (unld_disp_ready),
       .disp_unld_job         (disp_unld_job),
       .disp_unld_kill        (disp_unld_kill),
+      .unld_disp_kill_ready  (unld_disp_kill_ready),
+      .disp_unld_kill_core   (disp_unld_kill_core),
+      .disp_unld_kill_buffer (disp_unld_kill_buffer),
       .unld_disp_killed      (unld_disp_killed),
+      .unld_disp_killed_core (unld_disp_killed_core),
+      .unld_disp_killed_buffer(unld_disp_killed_buffer),
       .regs_disp_core_return (regs_disp_core_return),
       .regs_disp_core_remove (regs_disp_core_remove),
       .disp_regs_in_service  (disp_regs_in_service),
@@ -822,7 +836,12 @@ module crn_top
       .unld_disp_ready      (unld_disp_ready),
       .disp_unld_job        (disp_unld_job),
       .disp_unld_kill       (disp_unld_kill),
+      .unld_disp_kill_ready (unld_disp_kill_ready),
+      .disp_unld_kill_core  (disp_unld_kill_core),
+      .disp_unld_kill_buffer(disp_unld_kill_buffer),
       .unld_disp_killed     (unld_disp_killed),
+      .unld_disp_killed_core(unld_disp_killed_core),
+      .unld_disp_killed_buffer(unld_disp_killed_buffer),
       .unld_core_start      (unld_core_start),
       .core_unld_valid      (core_unld_valid),
       .unld_core_ready      (unld_core_ready),
@@ -859,21 +878,20 @@ module crn_top
 
   // Name the job of the buffer that each channel parity event read. The lookup
   // is made as the event leaves the core, because a freed buffer soon takes a
-  // new job.
+  // new job. A copy event takes the job that the dispatcher kept from the start
+  // of the copy, since one copy runs at a time.
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_log_job
     logic [CHAN_SEL_W-1:0] buffer;
-    logic [CHAN_SEL_W-1:0] copy_buffer;
 
-    assign buffer      = core_log_event[c].addr[COL_W+:CHAN_SEL_W];
-    assign copy_buffer = core_copy_log_event[c].addr[COL_W+:CHAN_SEL_W];
+    assign buffer = core_log_event[c].addr[COL_W+:CHAN_SEL_W];
 
     always_comb begin
       core_log_job_event[c]                 = core_log_event[c];
       core_log_job_event[c].ring            = disp_log_ring[c][buffer];
       core_log_job_event[c].desc_index      = disp_log_desc_index[c][buffer];
       core_copy_log_job_event[c]            = core_copy_log_event[c];
-      core_copy_log_job_event[c].ring       = disp_log_ring[c][copy_buffer];
-      core_copy_log_job_event[c].desc_index = disp_log_desc_index[c][copy_buffer];
+      core_copy_log_job_event[c].ring       = disp_log_copy_ring;
+      core_copy_log_job_event[c].desc_index = disp_log_copy_desc_index;
     end
   end
 
@@ -1015,6 +1033,9 @@ module crn_top
         .enc_code_job_start  (enc_code_job_start),
         .enc_code_job_id     (enc_code_job_id),
         .enc_code_job_gen    (enc_code_job_gen),
+        .regs_code_commit    (regs_code_commit),
+        .regs_code_invalidate(regs_code_invalidate),
+        .regs_code_sel       (regs_code_sel),
         .enc_code_req_valid  (enc_code_req_valid),
         .enc_code_req_word   (enc_code_req_word),
         .code_enc_req_ready  (code_enc_req_ready),

@@ -71,6 +71,11 @@ module crn_code_table
   // Job counts after this cycle's starts and completions
   logic          [   NUM_CODES-1:0][      JOBS_W-1:0] cur_jobs_next;
   logic          [   NUM_CODES-1:0][      JOBS_W-1:0] prev_jobs_next;
+  logic                                               check_good;
+  logic                                               commit_events;
+  logic                                               install_judge;
+  logic                                               install_wait_q;
+  logic                                               table_busy;
 
   // Commit and invalidate
   logic                                               chk_busy;
@@ -110,9 +115,10 @@ module crn_code_table
   );
 
   // Start a validation unless the previous generation still drains
-  assign commit_refused = regs_code_commit && !chk_busy && (prev_jobs_q[regs_code_sel] != '0);
-  assign chk_start = regs_code_commit && !chk_busy && (prev_jobs_q[regs_code_sel] == '0);
-  assign invalidate_take = regs_code_invalidate && !regs_code_commit && !chk_busy;
+  assign table_busy = chk_busy || install_wait_q;
+  assign commit_refused = regs_code_commit && !table_busy && (prev_jobs_q[regs_code_sel] != '0);
+  assign chk_start = regs_code_commit && !table_busy && (prev_jobs_q[regs_code_sel] == '0);
+  assign invalidate_take = regs_code_invalidate && !regs_code_commit && !table_busy;
   assign invalidate_refused = invalidate_take && cur_valid_q[regs_code_sel] &&
       (prev_jobs_q[regs_code_sel] != '0);
 
@@ -126,7 +132,22 @@ module crn_code_table
   end
 
   // Install a good code only if its previous generation has drained
-  assign install  = chk_done && chk_result == CHK_OK && prev_jobs_next[commit_id_q] == '0;
+  // The drain is judged from the count register alone, in a cycle without a
+  // start or completion of the committed code, and a good check waits for such
+  // a cycle. This keeps the generation compares of the late job events off the
+  // install path, which enables most of the table.
+  assign check_good = chk_done && chk_result == CHK_OK;
+  assign commit_events = (disp_code_job_start && disp_code_job_id == commit_id_q) ||
+      (enc_code_job_start && enc_code_job_id == commit_id_q) ||
+      (rob_code_job_done && rob_code_job_id == commit_id_q);
+  assign install_judge = (check_good || install_wait_q) && !commit_events;
+  assign install = install_judge && prev_jobs_q[commit_id_q] == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) install_wait_q <= 1'b0;
+    else install_wait_q <= (check_good || install_wait_q) && commit_events;
+  end
+
   assign next_gen = (cur_gen_q[commit_id_q] == '1) ? GEN_W'(1) : cur_gen_q[commit_id_q] + 1'b1;
 
   always_comb begin
@@ -136,6 +157,28 @@ module crn_code_table
       shift_down[regs_code_sel] = 1'b1;
     end
   end
+
+  // Step a job count by up to two starts and one completion
+  // The sums are formed from the count alone and the events only pick one, to
+  // keep the starts, which arrive late from the dispatcher, off the adders.
+  function automatic logic [JOBS_W-1:0] count_step(input logic [JOBS_W-1:0] count,
+                                                   input logic first_start,
+                                                   input logic second_start, input logic done);
+    logic [       2:0] events;
+    logic [JOBS_W-1:0] count_less;
+    logic [JOBS_W-1:0] count_more;
+    logic [JOBS_W-1:0] count_two_more;
+    events = {first_start, second_start, done};
+    count_less = count - 1'b1;
+    count_more = count + 1'b1;
+    count_two_more = count + JOBS_W'(2);
+    case (events)
+      3'b001: return count_less;
+      3'b010, 3'b100, 3'b111: return count_more;
+      3'b110: return count_two_more;
+      default: return count;
+    endcase
+  endfunction
 
   // Count jobs per generation
   always_comb begin
@@ -158,10 +201,8 @@ module crn_code_table
           cur_valid_q[code] && rob_code_job_gen == cur_gen_q[code];
       done_prev = rob_code_job_done && rob_code_job_id == CODE_ID_W'(code) && !done_cur &&
           rob_code_job_gen == prev_gen_q[code];
-      cur_jobs_next[code] = cur_jobs_q[code] + JOBS_W'(start_cur) + JOBS_W'(enc_start_cur) -
-          JOBS_W'(done_cur);
-      prev_jobs_next[code] = prev_jobs_q[code] + JOBS_W'(start_prev) + JOBS_W'(enc_start_prev) -
-          JOBS_W'(done_prev);
+      cur_jobs_next[code] = count_step(cur_jobs_q[code], start_cur, enc_start_cur, done_cur);
+      prev_jobs_next[code] = count_step(prev_jobs_q[code], start_prev, enc_start_prev, done_prev);
     end
   end
 
@@ -212,8 +253,9 @@ module crn_code_table
       code_regs_result <= CHK_OK;
       code_regs_entry  <= '0;
     end else begin
-      code_regs_done <= chk_done || commit_refused || invalidate_take;
-      if (chk_done) begin
+      code_regs_done <= (chk_done && !check_good) || install_judge || commit_refused ||
+          invalidate_take;
+      if ((chk_done && !check_good) || install_judge) begin
         code_regs_result <= install || chk_result != CHK_OK ? chk_result : CHK_BUSY;
         code_regs_entry  <= chk_entry;
       end else if (commit_refused || invalidate_take) begin
@@ -223,7 +265,7 @@ module crn_code_table
     end
   end
 
-  assign code_regs_busy  = chk_busy;
+  assign code_regs_busy  = table_busy;
   assign code_regs_valid = cur_valid_q;
 
   // Show the selected code
@@ -282,7 +324,7 @@ module crn_code_table
         table_store_live_base[2*code+1] <= prev_base_q[code];
         table_store_live_end[2*code+1] <= prev_end_q[code];
       end
-      table_store_live_valid[VALIDATING] <= chk_busy;
+      table_store_live_valid[VALIDATING] <= table_busy;
       table_store_live_base[VALIDATING]  <= validate_base_q;
       table_store_live_end[VALIDATING]   <= validate_end_q;
     end

@@ -9,6 +9,8 @@ module crn_fault_log
     localparam int LOST_COUNT_W = 16,
     localparam int LOST_SUM_W = LOST_W + $clog2(NUM_SOURCES + 1),
     localparam int STAMP_W = 48,
+    localparam int STAMP_LOW_W = STAMP_W / 2,
+    localparam int STAMP_HIGH_W = STAMP_W - STAMP_LOW_W,
     localparam int PTR_W = $clog2(DEPTH),
     localparam int COUNT_W = $clog2(DEPTH + 1)
 ) (
@@ -41,7 +43,10 @@ module crn_fault_log
     fault_event_t       fault;
   } log_rec_t;
 
-  logic         [     STAMP_W-1:0] stamp_q;
+  logic         [ STAMP_LOW_W-1:0] stamp_low_q;
+  logic         [STAMP_HIGH_W-1:0] stamp_high_q;
+  logic                            stamp_carry_q;
+  logic         [     STAMP_W-1:0] stamp_now;
   log_rec_t     [       DEPTH-1:0] store_q;
   logic         [       PTR_W-1:0] rd_ptr_q;
   logic         [       PTR_W-1:0] wr_ptr_q;
@@ -61,10 +66,22 @@ module crn_fault_log
   logic         [LOST_COUNT_W-1:0] lost_q;
 
   // Count cycles since reset
+  // The high half takes its carry from a register that is set one cycle
+  // before the low half wraps, so the stamp still steps by one every cycle
+  // while neither add spans all 48 bits.
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) stamp_q <= '0;
-    else stamp_q <= stamp_q + 1'b1;
+    if (!rst_n) begin
+      stamp_low_q   <= '0;
+      stamp_high_q  <= '0;
+      stamp_carry_q <= 1'b0;
+    end else begin
+      stamp_low_q   <= stamp_low_q + 1'b1;
+      stamp_carry_q <= stamp_low_q == {{(STAMP_LOW_W - 1) {1'b1}}, 1'b0};
+      if (stamp_carry_q) stamp_high_q <= stamp_high_q + 1'b1;
+    end
   end
+
+  assign stamp_now = {stamp_high_q, stamp_low_q};
 
   // Grant the lowest valid source
   always_comb begin
@@ -102,7 +119,7 @@ module crn_fault_log
   // Record storage, data only
   always_ff @(posedge clk) begin
     if (push) begin
-      store_q[wr_ptr_q].stamp <= stamp_q;
+      store_q[wr_ptr_q].stamp <= stamp_now;
       store_q[wr_ptr_q].fault <= take_event;
     end
   end

@@ -131,6 +131,7 @@ module crn_ring_mgr
     logic        [RING_LOG2_MAX-1:0] mask;
     logic        [RING_LOG2_MAX-1:0] slot;
     logic        [   RING_IDX_W-1:0] fetch_next;
+    logic        [   RING_IDX_W-1:0] fetch_after_pair;
     logic                            beat_here;
     logic                            beat_keep;
     logic                            beat_error;
@@ -148,6 +149,7 @@ module crn_ring_mgr
     assign mask = slot_mask(regs_ring_log2[r]);
     assign slot = fetch_q[r][RING_LOG2_MAX-1:0] & mask;
     assign fetch_next = fetch_q[r] + 1'b1;
+    assign fetch_after_pair = fetch_q[r] + RING_IDX_W'(2);
 
     // Decode commands and events
     assign beat_here = beat && (beat_ring == RING_W'(r));
@@ -225,7 +227,7 @@ module crn_ring_mgr
         else if (pop) consumer_q[r] <= consumer_q[r] + 1'b1;
 
         if (enable_cmd && !running[r]) fetch_q[r] <= consumer_q[r];
-        else if (sel_now[r]) fetch_q[r] <= fetch_q[r] + RING_IDX_W'(sel_count);
+        else if (sel_now[r]) fetch_q[r] <= sel_pair_now ? fetch_after_pair : fetch_next;
 
         held_q[r] <= held_next;
         reserved_q[r] <= reserved_next;

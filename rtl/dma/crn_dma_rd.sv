@@ -81,7 +81,7 @@ module crn_dma_rd
   localparam int SLICES = AXI_DATA_W / SLICE_W;
   localparam int CHECK_W = 8;
   localparam int ECC_WORD_W = SLICES * (SLICE_W + CHECK_W);
-  localparam int OUT_DEPTH = 4;
+  localparam int OUT_DEPTH = 3;
   localparam int OUT_PTR_W = $clog2(OUT_DEPTH);
   localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
 
@@ -116,11 +116,20 @@ module crn_dma_rd
   for (genvar c = 0; c < CLIENTS; c++) begin : g_split
     localparam int DEPTH = client_buf_beats(c);
 
-    logic [      BEATS_W-1:0] split_left;
-    logic [     OFFSET_W-1:0] page_offset;
-    logic [       OFFSET_W:0] page_room;
-    logic [BURST_BEATS_W-1:0] burst_beats;
-    logic [       OFFSET_W:0] offset_next;
+    logic [            BEATS_W-1:0] split_left;
+    logic [           OFFSET_W-1:0] page_offset;
+    logic [             OFFSET_W:0] page_room;
+    logic [      BURST_BEATS_W-1:0] burst_beats;
+    logic [             OFFSET_W:0] offset_next;
+    logic [         AXI_ADDR_W-1:0] addr_next;
+    logic [AXI_ADDR_W-PAGE_LSB-1:0] page_next;
+
+    // Next burst of the split, registered from the split state
+    logic                           plan_valid_q;
+    logic [      BURST_BEATS_W-1:0] plan_beats_q;
+    logic                           plan_last_q;
+    logic [         AXI_ADDR_W-1:0] plan_addr_q;
+    logic [            BEATS_W-1:0] plan_left_q;
 
     assign page_offset = split_addr[c][PAGE_LSB-1:BEAT_LSB];
     assign page_room   = (OFFSET_W + 1)'(PAGE_BEATS) - {1'b0, page_offset};
@@ -132,12 +141,37 @@ module crn_dma_rd
       if (page_room < (OFFSET_W + 1)'(burst_beats)) burst_beats = BURST_BEATS_W'(page_room);
     end
 
-    assign split_burst_beats[c] = burst_beats;
-    assign split_burst_last[c] = split_left == BEATS_W'(burst_beats);
-    assign dma_cl_rd_req_ready[c] = running_q && !split_busy[c];
-    assign split_eligible[c] = split_busy[c] && !burst_fifo_full[c] &&
-        (buf_credit[c] >= CREDIT_W'(burst_beats));
+    // Address after the burst
+    // The page number is incremented beside the burst length and only selected
+    // by the page carry, to keep the 36-bit add off the length's path.
     assign offset_next = {1'b0, page_offset} + (OFFSET_W + 1)'(burst_beats);
+    assign page_next = split_addr[c][AXI_ADDR_W-1:PAGE_LSB] + 1'b1;
+    assign addr_next = {
+      offset_next[OFFSET_W] ? page_next : split_addr[c][AXI_ADDR_W-1:PAGE_LSB],
+      offset_next[OFFSET_W-1:0],
+      split_addr[c][BEAT_LSB-1:0]
+    };
+
+    // Plan the next burst a cycle ahead
+    // A plan is valid in the cycle after the split state held still, so a
+    // client can win the AR grant at most every second cycle.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) plan_valid_q <= 1'b0;
+      else plan_valid_q <= split_busy[c] && !arb_grant[c];
+    end
+
+    always_ff @(posedge clk) begin
+      plan_beats_q <= burst_beats;
+      plan_last_q  <= split_left == BEATS_W'(burst_beats);
+      plan_addr_q  <= addr_next;
+      plan_left_q  <= split_left - BEATS_W'(burst_beats);
+    end
+
+    assign split_burst_beats[c] = plan_beats_q;
+    assign split_burst_last[c] = plan_last_q;
+    assign dma_cl_rd_req_ready[c] = running_q && !split_busy[c];
+    assign split_eligible[c] = plan_valid_q && !burst_fifo_full[c] &&
+        (buf_credit[c] >= CREDIT_W'(plan_beats_q));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -149,13 +183,9 @@ module crn_dma_rd
         split_addr[c] <= cl_dma_rd_req[c].addr;
         split_left    <= cl_dma_rd_req[c].beats;
       end else if (arb_grant[c]) begin
-        split_busy[c] <= !split_burst_last[c];
-        split_addr[c] <= {
-          split_addr[c][AXI_ADDR_W-1:PAGE_LSB] + (AXI_ADDR_W - PAGE_LSB)'(offset_next[OFFSET_W]),
-          offset_next[OFFSET_W-1:0],
-          split_addr[c][BEAT_LSB-1:0]
-        };
-        split_left <= split_left - BEATS_W'(burst_beats);
+        split_busy[c] <= !plan_last_q;
+        split_addr[c] <= plan_addr_q;
+        split_left    <= plan_left_q;
       end
     end
 
@@ -163,7 +193,7 @@ module crn_dma_rd
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) buf_credit[c] <= CREDIT_W'(DEPTH);
       else if (arb_grant[c] || buf_read[c])
-        buf_credit[c] <= buf_credit[c] - (arb_grant[c] ? CREDIT_W'(burst_beats) : '0) +
+        buf_credit[c] <= buf_credit[c] - (arb_grant[c] ? CREDIT_W'(plan_beats_q) : '0) +
             CREDIT_W'(buf_read[c]);
     end
   end
@@ -284,8 +314,8 @@ module crn_dma_rd
   end
 
   // Per-client return buffer and delivery
-  logic [CLIENTS-1:0]            ecc_event_corrected;
-  logic [CLIENTS-1:0]            ecc_event_uncorr;
+  logic [CLIENTS-1:0]                 ecc_event_corrected;
+  logic [CLIENTS-1:0]                 ecc_event_uncorr;
   logic [CLIENTS-1:0][BUF_ADDR_W-1:0] ecc_event_addr;
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client
@@ -426,59 +456,51 @@ module crn_dma_rd
       );
     end
 
-    // Corrected beat stage
-    logic                  rd_valid_s2;
-    logic                  rd_last_s2;
-    logic                  rd_error_s2;
-    logic                  rd_corrected_s2;
-    logic                  rd_uncorr_s2;
-    logic [     BUF_W-1:0] rd_addr_s2;
-    logic [AXI_DATA_W-1:0] rd_data_s2;
+    // Event stage, for the fault log only
+    logic             event_valid_s2;
+    logic             event_corrected_s2;
+    logic             event_uncorr_s2;
+    logic [BUF_W-1:0] event_addr_s2;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        rd_valid_s2     <= 1'b0;
-        rd_last_s2      <= 1'b0;
-        rd_error_s2     <= 1'b0;
-        rd_corrected_s2 <= 1'b0;
-        rd_uncorr_s2    <= 1'b0;
-        rd_addr_s2      <= '0;
+        event_valid_s2     <= 1'b0;
+        event_corrected_s2 <= 1'b0;
+        event_uncorr_s2    <= 1'b0;
+        event_addr_s2      <= '0;
       end else begin
-        rd_valid_s2 <= rd_valid_s1;
+        event_valid_s2 <= rd_valid_s1;
         if (rd_valid_s1) begin
-          rd_last_s2      <= rd_last_s1;
-          rd_error_s2     <= rd_error_s1;
-          rd_corrected_s2 <= |slice_corrected && !(|slice_uncorr);
-          rd_uncorr_s2    <= |slice_uncorr;
-          rd_addr_s2      <= rd_addr_s1;
+          event_corrected_s2 <= |slice_corrected && !(|slice_uncorr);
+          event_uncorr_s2    <= |slice_uncorr;
+          event_addr_s2      <= rd_addr_s1;
         end
       end
     end
 
-    always_ff @(posedge clk) begin
-      if (rd_valid_s1) rd_data_s2 <= rd_data_fixed;
-    end
-
-    assign ecc_event_corrected[c] = rd_valid_s2 && rd_corrected_s2;
-    assign ecc_event_uncorr[c] = rd_valid_s2 && rd_uncorr_s2;
-    assign ecc_event_addr[c] = BUF_ADDR_W'(rd_addr_s2);
+    assign ecc_event_corrected[c] = event_valid_s2 && event_corrected_s2;
+    assign ecc_event_uncorr[c] = event_valid_s2 && event_uncorr_s2;
+    assign ecc_event_addr[c] = BUF_ADDR_W'(event_addr_s2);
 
     // Output queue, never full because space was reserved
+    // The corrected beat is written straight from the RAM output cycle, so a
+    // beat holds its entry for three cycles from the read to the pop and
+    // three entries keep one beat a cycle going.
     dma_rd_data_t                 out_mem    [OUT_DEPTH];
     logic         [OUT_PTR_W-1:0] out_wr_ptr;
     logic         [OUT_PTR_W-1:0] out_rd_ptr;
     logic         [OUT_CNT_W-1:0] out_count;
     dma_rd_data_t                 out_entry;
 
-    assign out_entry.data = rd_data_s2;
-    assign out_entry.last = rd_last_s2;
-    assign out_entry.error = rd_error_s2 || rd_uncorr_s2;
+    assign out_entry.data = rd_data_fixed;
+    assign out_entry.last = rd_last_s1;
+    assign out_entry.error = rd_error_s1 || (|slice_uncorr);
     assign out_pop = dma_cl_rd_valid[c] && cl_dma_rd_ready[c];
     assign dma_cl_rd_valid[c] = out_count != '0;
     assign dma_cl_rd_data[c] = out_mem[out_rd_ptr];
 
     always_ff @(posedge clk) begin
-      if (rd_valid_s2) out_mem[out_wr_ptr] <= out_entry;
+      if (rd_valid_s1) out_mem[out_wr_ptr] <= out_entry;
     end
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -487,9 +509,11 @@ module crn_dma_rd
         out_rd_ptr <= '0;
         out_count  <= '0;
       end else begin
-        if (rd_valid_s2) out_wr_ptr <= out_wr_ptr + 1'b1;
-        if (out_pop) out_rd_ptr <= out_rd_ptr + 1'b1;
-        if (rd_valid_s2 != out_pop) out_count <= rd_valid_s2 ? out_count + 1'b1 : out_count - 1'b1;
+        if (rd_valid_s1)
+          out_wr_ptr <= (out_wr_ptr == OUT_PTR_W'(OUT_DEPTH - 1)) ? '0 : out_wr_ptr + 1'b1;
+        if (out_pop)
+          out_rd_ptr <= (out_rd_ptr == OUT_PTR_W'(OUT_DEPTH - 1)) ? '0 : out_rd_ptr + 1'b1;
+        if (rd_valid_s1 != out_pop) out_count <= rd_valid_s1 ? out_count + 1'b1 : out_count - 1'b1;
       end
     end
   end

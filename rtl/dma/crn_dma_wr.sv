@@ -73,7 +73,7 @@ module crn_dma_wr
   localparam int SLICES = AXI_DATA_W / SLICE_W;
   localparam int CHECK_W = 8;
   localparam int ECC_WORD_W = SLICES * (SLICE_W + CHECK_W);
-  localparam int W_DEPTH = 4;
+  localparam int W_DEPTH = 3;
   localparam int W_PTR_W = $clog2(W_DEPTH);
   localparam int W_CNT_W = $clog2(W_DEPTH + 1);
 
@@ -116,13 +116,22 @@ module crn_dma_wr
   logic                                      b_error_s1;
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client
-    logic                     split_busy;
-    logic [      BEATS_W-1:0] split_left;
-    logic [     OFFSET_W-1:0] page_offset;
-    logic [       OFFSET_W:0] page_room;
-    logic [BURST_BEATS_W-1:0] burst_beats;
-    logic [       OFFSET_W:0] offset_next;
-    logic                     req_take;
+    logic                           split_busy;
+    logic [            BEATS_W-1:0] split_left;
+    logic [           OFFSET_W-1:0] page_offset;
+    logic [             OFFSET_W:0] page_room;
+    logic [      BURST_BEATS_W-1:0] burst_beats;
+    logic [             OFFSET_W:0] offset_next;
+    logic [         AXI_ADDR_W-1:0] addr_next;
+    logic [AXI_ADDR_W-PAGE_LSB-1:0] page_next;
+    logic                           req_take;
+
+    // Next burst of the split, registered from the split state
+    logic                           plan_valid_q;
+    logic [      BURST_BEATS_W-1:0] plan_beats_q;
+    logic                           plan_last_q;
+    logic [         AXI_ADDR_W-1:0] plan_addr_q;
+    logic [            BEATS_W-1:0] plan_left_q;
 
     assign page_offset = split_addr[c][PAGE_LSB-1:BEAT_LSB];
     assign page_room   = (OFFSET_W + 1)'(PAGE_BEATS) - {1'b0, page_offset};
@@ -134,9 +143,34 @@ module crn_dma_wr
       if (page_room < (OFFSET_W + 1)'(burst_beats)) burst_beats = BURST_BEATS_W'(page_room);
     end
 
-    assign split_burst_beats[c] = burst_beats;
-    assign split_burst_last[c] = split_left == BEATS_W'(burst_beats);
+    // Address after the burst
+    // The page number is incremented beside the burst length and only selected
+    // by the page carry, to keep the 36-bit add off the length's path.
     assign offset_next = {1'b0, page_offset} + (OFFSET_W + 1)'(burst_beats);
+    assign page_next = split_addr[c][AXI_ADDR_W-1:PAGE_LSB] + 1'b1;
+    assign addr_next = {
+      offset_next[OFFSET_W] ? page_next : split_addr[c][AXI_ADDR_W-1:PAGE_LSB],
+      offset_next[OFFSET_W-1:0],
+      split_addr[c][BEAT_LSB-1:0]
+    };
+
+    // Plan the next burst a cycle ahead
+    // A plan is valid in the cycle after the split state held still, so a
+    // client can win the AW grant at most every second cycle.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) plan_valid_q <= 1'b0;
+      else plan_valid_q <= split_busy && !arb_grant[c];
+    end
+
+    always_ff @(posedge clk) begin
+      plan_beats_q <= burst_beats;
+      plan_last_q  <= split_left == BEATS_W'(burst_beats);
+      plan_addr_q  <= addr_next;
+      plan_left_q  <= split_left - BEATS_W'(burst_beats);
+    end
+
+    assign split_burst_beats[c] = plan_beats_q;
+    assign split_burst_last[c] = plan_last_q;
     assign dma_cl_wr_req_ready[c] = running_q && !split_busy;
     assign req_take = cl_dma_wr_req_valid[c] && dma_cl_wr_req_ready[c];
 
@@ -150,13 +184,9 @@ module crn_dma_wr
         split_addr[c] <= cl_dma_wr_req[c].addr;
         split_left    <= cl_dma_wr_req[c].beats;
       end else if (arb_grant[c]) begin
-        split_busy <= !split_burst_last[c];
-        split_addr[c] <= {
-          split_addr[c][AXI_ADDR_W-1:PAGE_LSB] + (AXI_ADDR_W - PAGE_LSB)'(offset_next[OFFSET_W]),
-          offset_next[OFFSET_W-1:0],
-          split_addr[c][BEAT_LSB-1:0]
-        };
-        split_left <= split_left - BEATS_W'(burst_beats);
+        split_busy    <= !plan_last_q;
+        split_addr[c] <= plan_addr_q;
+        split_left    <= plan_left_q;
       end
     end
 
@@ -237,7 +267,7 @@ module crn_dma_wr
       if (!rst_n) stage_avail <= '0;
       else if (stage_valid_s1 || arb_grant[c])
         stage_avail <= stage_avail + CREDIT_W'(stage_valid_s1) -
-            (arb_grant[c] ? CREDIT_W'(burst_beats) : '0);
+            (arb_grant[c] ? CREDIT_W'(plan_beats_q) : '0);
     end
 
     // Bursts in flight, in AW order, for matching B responses
@@ -254,8 +284,8 @@ module crn_dma_wr
     assign burst_fifo_full = (burst_issue_ptr[BURST_PTR_W] != burst_resp_ptr[BURST_PTR_W]) &&
         (burst_issue_ptr[BURST_PTR_W-1:0] == burst_resp_ptr[BURST_PTR_W-1:0]);
     assign burst_issue_slot[c] = burst_issue_ptr[BURST_PTR_W-1:0];
-    assign split_eligible[c] = split_busy && !burst_fifo_full &&
-        (stage_avail >= CREDIT_W'(burst_beats));
+    assign split_eligible[c] = plan_valid_q && !burst_fifo_full &&
+        (stage_avail >= CREDIT_W'(plan_beats_q));
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) burst_issue_ptr <= '0;
@@ -463,19 +493,16 @@ module crn_dma_wr
     );
   end
 
-  // Corrected beat stage
+  // Event stage, for the burst marks and the fault log
   logic                   w_valid_s2;
-  logic                   w_last_s2;
   logic                   w_corrected_s2;
   logic                   w_uncorr_s2;
   logic [   CLIENT_W-1:0] w_client_s2;
   logic [BURST_PTR_W-1:0] w_slot_s2;
-  logic [ AXI_DATA_W-1:0] w_data_s2;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       w_valid_s2     <= 1'b0;
-      w_last_s2      <= 1'b0;
       w_corrected_s2 <= 1'b0;
       w_uncorr_s2    <= 1'b0;
       w_client_s2    <= '0;
@@ -483,7 +510,6 @@ module crn_dma_wr
     end else begin
       w_valid_s2 <= w_valid_s1;
       if (w_valid_s1) begin
-        w_last_s2      <= w_last_s1;
         w_corrected_s2 <= |slice_corrected && !(|slice_uncorr);
         w_uncorr_s2    <= |slice_uncorr;
         w_client_s2    <= w_client_s1;
@@ -492,16 +518,15 @@ module crn_dma_wr
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (w_valid_s1) w_data_s2 <= w_data_fixed;
-  end
-
   // An uncorrectable beat still goes out, and its request answers with the ECC flag
   assign ecc_mark_valid  = w_valid_s2 && w_uncorr_s2;
   assign ecc_mark_client = w_client_s2;
   assign ecc_mark_slot   = w_slot_s2;
 
   // W output queue, never full because space was reserved
+  // The corrected beat is written straight from the RAM output cycle, so a
+  // beat holds its entry for three cycles from the read to the pop and three
+  // entries keep one beat a cycle going.
   logic [AXI_DATA_W:0] w_mem    [W_DEPTH];
   logic [ W_PTR_W-1:0] w_wr_ptr;
   logic [ W_PTR_W-1:0] w_rd_ptr;
@@ -515,7 +540,7 @@ module crn_dma_wr
   assign axi_wlast = axi_wvalid && w_mem[w_rd_ptr][AXI_DATA_W];
 
   always_ff @(posedge clk) begin
-    if (w_valid_s2) w_mem[w_wr_ptr] <= {w_last_s2, w_data_s2};
+    if (w_valid_s1) w_mem[w_wr_ptr] <= {w_last_s1, w_data_fixed};
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -524,9 +549,9 @@ module crn_dma_wr
       w_rd_ptr <= '0;
       w_count  <= '0;
     end else begin
-      if (w_valid_s2) w_wr_ptr <= w_wr_ptr + 1'b1;
-      if (w_pop) w_rd_ptr <= w_rd_ptr + 1'b1;
-      if (w_valid_s2 != w_pop) w_count <= w_valid_s2 ? w_count + 1'b1 : w_count - 1'b1;
+      if (w_valid_s1) w_wr_ptr <= (w_wr_ptr == W_PTR_W'(W_DEPTH - 1)) ? '0 : w_wr_ptr + 1'b1;
+      if (w_pop) w_rd_ptr <= (w_rd_ptr == W_PTR_W'(W_DEPTH - 1)) ? '0 : w_rd_ptr + 1'b1;
+      if (w_valid_s1 != w_pop) w_count <= w_valid_s1 ? w_count + 1'b1 : w_count - 1'b1;
     end
   end
 

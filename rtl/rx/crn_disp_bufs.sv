@@ -13,18 +13,18 @@ module crn_disp_bufs
     input logic [NUM_RINGS-1:0] ring_aborting,
 
     // New frames
-    input logic                  adm_place,
-    input logic                  adm_place_line,
-    input logic [    CORE_W-1:0] adm_place_core,
-    input logic [CHAN_SEL_W-1:0] adm_place_buffer,
-    input job_t                  adm_place_job,
-    input code_params_t          adm_place_code,
-    input logic                  ingr_disp_loaded,
-    input logic                  ingr_disp_loaded_error,
-    input logic                  mem_done,
-    input logic [    CORE_W-1:0] mem_done_core,
-    input logic [CHAN_SEL_W-1:0] mem_done_buffer,
-    input logic                  mem_done_error,
+    input logic                          adm_place,
+    input logic                          adm_place_line,
+    input logic         [    CORE_W-1:0] adm_place_core,
+    input logic         [CHAN_SEL_W-1:0] adm_place_buffer,
+    input job_t                          adm_place_job,
+    input code_params_t                  adm_place_code,
+    input logic                          ingr_disp_loaded,
+    input logic                          ingr_disp_loaded_error,
+    input logic                          mem_done,
+    input logic         [    CORE_W-1:0] mem_done_core,
+    input logic         [CHAN_SEL_W-1:0] mem_done_buffer,
+    input logic                          mem_done_error,
 
     // Copies
     input logic                  copy_start,
@@ -40,53 +40,55 @@ module crn_disp_bufs
     input logic [CHAN_SEL_W-1:0] copy_done_dst_buffer,
 
     // Decode ends and unloads
-    input logic [NUM_CORES-1:0] core_end,
-    input logic [NUM_CORES-1:0] core_end_unload,
-    input logic [NUM_CORES-1:0] core_end_fault,
-    input logic [NUM_CORES-1:0] core_end_code_ecc,
-    input logic [NUM_CORES-1:0] core_end_abort,
-    input logic [NUM_CORES-1:0] core_start,
-    input logic [NUM_CORES-1:0][CHAN_SEL_W-1:0] core_start_buffer,
-    input logic [NUM_CORES-1:0] core_in_service,
-    input logic                  unld_take,
-    input logic [    CORE_W-1:0] unld_take_core,
-    input logic [CHAN_SEL_W-1:0] unld_take_buffer,
-    input logic                  unld_killed,
-    input logic                  unld_killed_fault,
-    input logic [    CORE_W-1:0] unld_killed_core,
-    input logic [CHAN_SEL_W-1:0] unld_killed_buffer,
+    input logic [ NUM_CORES-1:0]                 core_end,
+    input logic [ NUM_CORES-1:0]                 core_end_unload,
+    input logic [ NUM_CORES-1:0]                 core_end_fault,
+    input logic [ NUM_CORES-1:0]                 core_end_code_ecc,
+    input logic [ NUM_CORES-1:0]                 core_end_abort,
+    input logic [ NUM_CORES-1:0]                 core_start,
+    input logic [ NUM_CORES-1:0][CHAN_SEL_W-1:0] core_start_buffer,
+    input logic [ NUM_CORES-1:0]                 core_in_service,
+    input logic                                  unld_take,
+    input logic [    CORE_W-1:0]                 unld_take_core,
+    input logic [CHAN_SEL_W-1:0]                 unld_take_buffer,
+    input logic                                  unld_killed,
+    input logic                                  unld_killed_fault,
+    input logic [    CORE_W-1:0]                 unld_killed_core,
+    input logic [CHAN_SEL_W-1:0]                 unld_killed_buffer,
 
     // Records
-    input logic                  rob_fill_done,
-    input logic [ROB_ADDR_W-1:0] rob_fill_index,
-    input logic [NUM_CORES-1:0][SLOTS-1:0] rec_take,
+    input logic                             rob_fill_done,
+    input logic [ROB_ADDR_W-1:0]            rob_fill_index,
+    input logic [ NUM_CORES-1:0][SLOTS-1:0] rec_take,
 
     // Table
-    output buf_state_e   [NUM_CORES-1:0][SLOTS-1:0]                 buf_state_q,
-    output job_t         [NUM_CORES-1:0][SLOTS-1:0]                 buf_job_q,
-    output code_params_t [NUM_CORES-1:0][SLOTS-1:0]                 buf_code_q,
-    output logic         [NUM_CORES-1:0][SLOTS-1:0][ROB_ADDR_W-1:0] buf_rob_index_q,
-    output logic         [NUM_CORES-1:0][SLOTS-1:0]                 buf_retried_q,
-    output logic         [NUM_CORES-1:0][SLOTS-1:0]                 buf_first_q,
-    output logic         [NUM_CORES-1:0][SLOTS-1:0]                 buf_rec_pending_q,
-    output status_e      [NUM_CORES-1:0][SLOTS-1:0]                 buf_rec_status_q,
-    output logic         [NUM_CORES-1:0]                            core_older_q
+    output buf_state_e   [ NUM_CORES-1:0][SLOTS-1:0]                 buf_state_q,
+    output job_t         [ NUM_CORES-1:0][SLOTS-1:0]                 buf_job_q,
+    output code_params_t [ NUM_CORES-1:0][SLOTS-1:0]                 buf_code_q,
+    output logic         [ NUM_CORES-1:0][SLOTS-1:0][ROB_ADDR_W-1:0] buf_rob_index_q,
+    output logic         [ NUM_CORES-1:0][SLOTS-1:0]                 buf_retried_q,
+    output logic         [ NUM_CORES-1:0][SLOTS-1:0]                 buf_first_q,
+    output logic         [ NUM_CORES-1:0][SLOTS-1:0]                 buf_rec_pending_q,
+    output status_e      [ NUM_CORES-1:0][SLOTS-1:0]                 buf_rec_status_q,
+    output logic         [ NUM_CORES-1:0]                            core_older_q,
+    output logic         [    RING_W-1:0]                            copy_job_ring_q,
+    output logic         [RING_IDX_W-1:0]                            copy_job_desc_index_q
 );
 
-  logic                  mem_done_q;
-  logic [    CORE_W-1:0] mem_done_core_q;
-  logic [CHAN_SEL_W-1:0] mem_done_buffer_q;
-  logic                  mem_done_error_q;
-  logic                  line_loaded_q;
-  logic                  line_error_q;
-  logic [    CORE_W-1:0] line_core_q;
-  logic [CHAN_SEL_W-1:0] line_buffer_q;
-  logic [NUM_CORES-1:0][SLOTS-1:0] buf_copy_fault_q;
-  logic [NUM_CORES-1:0][SLOTS-1:0] buf_loaded_now;
-  job_t                            src_job;
-  code_params_t                    src_code;
-  logic [ROB_ADDR_W-1:0]           src_rob_index;
-  logic                            src_retried;
+  logic                                     mem_done_q;
+  logic         [    CORE_W-1:0]            mem_done_core_q;
+  logic         [CHAN_SEL_W-1:0]            mem_done_buffer_q;
+  logic                                     mem_done_error_q;
+  logic                                     line_loaded_q;
+  logic                                     line_error_q;
+  logic         [    CORE_W-1:0]            line_core_q;
+  logic         [CHAN_SEL_W-1:0]            line_buffer_q;
+  logic         [ NUM_CORES-1:0][SLOTS-1:0] buf_copy_fault_q;
+  logic         [ NUM_CORES-1:0][SLOTS-1:0] buf_loaded_now;
+  job_t                                     src_job;
+  code_params_t                             src_code;
+  logic         [ROB_ADDR_W-1:0]            src_rob_index;
+  logic                                     src_retried;
 
   // Mark a frame loaded once its last beat has left the bus register
   always_ff @(posedge clk or negedge rst_n) begin
@@ -127,6 +129,18 @@ module crn_disp_bufs
           src_retried   = buf_retried_q[c][s] || buf_copy_fault_q[c][s];
         end
       end
+    end
+  end
+
+  // Keep the copied job's name from the start of the copy for its parity events, so that the
+  // name does not depend on when the source buffer takes a new frame.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_job_ring_q       <= '0;
+      copy_job_desc_index_q <= '0;
+    end else if (copy_start) begin
+      copy_job_ring_q       <= src_job.ring;
+      copy_job_desc_index_q <= src_job.desc_index;
     end
   end
 
@@ -183,6 +197,7 @@ module crn_disp_bufs
         if (!rst_n) begin
           buf_state_q[c][s]       <= BUF_FREE;
           buf_rec_pending_q[c][s] <= 1'b0;
+          buf_rec_status_q[c][s]  <= ST_OK;
         end else begin
           if (rec_take[c][s]) buf_rec_pending_q[c][s] <= 1'b0;
           case (buf_state_q[c][s])

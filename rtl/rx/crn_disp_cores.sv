@@ -45,7 +45,12 @@ module crn_disp_cores
 
     // Unload kill
     output logic                  disp_unld_kill,
+    input  logic                  unld_disp_kill_ready,
+    output logic [    CORE_W-1:0] disp_unld_kill_core,
+    output logic [CHAN_SEL_W-1:0] disp_unld_kill_buffer,
     input  logic                  unld_disp_killed,
+    input  logic [    CORE_W-1:0] unld_disp_killed_core,
+    input  logic [CHAN_SEL_W-1:0] unld_disp_killed_buffer,
     output logic                  unld_killed,
     output logic                  unld_killed_fault,
     output logic [    CORE_W-1:0] unld_killed_core,
@@ -68,29 +73,31 @@ module crn_disp_cores
     input  logic         log_disp_ready
 );
 
-  logic         [NUM_CORES-1:0][7:0] core_faults_q;
-  logic         [NUM_CORES-1:0]      core_kill_abort;
-  logic         [NUM_CORES-1:0]      core_kill_wdog;
-  logic         [NUM_CORES-1:0]      core_wdog_expired;
-  logic         [NUM_CORES-1:0]      core_fault_event;
-  logic         [NUM_CORES-1:0]      core_unld_fault;
-  logic         [NUM_CORES-1:0]      core_limit_hit;
-  logic         [NUM_CORES-1:0]      core_leaving;
-  logic         [NUM_CORES-1:0]      log_pending_q;
-  fault_event_t [NUM_CORES-1:0]      log_event_q;
-  logic         [NUM_CORES-1:0]      log_pick;
-  logic [NUM_CORES-1:0][CHAN_SEL_W-1:0] core_running_buf_q;
+  logic         [NUM_CORES-1:0][           7:0] core_faults_q;
+  logic         [NUM_CORES-1:0]                 core_kill_abort;
+  logic         [NUM_CORES-1:0]                 core_kill_wdog;
+  logic         [NUM_CORES-1:0]                 core_wdog_expired;
+  logic         [NUM_CORES-1:0]                 core_fault_event;
+  logic         [NUM_CORES-1:0]                 core_unld_fault;
+  logic         [NUM_CORES-1:0]                 core_limit_hit;
+  logic         [NUM_CORES-1:0]                 core_leaving;
+  logic         [NUM_CORES-1:0]                 log_pending_q;
+  fault_event_t [NUM_CORES-1:0]                 log_event_q;
+  logic         [NUM_CORES-1:0]                 log_pick;
+  logic         [NUM_CORES-1:0][CHAN_SEL_W-1:0] core_running_buf_q;
 
-  // Unload kill in flight
-  logic                  kill_busy_q;
-  logic                  kill_fault_q;
-  logic [    CORE_W-1:0] kill_core_q;
-  logic [CHAN_SEL_W-1:0] kill_buffer_q;
-  logic                  kill_request;
-  logic                  kill_fault;
-  logic [    CORE_W-1:0] kill_core;
-  logic [CHAN_SEL_W-1:0] kill_buffer;
-  logic                  kill_unloading;
+  // Unload kills, one entry per core
+  kill_state_e  [NUM_CORES-1:0]                 kill_state_q;
+  logic         [NUM_CORES-1:0]                 kill_fault_q;
+  logic         [NUM_CORES-1:0][CHAN_SEL_W-1:0] kill_buffer_q;
+  logic         [NUM_CORES-1:0]                 kill_need;
+  logic         [NUM_CORES-1:0]                 kill_load;
+  logic         [NUM_CORES-1:0]                 kill_asking;
+  logic         [NUM_CORES-1:0][CHAN_SEL_W-1:0] kill_buffer;
+  logic         [NUM_CORES-1:0]                 kill_over;
+  logic         [NUM_CORES-1:0]                 kill_pick;
+  logic         [NUM_CORES-1:0]                 kill_shown_q;
+  logic                                         kill_take;
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     logic [SLOTS-1:0] startable;
@@ -201,59 +208,91 @@ module crn_disp_cores
   assign disp_regs_core_left = (core_leaving & core_in_service_q) != '0;
   assign disp_stats_fault = core_fault_event;
 
-  // Kill an unload that faults or whose ring aborts, one at a time
-  always_comb begin
-    kill_request = 1'b0;
-    kill_fault   = 1'b0;
-    kill_core    = '0;
-    kill_buffer  = '0;
-    for (int c = NUM_CORES - 1; c >= 0; c--) begin
-      if (buf_state_q[c][core_running_buf_q[c]] == BUF_UNLOADING &&
-          (core_unld_fault[c] || ring_aborting[buf_job_q[c][core_running_buf_q[c]].ring])) begin
-        kill_request = 1'b1;
-        kill_fault   = core_unld_fault[c];
-        kill_core    = CORE_W'(c);
-        kill_buffer  = core_running_buf_q[c];
+  // Ask for a kill of an unload that faults or whose ring aborts, in the cycle of the fault
+  // pulse so that the kill comes before the record. A core asks again for a new unload while
+  // an older kill still waits for its buffer to leave BUF_UNLOADING.
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_kill
+    logic [CHAN_SEL_W-1:0] run;
+
+    assign run = core_running_buf_q[c];
+    assign kill_need[c] = buf_state_q[c][run] == BUF_UNLOADING &&
+        (core_unld_fault[c] || ring_aborting[buf_job_q[c][run].ring]);
+    assign kill_load[c] = kill_need[c] && (kill_state_q[c] == KILL_IDLE ||
+        (kill_state_q[c] == KILL_SENT && run != kill_buffer_q[c]));
+    assign kill_asking[c] = kill_load[c] || kill_state_q[c] == KILL_ASK;
+    assign kill_buffer[c] = kill_load[c] ? run : kill_buffer_q[c];
+    assign kill_over[c] = (unld_disp_killed && unld_disp_killed_core == CORE_W'(c)) ||
+        buf_state_q[c][kill_buffer_q[c]] != BUF_UNLOADING;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        kill_state_q[c] <= KILL_IDLE;
+      end else if (kill_load[c]) begin
+        kill_state_q[c] <= (kill_take && kill_pick[c]) ? KILL_SENT : KILL_ASK;
+      end else begin
+        case (kill_state_q[c])
+          KILL_ASK:  if (kill_take && kill_pick[c]) kill_state_q[c] <= KILL_SENT;
+          KILL_SENT: if (kill_over[c]) kill_state_q[c] <= KILL_IDLE;
+          default:   kill_state_q[c] <= KILL_IDLE;
+        endcase
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (kill_load[c]) begin
+        kill_fault_q[c]  <= core_unld_fault[c];
+        kill_buffer_q[c] <= run;
+      end else if (kill_state_q[c] == KILL_ASK && core_unld_fault[c]) begin
+        kill_fault_q[c] <= 1'b1;
       end
     end
   end
 
+  // Offer the lowest asking core, and hold the offer until the unload takes it
   always_comb begin
-    kill_unloading = 1'b0;
-    for (int c = 0; c < NUM_CORES; c++) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        if (kill_core_q == CORE_W'(c) && kill_buffer_q == CHAN_SEL_W'(s)) begin
-          kill_unloading = buf_state_q[c][s] == BUF_UNLOADING;
-        end
+    kill_pick = kill_shown_q;
+    if (kill_shown_q == '0) begin
+      for (int c = NUM_CORES - 1; c >= 0; c--) begin
+        if (kill_asking[c]) kill_pick = NUM_CORES'(1) << c;
       end
     end
   end
-
-  assign disp_unld_kill = kill_request && !kill_busy_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      kill_busy_q <= 1'b0;
-    end else if (disp_unld_kill) begin
-      kill_busy_q <= 1'b1;
-    end else if (kill_busy_q &&
-        (unld_disp_killed || !kill_unloading)) begin
-      kill_busy_q <= 1'b0;
+    if (!rst_n) kill_shown_q <= '0;
+    else if (disp_unld_kill && !unld_disp_kill_ready) kill_shown_q <= kill_pick;
+    else kill_shown_q <= '0;
+  end
+
+  always_comb begin
+    disp_unld_kill_core   = '0;
+    disp_unld_kill_buffer = '0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (kill_pick[c]) begin
+        disp_unld_kill_core   = CORE_W'(c);
+        disp_unld_kill_buffer = kill_buffer[c];
+      end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (disp_unld_kill) begin
-      kill_fault_q  <= kill_fault;
-      kill_core_q   <= kill_core;
-      kill_buffer_q <= kill_buffer;
+  assign disp_unld_kill = kill_pick != '0;
+  assign kill_take = disp_unld_kill && unld_disp_kill_ready;
+
+  // Pass the end of a killed unload to the buffer table
+  always_comb begin
+    unld_killed       = 1'b0;
+    unld_killed_fault = 1'b0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (unld_disp_killed_core == CORE_W'(c) && kill_state_q[c] == KILL_SENT &&
+          kill_buffer_q[c] == unld_disp_killed_buffer) begin
+        unld_killed       = unld_disp_killed;
+        unld_killed_fault = kill_fault_q[c];
+      end
     end
   end
 
-  assign unld_killed        = kill_busy_q && unld_disp_killed;
-  assign unld_killed_fault  = kill_fault_q;
-  assign unld_killed_core   = kill_core_q;
-  assign unld_killed_buffer = kill_buffer_q;
+  assign unld_killed_core   = unld_disp_killed_core;
+  assign unld_killed_buffer = unld_disp_killed_buffer;
 
   // Log core faults, lower core first
   always_ff @(posedge clk or negedge rst_n) begin
@@ -270,9 +309,9 @@ module crn_disp_cores
   always_ff @(posedge clk) begin
     for (int c = 0; c < NUM_CORES; c++) begin
       if (core_fault_event[c]) begin
-        log_event_q[c].core       <= CORE_W'(c);
-        log_event_q[c].ring       <= buf_job_q[c][core_running_buf_q[c]].ring;
-        log_event_q[c].desc_index <= buf_job_q[c][core_running_buf_q[c]].desc_index;
+        log_event_q[c].core         <= CORE_W'(c);
+        log_event_q[c].ring         <= buf_job_q[c][core_running_buf_q[c]].ring;
+        log_event_q[c].desc_index   <= buf_job_q[c][core_running_buf_q[c]].desc_index;
         log_event_q[c].repeat_fault <= buf_retried_q[c][core_running_buf_q[c]];
         if (core_kill_wdog[c]) begin
           log_event_q[c].kind   <= FK_WATCHDOG;

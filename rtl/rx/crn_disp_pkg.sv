@@ -15,4 +15,10 @@ package crn_disp_pkg;
     BUF_COPY_IN     = 4'd9
   } buf_state_e;
 
+  typedef enum logic [1:0] {
+    KILL_IDLE = 2'd0,
+    KILL_ASK  = 2'd1,
+    KILL_SENT = 2'd2
+  } kill_state_e;
+
 endpackage

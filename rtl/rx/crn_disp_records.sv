@@ -11,52 +11,51 @@ module crn_disp_records
     input logic rst_n,
 
     // Buffer table
-    input buf_state_e   [NUM_CORES-1:0][SLOTS-1:0]                 buf_state_q,
-    input job_t         [NUM_CORES-1:0][SLOTS-1:0]                 buf_job_q,
-    input code_params_t [NUM_CORES-1:0][SLOTS-1:0]                 buf_code_q,
-    input logic         [NUM_CORES-1:0][SLOTS-1:0][ROB_ADDR_W-1:0] buf_rob_index_q,
-    input logic         [NUM_CORES-1:0][SLOTS-1:0]                 buf_retried_q,
-    input logic         [NUM_CORES-1:0][SLOTS-1:0]                 buf_rec_pending_q,
-    input status_e      [NUM_CORES-1:0][SLOTS-1:0]                 buf_rec_status_q,
-    output logic        [NUM_CORES-1:0][SLOTS-1:0]                 rec_take,
+    input  buf_state_e   [NUM_CORES-1:0][SLOTS-1:0]                 buf_state_q,
+    input  job_t         [NUM_CORES-1:0][SLOTS-1:0]                 buf_job_q,
+    input  code_params_t [NUM_CORES-1:0][SLOTS-1:0]                 buf_code_q,
+    input  logic         [NUM_CORES-1:0][SLOTS-1:0][ROB_ADDR_W-1:0] buf_rob_index_q,
+    input  logic         [NUM_CORES-1:0][SLOTS-1:0]                 buf_retried_q,
+    input  logic         [NUM_CORES-1:0][SLOTS-1:0]                 buf_rec_pending_q,
+    input  status_e      [NUM_CORES-1:0][SLOTS-1:0]                 buf_rec_status_q,
+    output logic         [NUM_CORES-1:0][SLOTS-1:0]                 rec_take,
 
     // Admission records
-    input  logic                  adm_rec_valid,
-    output logic                  rec_adm_ready,
-    input  logic [ROB_ADDR_W-1:0] adm_rec_index,
-    input  cpl_rec_t              adm_rec,
+    input  logic                      adm_rec_valid,
+    output logic                      rec_adm_ready,
+    input  logic     [ROB_ADDR_W-1:0] adm_rec_index,
+    input  cpl_rec_t                  adm_rec,
 
     // Reorder buffer
-    output logic                  disp_rob_valid,
-    input  logic                  rob_disp_ready,
-    output logic [ROB_ADDR_W-1:0] disp_rob_index,
-    output cpl_rec_t              disp_rob_rec,
+    output logic                      disp_rob_valid,
+    input  logic                      rob_disp_ready,
+    output logic     [ROB_ADDR_W-1:0] disp_rob_index,
+    output cpl_rec_t                  disp_rob_rec,
 
     // Unload
-    input  core_result_t [NUM_CORES-1:0] core_disp_result,
-    output logic                         disp_unld_valid,
-    input  logic                         unld_disp_ready,
-    output unld_job_t                    disp_unld_job,
-    output logic                         unld_take,
-    output logic         [   CORE_W-1:0] unld_take_core,
+    input  core_result_t [ NUM_CORES-1:0] core_disp_result,
+    output logic                          disp_unld_valid,
+    input  logic                          unld_disp_ready,
+    output unld_job_t                     disp_unld_job,
+    output logic                          unld_take,
+    output logic         [    CORE_W-1:0] unld_take_core,
     output logic         [CHAN_SEL_W-1:0] unld_take_buffer
 );
 
   localparam int FLAT = NUM_CORES * SLOTS;
 
-  logic     [      FLAT-1:0] pending_flat;
-  logic     [      FLAT-1:0] pending_pick;
-  logic                      rec_load;
-  logic                      rec_valid_q;
-  logic     [ROB_ADDR_W-1:0] rec_index_q;
-  cpl_rec_t                  rec_q;
+  logic      [      FLAT-1:0] pending_flat;
+  logic      [      FLAT-1:0] pending_pick;
+  logic                       rec_load;
+  logic                       rec_valid_q;
+  logic      [ROB_ADDR_W-1:0] rec_index_q;
+  cpl_rec_t                   rec_q;
 
-  logic     [ NUM_CORES-1:0] unld_core_wait;
-  logic     [ NUM_CORES-1:0] unld_core_pick;
-  logic     [ NUM_CORES-1:0] unld_rotate_q;
-  logic                      unld_valid_q;
-  unld_job_t                 unld_job_q;
-  logic     [CHAN_SEL_W-1:0] unld_buffer_q;
+  logic      [ NUM_CORES-1:0] unld_core_wait;
+  logic      [ NUM_CORES-1:0] unld_core_pick;
+  logic      [ NUM_CORES-1:0] unld_rotate_q;
+  logic                       unld_valid_q;
+  unld_job_t                  unld_job_q;
 
   function automatic logic [NUM_CORES-1:0] first_core(input logic [NUM_CORES-1:0] request,
                                                       input logic [NUM_CORES-1:0] after);
@@ -138,7 +137,7 @@ module crn_disp_records
       if (!unld_valid_q && unld_core_pick != '0) begin
         unld_valid_q <= 1'b1;
       end else if (unld_take) begin
-        unld_valid_q  <= 1'b0;
+        unld_valid_q <= 1'b0;
         unld_rotate_q <= ~((NUM_CORES'(1) << unld_job_q.core) |
                            ((NUM_CORES'(1) << unld_job_q.core) - 1'b1));
       end
@@ -150,8 +149,8 @@ module crn_disp_records
       for (int c = 0; c < NUM_CORES; c++) begin
         for (int s = 0; s < SLOTS; s++) begin
           if (unld_core_pick[c] && buf_state_q[c][s] == BUF_UNLOAD_WAIT) begin
-            unld_buffer_q        <= CHAN_SEL_W'(s);
             unld_job_q.core      <= CORE_W'(c);
+            unld_job_q.buffer    <= CHAN_SEL_W'(s);
             unld_job_q.rob_index <= buf_rob_index_q[c][s];
             unld_job_q.retried   <= buf_retried_q[c][s];
             unld_job_q.job       <= buf_job_q[c][s];
@@ -167,6 +166,6 @@ module crn_disp_records
   assign disp_unld_job    = unld_job_q;
   assign unld_take        = unld_valid_q && unld_disp_ready;
   assign unld_take_core   = unld_job_q.core;
-  assign unld_take_buffer = unld_buffer_q;
+  assign unld_take_buffer = unld_job_q.buffer;
 
 endmodule

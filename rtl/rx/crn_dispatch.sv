@@ -4,10 +4,10 @@ module crn_dispatch
   import crn_pkg::*;
   import crn_disp_pkg::*;
 #(
-    parameter  int NUM_CORES   = 4,
-    parameter  bit ARQ_PRESENT = 1'b0,
+    parameter  int NUM_CORES    = 4,
+    parameter  bit ARQ_PRESENT  = 1'b0,
     parameter  bit SPARE_BUFFER = 1'b1,
-    localparam int SLOTS       = CHAN_BUFS + 1
+    localparam int SLOTS        = CHAN_BUFS + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -40,16 +40,16 @@ module crn_dispatch
     output logic         [    GEN_W-1:0] disp_code_job_gen,
 
     // Line frame admission
-    input  logic                      ingr_disp_req_valid,
-    input  job_t                      ingr_disp_req_job,
-    output logic                      disp_ingr_rsp_valid,
-    output status_e                   disp_ingr_rsp_status,
-    output code_params_t              disp_ingr_rsp_code,
-    output logic         [CORE_W-1:0] disp_ingr_rsp_core,
-    output logic [    CHAN_SEL_W-1:0] disp_ingr_rsp_buffer,
-    input  logic                      ingr_disp_loaded,
-    input  logic                      ingr_disp_loaded_error,
-    output logic                      disp_ingr_in_service,
+    input  logic                          ingr_disp_req_valid,
+    input  job_t                          ingr_disp_req_job,
+    output logic                          disp_ingr_rsp_valid,
+    output status_e                       disp_ingr_rsp_status,
+    output code_params_t                  disp_ingr_rsp_code,
+    output logic         [    CORE_W-1:0] disp_ingr_rsp_core,
+    output logic         [CHAN_SEL_W-1:0] disp_ingr_rsp_buffer,
+    input  logic                          ingr_disp_loaded,
+    input  logic                          ingr_disp_loaded_error,
+    output logic                          disp_ingr_in_service,
 
     // Load bus
     input  logic                       ingr_disp_load_valid,
@@ -65,8 +65,10 @@ module crn_dispatch
     input  col_word_t [ NUM_CORES-1:0] core_copy_rd_word,
 
     // Jobs held in the channel buffers
-    output logic [NUM_CORES-1:0][SLOTS-1:0][    RING_W-1:0] disp_log_ring,
-    output logic [NUM_CORES-1:0][SLOTS-1:0][RING_IDX_W-1:0] disp_log_desc_index,
+    output logic [ NUM_CORES-1:0][SLOTS-1:0][    RING_W-1:0] disp_log_ring,
+    output logic [ NUM_CORES-1:0][SLOTS-1:0][RING_IDX_W-1:0] disp_log_desc_index,
+    output logic [    RING_W-1:0]                            disp_log_copy_ring,
+    output logic [RING_IDX_W-1:0]                            disp_log_copy_desc_index,
 
     // Frame reads
     output logic         disp_dma_rd_req_valid,
@@ -89,11 +91,16 @@ module crn_dispatch
     output logic         [NUM_CORES-1:0]       disp_core_kill,
 
     // Unload
-    output logic      disp_unld_valid,
-    input  logic      unld_disp_ready,
-    output unld_job_t disp_unld_job,
-    output logic      disp_unld_kill,
-    input  logic      unld_disp_killed,
+    output logic                       disp_unld_valid,
+    input  logic                       unld_disp_ready,
+    output unld_job_t                  disp_unld_job,
+    output logic                       disp_unld_kill,
+    input  logic                       unld_disp_kill_ready,
+    output logic      [    CORE_W-1:0] disp_unld_kill_core,
+    output logic      [CHAN_SEL_W-1:0] disp_unld_kill_buffer,
+    input  logic                       unld_disp_killed,
+    input  logic      [    CORE_W-1:0] unld_disp_killed_core,
+    input  logic      [CHAN_SEL_W-1:0] unld_disp_killed_buffer,
 
     // Register side
     input  logic [NUM_CORES_MAX-1:0] regs_disp_core_return,
@@ -113,75 +120,75 @@ module crn_dispatch
 );
 
   // Buffer table
-  buf_state_e   [NUM_CORES-1:0][SLOTS-1:0]                 buf_state_q;
-  job_t         [NUM_CORES-1:0][SLOTS-1:0]                 buf_job_q;
-  code_params_t [NUM_CORES-1:0][SLOTS-1:0]                 buf_code_q;
-  logic         [NUM_CORES-1:0][SLOTS-1:0][ROB_ADDR_W-1:0] buf_rob_index_q;
-  logic         [NUM_CORES-1:0][SLOTS-1:0]                 buf_retried_q;
-  logic         [NUM_CORES-1:0][SLOTS-1:0]                 buf_first_q;
-  logic         [NUM_CORES-1:0][SLOTS-1:0]                 buf_rec_pending_q;
-  status_e      [NUM_CORES-1:0][SLOTS-1:0]                 buf_rec_status_q;
-  logic         [NUM_CORES-1:0][SLOTS-1:0]                 buf_free;
-  logic         [NUM_CORES-1:0][SLOTS-1:0]                 buf_copy_wait;
-  logic         [NUM_CORES-1:0][SLOTS-1:0][      NB_W-1:0] buf_n_b;
-  logic         [NUM_CORES-1:0][SLOTS-1:0]                 rec_take;
-  logic         [NUM_CORES-1:0]                            core_older_q;
+  buf_state_e   [ NUM_CORES-1:0][     SLOTS-1:0]                 buf_state_q;
+  job_t         [ NUM_CORES-1:0][     SLOTS-1:0]                 buf_job_q;
+  code_params_t [ NUM_CORES-1:0][     SLOTS-1:0]                 buf_code_q;
+  logic         [ NUM_CORES-1:0][     SLOTS-1:0][ROB_ADDR_W-1:0] buf_rob_index_q;
+  logic         [ NUM_CORES-1:0][     SLOTS-1:0]                 buf_retried_q;
+  logic         [ NUM_CORES-1:0][     SLOTS-1:0]                 buf_first_q;
+  logic         [ NUM_CORES-1:0][     SLOTS-1:0]                 buf_rec_pending_q;
+  status_e      [ NUM_CORES-1:0][     SLOTS-1:0]                 buf_rec_status_q;
+  logic         [ NUM_CORES-1:0][     SLOTS-1:0]                 buf_free;
+  logic         [ NUM_CORES-1:0][     SLOTS-1:0]                 buf_copy_wait;
+  logic         [ NUM_CORES-1:0][     SLOTS-1:0][      NB_W-1:0] buf_n_b;
+  logic         [ NUM_CORES-1:0][     SLOTS-1:0]                 rec_take;
+  logic         [ NUM_CORES-1:0]                                 core_older_q;
 
   // Admission
-  logic                  adm_place;
-  logic                  adm_place_line;
-  logic [    CORE_W-1:0] adm_place_core;
-  logic [CHAN_SEL_W-1:0] adm_place_buffer;
-  job_t                  adm_place_job;
-  code_params_t          adm_place_code;
-  logic                  adm_mem_valid;
-  logic                  adm_rec_valid;
-  logic                  rec_adm_ready;
-  logic [ROB_ADDR_W-1:0] adm_rec_index;
-  cpl_rec_t              adm_rec;
-  logic                  copy_pending;
+  logic                                                          adm_place;
+  logic                                                          adm_place_line;
+  logic         [    CORE_W-1:0]                                 adm_place_core;
+  logic         [CHAN_SEL_W-1:0]                                 adm_place_buffer;
+  job_t                                                          adm_place_job;
+  code_params_t                                                  adm_place_code;
+  logic                                                          adm_mem_valid;
+  logic                                                          adm_rec_valid;
+  logic                                                          rec_adm_ready;
+  logic         [ROB_ADDR_W-1:0]                                 adm_rec_index;
+  cpl_rec_t                                                      adm_rec;
+  logic                                                          copy_pending;
 
   // Memory frames
-  logic                  mem_ready;
-  logic                  mem_load_valid;
-  logic                  mem_load_ready;
-  load_beat_t            mem_load_beat;
-  logic                  mem_done;
-  logic [    CORE_W-1:0] mem_done_core;
-  logic [CHAN_SEL_W-1:0] mem_done_buffer;
-  logic                  mem_done_error;
+  logic                                                          mem_ready;
+  logic                                                          mem_load_valid;
+  logic                                                          mem_load_ready;
+  load_beat_t                                                    mem_load_beat;
+  logic                                                          mem_done;
+  logic         [    CORE_W-1:0]                                 mem_done_core;
+  logic         [CHAN_SEL_W-1:0]                                 mem_done_buffer;
+  logic                                                          mem_done_error;
 
   // Copies
-  logic                  copy_start;
-  logic                  copy_no_core;
-  logic [    CORE_W-1:0] copy_src_core;
-  logic [CHAN_SEL_W-1:0] copy_src_buffer;
-  logic [    CORE_W-1:0] copy_dst_core;
-  logic [CHAN_SEL_W-1:0] copy_dst_buffer;
-  logic                  copy_done;
-  logic [    CORE_W-1:0] copy_done_src_core;
-  logic [CHAN_SEL_W-1:0] copy_done_src_buffer;
-  logic [    CORE_W-1:0] copy_done_dst_core;
-  logic [CHAN_SEL_W-1:0] copy_done_dst_buffer;
-  logic                  copy_load_valid;
-  load_beat_t            copy_load_beat;
+  logic                                                          copy_start;
+  logic                                                          copy_no_core;
+  logic         [    CORE_W-1:0]                                 copy_src_core;
+  logic         [CHAN_SEL_W-1:0]                                 copy_src_buffer;
+  logic         [    CORE_W-1:0]                                 copy_dst_core;
+  logic         [CHAN_SEL_W-1:0]                                 copy_dst_buffer;
+  logic                                                          copy_done;
+  logic         [    CORE_W-1:0]                                 copy_done_src_core;
+  logic         [CHAN_SEL_W-1:0]                                 copy_done_src_buffer;
+  logic         [    CORE_W-1:0]                                 copy_done_dst_core;
+  logic         [CHAN_SEL_W-1:0]                                 copy_done_dst_buffer;
+  logic                                                          copy_load_valid;
+  load_beat_t                                                    copy_load_beat;
 
   // Cores and unloads
-  logic [NUM_CORES-1:0]                 core_start;
-  logic [NUM_CORES-1:0][CHAN_SEL_W-1:0] core_start_buffer;
-  logic [NUM_CORES-1:0]                 core_end;
-  logic [NUM_CORES-1:0]                 core_end_unload;
-  logic [NUM_CORES-1:0]                 core_end_fault;
-  logic [NUM_CORES-1:0]                 core_end_code_ecc;
-  logic [NUM_CORES-1:0]                 core_end_abort;
-  logic [NUM_CORES-1:0]                 core_in_service_q;
-  logic                                 unld_take;
-  logic [    CORE_W-1:0]                unld_take_core;
-  logic [CHAN_SEL_W-1:0]                unld_take_buffer;
-  logic                                 unld_killed;
-  logic                                 unld_killed_fault;
-  logic [    CORE_W-1:0]                unld_killed_core;
-  logic [CHAN_SEL_W-1:0]                unld_killed_buffer;
+  logic         [ NUM_CORES-1:0]                                 core_start;
+  logic         [ NUM_CORES-1:0][CHAN_SEL_W-1:0]                 core_start_buffer;
+  logic         [ NUM_CORES-1:0]                                 core_end;
+  logic         [ NUM_CORES-1:0]                                 core_end_unload;
+  logic         [ NUM_CORES-1:0]                                 core_end_fault;
+  logic         [ NUM_CORES-1:0]                                 core_end_code_ecc;
+  logic         [ NUM_CORES-1:0]                                 core_end_abort;
+  logic         [ NUM_CORES-1:0]                                 core_in_service_q;
+  logic                                                          unld_take;
+  logic         [    CORE_W-1:0]                                 unld_take_core;
+  logic         [CHAN_SEL_W-1:0]                                 unld_take_buffer;
+  logic                                                          unld_killed;
+  logic                                                          unld_killed_fault;
+  logic         [    CORE_W-1:0]                                 unld_killed_core;
+  logic         [CHAN_SEL_W-1:0]                                 unld_killed_buffer;
 
   // Summarize the table for admission and copies
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
@@ -369,58 +376,65 @@ module crn_dispatch
       .buf_first_q           (buf_first_q),
       .buf_rec_pending_q     (buf_rec_pending_q),
       .buf_rec_status_q      (buf_rec_status_q),
-      .core_older_q          (core_older_q)
+      .core_older_q          (core_older_q),
+      .copy_job_ring_q       (disp_log_copy_ring),
+      .copy_job_desc_index_q (disp_log_copy_desc_index)
   );
 
   crn_disp_cores #(
       .NUM_CORES(NUM_CORES)
   ) u_cores (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .ring_aborting         (ring_aborting),
-      .buf_state_q           (buf_state_q),
-      .buf_job_q             (buf_job_q),
-      .buf_code_q            (buf_code_q),
-      .buf_rob_index_q       (buf_rob_index_q),
-      .buf_retried_q         (buf_retried_q),
-      .buf_first_q           (buf_first_q),
-      .core_older_q          (core_older_q),
-      .disp_core_start_valid (disp_core_start_valid),
-      .core_disp_start_ready (core_disp_start_ready),
-      .disp_core_job         (disp_core_job),
-      .core_disp_done_valid  (core_disp_done_valid),
-      .core_disp_result      (core_disp_result),
-      .core_disp_unld_done   (core_disp_unld_done),
-      .core_disp_unld_fault  (core_disp_unld_fault),
-      .core_disp_unld_mem    (core_disp_unld_mem),
-      .core_disp_unld_addr   (core_disp_unld_addr),
-      .disp_core_kill        (disp_core_kill),
-      .core_start            (core_start),
-      .core_start_buffer     (core_start_buffer),
-      .core_end              (core_end),
-      .core_end_unload       (core_end_unload),
-      .core_end_fault        (core_end_fault),
-      .core_end_code_ecc     (core_end_code_ecc),
-      .core_end_abort        (core_end_abort),
-      .core_in_service_q     (core_in_service_q),
-      .disp_unld_kill        (disp_unld_kill),
-      .unld_disp_killed      (unld_disp_killed),
-      .unld_killed           (unld_killed),
-      .unld_killed_fault     (unld_killed_fault),
-      .unld_killed_core      (unld_killed_core),
-      .unld_killed_buffer    (unld_killed_buffer),
-      .regs_disp_core_return (regs_disp_core_return),
-      .regs_disp_core_remove (regs_disp_core_remove),
-      .disp_regs_in_service  (disp_regs_in_service),
-      .disp_regs_busy        (disp_regs_busy),
-      .disp_regs_fault_counts(disp_regs_fault_counts),
-      .disp_regs_core_left   (disp_regs_core_left),
-      .disp_stats_fault      (disp_stats_fault),
-      .regs_disp_fault_limit (regs_disp_fault_limit),
-      .regs_disp_watchdog    (regs_disp_watchdog),
-      .disp_log_valid        (disp_log_valid),
-      .disp_log_event        (disp_log_event),
-      .log_disp_ready        (log_disp_ready)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .ring_aborting          (ring_aborting),
+      .buf_state_q            (buf_state_q),
+      .buf_job_q              (buf_job_q),
+      .buf_code_q             (buf_code_q),
+      .buf_rob_index_q        (buf_rob_index_q),
+      .buf_retried_q          (buf_retried_q),
+      .buf_first_q            (buf_first_q),
+      .core_older_q           (core_older_q),
+      .disp_core_start_valid  (disp_core_start_valid),
+      .core_disp_start_ready  (core_disp_start_ready),
+      .disp_core_job          (disp_core_job),
+      .core_disp_done_valid   (core_disp_done_valid),
+      .core_disp_result       (core_disp_result),
+      .core_disp_unld_done    (core_disp_unld_done),
+      .core_disp_unld_fault   (core_disp_unld_fault),
+      .core_disp_unld_mem     (core_disp_unld_mem),
+      .core_disp_unld_addr    (core_disp_unld_addr),
+      .disp_core_kill         (disp_core_kill),
+      .core_start             (core_start),
+      .core_start_buffer      (core_start_buffer),
+      .core_end               (core_end),
+      .core_end_unload        (core_end_unload),
+      .core_end_fault         (core_end_fault),
+      .core_end_code_ecc      (core_end_code_ecc),
+      .core_end_abort         (core_end_abort),
+      .core_in_service_q      (core_in_service_q),
+      .disp_unld_kill         (disp_unld_kill),
+      .unld_disp_kill_ready   (unld_disp_kill_ready),
+      .disp_unld_kill_core    (disp_unld_kill_core),
+      .disp_unld_kill_buffer  (disp_unld_kill_buffer),
+      .unld_disp_killed       (unld_disp_killed),
+      .unld_disp_killed_core  (unld_disp_killed_core),
+      .unld_disp_killed_buffer(unld_disp_killed_buffer),
+      .unld_killed            (unld_killed),
+      .unld_killed_fault      (unld_killed_fault),
+      .unld_killed_core       (unld_killed_core),
+      .unld_killed_buffer     (unld_killed_buffer),
+      .regs_disp_core_return  (regs_disp_core_return),
+      .regs_disp_core_remove  (regs_disp_core_remove),
+      .disp_regs_in_service   (disp_regs_in_service),
+      .disp_regs_busy         (disp_regs_busy),
+      .disp_regs_fault_counts (disp_regs_fault_counts),
+      .disp_regs_core_left    (disp_regs_core_left),
+      .disp_stats_fault       (disp_stats_fault),
+      .regs_disp_fault_limit  (regs_disp_fault_limit),
+      .regs_disp_watchdog     (regs_disp_watchdog),
+      .disp_log_valid         (disp_log_valid),
+      .disp_log_event         (disp_log_event),
+      .log_disp_ready         (log_disp_ready)
   );
 
   crn_disp_records #(

@@ -46,12 +46,12 @@ module crn_ingress
     output logic                          ingr_disp_loaded_error,
 
     // First-copy combiner
-    output logic                          ingr_arq_start,
-    output logic                          ingr_arq_combine,
-    output logic         [AXI_ADDR_W-1:0] ingr_arq_addr,
-    output logic                          ingr_arq_flush,
-    input  logic                          arq_ingr_idle,
-    input  logic                          arq_ingr_error,
+    output logic                  ingr_arq_start,
+    output logic                  ingr_arq_combine,
+    output logic [AXI_ADDR_W-1:0] ingr_arq_addr,
+    output logic                  ingr_arq_flush,
+    input  logic                  arq_ingr_idle,
+    input  logic                  arq_ingr_error,
 
     // Load bus source
     output logic       ingr_disp_load_valid,
@@ -66,7 +66,6 @@ module crn_ingress
     IN_ADMIT,
     IN_SETUP,
     IN_STREAM,
-    IN_FLUSH,
     IN_DRAIN,
     IN_RECORD,
     IN_FETCH

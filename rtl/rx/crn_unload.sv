@@ -10,11 +10,16 @@ module crn_unload
     input logic rst_n,
 
     // Job from the dispatcher
-    input  logic      disp_unld_valid,
-    output logic      unld_disp_ready,
-    input  unld_job_t disp_unld_job,
-    input  logic      disp_unld_kill,
-    output logic      unld_disp_killed,
+    input  logic                       disp_unld_valid,
+    output logic                       unld_disp_ready,
+    input  unld_job_t                  disp_unld_job,
+    input  logic                       disp_unld_kill,
+    output logic                       unld_disp_kill_ready,
+    input  logic      [    CORE_W-1:0] disp_unld_kill_core,
+    input  logic      [CHAN_SEL_W-1:0] disp_unld_kill_buffer,
+    output logic                       unld_disp_killed,
+    output logic      [    CORE_W-1:0] unld_disp_killed_core,
+    output logic      [CHAN_SEL_W-1:0] unld_disp_killed_buffer,
 
     // Core unload ports
     output logic    [NUM_CORES-1:0]                unld_core_start,
@@ -161,9 +166,12 @@ module crn_unload
     end
   end
 
-  // A kill ends any job that has not yet handed over its record
+  // Take every kill, and end the job it names if the job has not yet handed over its record.
+  // A kill of an earlier job arrives while its buffer waits for the reorder buffer.
+  assign unld_disp_kill_ready = running_q;
   assign kill_take = disp_unld_kill && (state_q != UL_IDLE) && (state_q != UL_KILL) &&
-      !((state_q == UL_RECORD) && rob_unld_ready);
+      !((state_q == UL_RECORD) && rob_unld_ready) && (disp_unld_kill_core == job_q.core) &&
+      (disp_unld_kill_buffer == job_q.buffer);
 
   // Control
   assign cols_done = col_count_q == job_q.code.n_b;
@@ -283,7 +291,7 @@ module crn_unload
   assign kill_drain = (state_q == UL_KILL) && pass_open_q;
 
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_ready
-    assign unld_core_ready[c] = ((col_phase && take_room) || kill_drain) && !disp_unld_kill &&
+    assign unld_core_ready[c] = ((col_phase && take_room) || kill_drain) && !kill_take &&
         (core_sel == CORE_W'(c));
   end
 
@@ -526,6 +534,8 @@ module crn_unload
       !erase_pending_q && (beats_due_q == '0) && !req_valid_q && (rsp_pending_q == '0) &&
       !unld_dma_wr_valid && !pass_open_q;
   assign unld_disp_killed = kill_finish;
+  assign unld_disp_killed_core = job_q.core;
+  assign unld_disp_killed_buffer = job_q.buffer;
 
   // Write requests, output at the start and the saved copy after the decision. An empty output is
   // not requested, because the write client takes no request of zero beats.
