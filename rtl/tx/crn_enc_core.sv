@@ -5,7 +5,8 @@ module crn_enc_core
   import crn_enc_pkg::*;
 #(
     parameter int LANES = LANES_MAX,
-    parameter int OUT_DEPTH = 4
+    parameter int INFO_DEPTH = 8,
+    parameter int OUT_DEPTH = 2
 ) (
     input logic clk,
     input logic rst_n,
@@ -22,129 +23,149 @@ module crn_enc_core
     output logic      [    COL_W-1:0] core_tbl_rd_col,
     input  enc_slot_t [ENC_SLOTS-1:0] tbl_core_slots,
 
-    // Codeword columns
+    // Sent codeword columns
     output logic             core_out_valid,
     input  logic             out_core_ready,
     output logic [LANES-1:0] core_out_col,
+    output logic [  Z_W-1:0] core_out_keep,
     output logic             core_out_last,
     output logic             core_out_error
 );
 
   localparam int ROWS = LAYER_MAX;
-  localparam int PTR_W = $clog2(OUT_DEPTH);
-  localparam int COUNT_W = $clog2(OUT_DEPTH + 1);
-
-  typedef enum logic [1:0] {
-    PH_INFO   = 2'd0,
-    PH_SUM    = 2'd1,
-    PH_ROTATE = 2'd2,
-    PH_CHAIN  = 2'd3
-  } phase_e;
+  localparam int INFO_PTR_W = $clog2(INFO_DEPTH);
+  localparam int INFO_COUNT_W = $clog2(INFO_DEPTH + 1);
+  localparam int OUT_PTR_W = $clog2(OUT_DEPTH);
+  localparam int OUT_COUNT_W = $clog2(OUT_DEPTH + 1);
 
   typedef struct packed {
     logic             last;
     logic             error;
+    logic [Z_W-1:0]   keep;
     logic [LANES-1:0] col;
   } out_entry_t;
 
-  // Job state
-  phase_e                                  phase_q;
-  enc_geom_t                               geom_q;
-  logic       [    COL_W-1:0]              job_k_b;
-  logic                                    error_q;
-  logic       [    COL_W-1:0]              col_q;
-  logic                                    info_take;
-  logic                                    info_last;
+  typedef struct packed {
+    logic       job;
+    out_entry_t entry;
+  } info_entry_t;
+
+  // Job whose parity is pending, from its last information column on
+  typedef struct packed {
+    logic      job;
+    logic      error;
+    enc_geom_t geom;
+  } parity_job_t;
+
+  // Information stage
+  enc_geom_t                                 geom_q;
+  enc_geom_t                                 job_geom;
+  logic                                      job_q;
+  logic                                      error_q;
+  logic        [       COL_W-1:0]            col_q;
+  logic        [       LEN_W-1:0]            info_pos_q;
+  logic        [         Z_W-1:0]            info_keep;
+  logic                                      info_sent_last;
+  logic                                      info_take;
+  logic                                      info_last;
 
   // Rotator pipeline
-  logic                                    info_valid_s1;
-  logic                                    info_first_s1;
-  logic       [    LANES-1:0]              info_col_s1;
-  logic       [ENC_SLOTS-1:0][   ROWS-1:0] row_hit_s1;
-  logic       [ENC_SLOTS-1:0][   ROWS-1:0] row_hit_s2;
-  logic       [ENC_SLOTS-1:0][   ROWS-1:0] row_hit_s3;
-  logic       [ENC_SLOTS-1:0]              slot_used_s1;
-  logic       [ENC_SLOTS-1:0]              slot_used_s2;
-  logic       [ENC_SLOTS-1:0]              slot_used_s3;
-  logic                                    info_valid_s2;
-  logic                                    info_valid_s3;
-  logic                                    info_first_s2;
-  logic                                    info_first_s3;
-  logic       [ENC_SLOTS-1:0][  LANES-1:0] rot_in;
-  logic       [ENC_SLOTS-1:0][SHIFT_W-1:0] rot_amount;
-  logic       [ENC_SLOTS-1:0][  LANES-1:0] rot_out_s3;
+  logic                                      info_valid_s1;
+  logic                                      info_first_s1;
+  logic                                      info_last_s1;
+  logic        [       LANES-1:0]            info_col_s1;
+  logic        [   ENC_SLOTS-1:0][ ROWS-1:0] row_hit_s1;
+  logic        [   ENC_SLOTS-1:0][ ROWS-1:0] row_hit_s2;
+  logic        [   ENC_SLOTS-1:0][ ROWS-1:0] row_hit_s3;
+  logic        [   ENC_SLOTS-1:0]            slot_used_s1;
+  logic        [   ENC_SLOTS-1:0]            slot_used_s2;
+  logic        [   ENC_SLOTS-1:0]            slot_used_s3;
+  logic                                      info_valid_s2;
+  logic                                      info_valid_s3;
+  logic                                      info_first_s2;
+  logic                                      info_first_s3;
+  logic                                      info_last_s2;
+  logic                                      info_last_s3;
+  logic        [   ENC_SLOTS-1:0][LANES-1:0] rot_out_s3;
 
-  // Row sums
-  logic       [     ROWS-1:0][  LANES-1:0] lambda_q;
-  logic       [     ROWS-1:0][  LANES-1:0] lambda_next;
-  logic       [    LANES-1:0]              sum_q;
-  logic       [    LANES-1:0]              sum_next;
+  // Row sums of the job in the rotators
+  logic        [        ROWS-1:0][LANES-1:0] lambda_q;
+  logic        [        ROWS-1:0][LANES-1:0] lambda_next;
+  logic        [       LANES-1:0]            sum_q;
+  logic        [       LANES-1:0]            sum_next;
+  logic                                      handoff;
 
-  // Parity chain
-  logic                                    p0_take;
-  logic                                    p0_rot_s2;
-  logic                                    p0_rot_s3;
-  logic       [    LANES-1:0]              p0_q;
-  logic       [    LANES-1:0]              chain_prev_q;
-  logic       [  LAYER_W-1:0]              chain_index_q;
-  logic       [    LANES-1:0]              chain_col;
-  logic                                    chain_push;
-  logic                                    chain_last;
+  // Parity of the previous job
+  logic                                      par_valid_q;
+  parity_job_t                               par_job_q;
+  logic        [        ROWS-1:0][LANES-1:0] lambda_par_q;
+  logic        [       LANES-1:0]            p0_q;
+  logic                                      p0_rot_s1;
+  logic                                      p0_rot_s2;
+  logic                                      p0_rot_s3;
+  logic        [       LANES-1:0]            p0_rotated_s3;
+  logic                                      par_ready_q;
+  logic        [     LAYER_W-1:0]            par_index_q;
+  logic        [     LAYER_W-1:0]            chain_index;
+  logic        [       LEN_W-1:0]            par_pos_q;
+  logic        [         Z_W-1:0]            par_keep;
+  logic                                      par_final;
+  logic                                      par_turn;
+  logic                                      par_sent_q;
+  logic                                      par_quiet;
+  logic                                      par_step;
+  logic                                      par_push;
+  logic        [       LANES-1:0]            chain_prev_q;
+  logic        [       LANES-1:0]            chain_col;
+  out_entry_t                                par_entry;
+
+  // Information columns waiting for the parity ahead of them
+  info_entry_t [  INFO_DEPTH-1:0]            info_fifo_q;
+  logic        [  INFO_PTR_W-1:0]            info_wr_q;
+  logic        [  INFO_PTR_W-1:0]            info_rd_q;
+  logic        [INFO_COUNT_W-1:0]            info_count_q;
+  logic                                      info_push;
+  logic                                      info_pop;
+  info_entry_t                               info_in;
+  info_entry_t                               info_head;
 
   // Output queue
-  out_entry_t [OUT_DEPTH-1:0]              queue_q;
-  logic       [    PTR_W-1:0]              queue_wr_q;
-  logic       [    PTR_W-1:0]              queue_rd_q;
-  logic       [  COUNT_W-1:0]              queue_count_q;
-  logic                                    queue_room;
-  logic                                    queue_push;
-  logic                                    queue_pop;
-  out_entry_t                              queue_in;
+  out_entry_t  [   OUT_DEPTH-1:0]            out_fifo_q;
+  logic        [   OUT_PTR_W-1:0]            out_wr_q;
+  logic        [   OUT_PTR_W-1:0]            out_rd_q;
+  logic        [ OUT_COUNT_W-1:0]            out_count_q;
+  logic                                      out_room;
+  logic                                      out_push;
+  logic                                      out_pop;
+  out_entry_t                                out_in;
 
-  // Accept information columns
-  assign queue_room = queue_count_q < COUNT_W'(OUT_DEPTH);
-  assign core_in_ready = phase_q == PH_INFO && queue_room;
+  // Accept information columns. The last one waits until the parity set is free.
+  assign job_geom = (col_q == '0) ? in_core_geom : geom_q;
+  assign info_last = col_q == job_geom.k_b - 1'b1;
+  assign core_in_ready = info_count_q < INFO_COUNT_W'(INFO_DEPTH) && (!info_last || !par_valid_q);
   assign info_take = in_core_valid && core_in_ready;
-  assign job_k_b = (col_q == '0) ? in_core_geom.k_b : geom_q.k_b;
-  assign info_last = col_q == job_k_b - 1'b1;
+
+  // Sent share of the column
+  assign info_keep = enc_keep(job_geom.info_limit, info_pos_q, job_geom.z);
+  assign info_sent_last = !job_geom.parity_sent &&
+      info_pos_q + LEN_W'(job_geom.z) >= job_geom.info_limit;
 
   // Read the circulants of the column
   assign core_tbl_rd_en = info_take;
   assign core_tbl_rd_col = col_q;
 
-  // Sequence the job
+  // Step through the columns of a job
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      phase_q       <= PH_INFO;
-      col_q         <= '0;
-      error_q       <= 1'b0;
-      chain_index_q <= '0;
-    end else begin
-      case (phase_q)
-        PH_INFO: begin
-          if (info_take) begin
-            col_q   <= info_last ? '0 : col_q + 1'b1;
-            error_q <= error_q || in_core_error;
-            if (info_last) phase_q <= PH_SUM;
-          end
-        end
-        PH_SUM: begin
-          if (p0_take) phase_q <= PH_ROTATE;
-        end
-        PH_ROTATE: begin
-          chain_index_q <= '0;
-          if (p0_rot_s3) phase_q <= PH_CHAIN;
-        end
-        default: begin
-          if (chain_push) begin
-            chain_index_q <= chain_index_q + 1'b1;
-            if (chain_last) begin
-              phase_q <= PH_INFO;
-              error_q <= 1'b0;
-            end
-          end
-        end
-      endcase
+      col_q      <= '0;
+      info_pos_q <= '0;
+      error_q    <= 1'b0;
+      job_q      <= 1'b0;
+    end else if (info_take) begin
+      col_q      <= info_last ? '0 : col_q + 1'b1;
+      info_pos_q <= info_last ? '0 : info_pos_q + LEN_W'(job_geom.z);
+      error_q    <= !info_last && (error_q || in_core_error);
+      if (info_last) job_q <= !job_q;
     end
   end
 
@@ -152,14 +173,28 @@ module crn_enc_core
     if (info_take && col_q == '0) geom_q <= in_core_geom;
   end
 
+  // Queue sent information columns
+  assign info_push = info_take && info_keep != '0;
+
+  always_comb begin
+    info_in             = '0;
+    info_in.job         = job_q;
+    info_in.entry.col   = in_core_col;
+    info_in.entry.keep  = info_keep;
+    info_in.entry.error = error_q || in_core_error;
+    info_in.entry.last  = info_sent_last;
+  end
+
   // Stage the column beside the table read
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       info_valid_s1 <= 1'b0;
       info_first_s1 <= 1'b0;
+      info_last_s1  <= 1'b0;
     end else begin
       info_valid_s1 <= info_take;
-      if (info_take) info_first_s1 <= col_q == '0;
+      info_first_s1 <= info_take && col_q == '0;
+      info_last_s1  <= info_take && info_last;
     end
   end
 
@@ -174,15 +209,6 @@ module crn_enc_core
       assign row_hit_s1[k][row] = slot_used_s1[k] && tbl_core_slots[k].row == LAYER_W'(row);
     end
 
-    // P^x p_0 borrows rotator 0 while no column is in flight
-    if (k == 0) begin : g_p0
-      assign rot_in[k]     = p0_take ? sum_q : info_col_s1;
-      assign rot_amount[k] = p0_take ? geom_q.parity_shift : tbl_core_slots[k].shift;
-    end else begin : g_info
-      assign rot_in[k]     = info_col_s1;
-      assign rot_amount[k] = tbl_core_slots[k].shift;
-    end
-
     crn_shift #(
         .LANES(LANES),
         .WIDTH(1)
@@ -191,8 +217,8 @@ module crn_enc_core
         .rst_n       (rst_n),
         .shift_en    (1'b1),
         .shift_z     (geom_q.z),
-        .shift_amount(rot_amount[k]),
-        .shift_in    (rot_in[k]),
+        .shift_amount(tbl_core_slots[k].shift),
+        .shift_in    (info_col_s1),
         .shift_out   (rot_out_s3[k])
     );
   end
@@ -204,23 +230,23 @@ module crn_enc_core
       info_valid_s3 <= 1'b0;
       info_first_s2 <= 1'b0;
       info_first_s3 <= 1'b0;
+      info_last_s2  <= 1'b0;
+      info_last_s3  <= 1'b0;
       row_hit_s2    <= '0;
       row_hit_s3    <= '0;
       slot_used_s2  <= '0;
       slot_used_s3  <= '0;
-      p0_rot_s2     <= 1'b0;
-      p0_rot_s3     <= 1'b0;
     end else begin
       info_valid_s2 <= info_valid_s1;
       info_valid_s3 <= info_valid_s2;
-      info_first_s2 <= info_first_s1 && info_valid_s1;
+      info_first_s2 <= info_first_s1;
       info_first_s3 <= info_first_s2;
+      info_last_s2  <= info_last_s1;
+      info_last_s3  <= info_last_s2;
       row_hit_s2    <= row_hit_s1;
       row_hit_s3    <= row_hit_s2;
       slot_used_s2  <= slot_used_s1;
       slot_used_s3  <= slot_used_s2;
-      p0_rot_s2     <= p0_take;
-      p0_rot_s3     <= p0_rot_s2;
     end
   end
 
@@ -246,66 +272,144 @@ module crn_enc_core
     end
   end
 
-  // Emit p_0 once the last column has landed in the sums
-  assign p0_take = phase_q == PH_SUM && !info_valid_s1 && !info_valid_s2 && !info_valid_s3 &&
-      queue_room;
+  // Hand the finished sums to the parity set, so the next job can start at once
+  assign handoff = info_valid_s3 && info_last_s3;
 
   always_ff @(posedge clk) begin
-    if (p0_take) p0_q <= sum_q;
-  end
-
-  // Walk the dual diagonal
-  assign chain_push = phase_q == PH_CHAIN && queue_room;
-  assign chain_last = chain_index_q == LAYER_W'(geom_q.m_b - 2'd2);
-  assign chain_col = lambda_q[chain_index_q] ^ chain_prev_q ^
-      ((chain_index_q == geom_q.parity_row) ? p0_q : '0);
-
-  always_ff @(posedge clk) begin
-    if (p0_rot_s3) chain_prev_q <= rot_out_s3[0];
-    else if (chain_push) chain_prev_q <= chain_col;
-  end
-
-  // Queue codeword columns
-  always_comb begin
-    queue_push = 1'b0;
-    queue_in   = '0;
-    if (info_take) begin
-      queue_push     = 1'b1;
-      queue_in.col   = in_core_col;
-      queue_in.error = error_q || in_core_error;
-    end else if (p0_take) begin
-      queue_push     = 1'b1;
-      queue_in.col   = sum_q;
-      queue_in.error = error_q;
-    end else if (chain_push) begin
-      queue_push     = 1'b1;
-      queue_in.col   = chain_col;
-      queue_in.error = error_q;
-      queue_in.last  = chain_last;
+    if (handoff) begin
+      lambda_par_q <= lambda_next;
+      p0_q         <= sum_next;
+    end
+    if (info_take && info_last) begin
+      par_job_q.job   <= job_q;
+      par_job_q.error <= error_q || in_core_error;
+      par_job_q.geom  <= job_geom;
     end
   end
 
-  assign queue_pop = core_out_valid && out_core_ready;
+  // Rotate p_0 on its own rotator while the next job uses the others
+  crn_shift #(
+      .LANES(LANES),
+      .WIDTH(1)
+  ) u_p0_rotator (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .shift_en    (1'b1),
+      .shift_z     (par_job_q.geom.z),
+      .shift_amount(par_job_q.geom.parity_shift),
+      .shift_in    (p0_q),
+      .shift_out   (p0_rotated_s3)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_wr_q    <= '0;
-      queue_rd_q    <= '0;
-      queue_count_q <= '0;
+      p0_rot_s1 <= 1'b0;
+      p0_rot_s2 <= 1'b0;
+      p0_rot_s3 <= 1'b0;
     end else begin
-      if (queue_push) queue_wr_q <= queue_wr_q + 1'b1;
-      if (queue_pop) queue_rd_q <= queue_rd_q + 1'b1;
-      queue_count_q <= queue_count_q + COUNT_W'(queue_push) - COUNT_W'(queue_pop);
+      p0_rot_s1 <= handoff;
+      p0_rot_s2 <= p0_rot_s1;
+      p0_rot_s3 <= p0_rot_s2;
+    end
+  end
+
+  // Parity columns: p_0 first, then the dual diagonal walked one row a cycle
+  assign chain_index = par_index_q - 1'b1;
+  assign chain_col = lambda_par_q[chain_index] ^ chain_prev_q ^
+      ((chain_index == par_job_q.geom.parity_row) ? p0_q : '0);
+  assign par_keep = enc_keep(par_job_q.geom.parity_limit, par_pos_q, par_job_q.geom.z);
+  assign par_final = par_index_q == LAYER_W'(par_job_q.geom.m_b - 1'b1);
+
+  // Parity follows the job's own information columns and precedes the next
+  // job's. Punctured rows are still walked, without a slot in the output.
+  assign par_turn = info_count_q == '0 || info_head.job != par_job_q.job;
+  assign par_quiet = par_sent_q || !par_job_q.geom.parity_sent;
+  assign par_step = par_valid_q && par_ready_q && (par_keep == '0 || (par_turn && out_room));
+  assign par_push = par_step && par_keep != '0;
+
+  always_comb begin
+    par_entry       = '0;
+    par_entry.col   = (par_index_q == '0) ? p0_q : chain_col;
+    par_entry.keep  = par_keep;
+    par_entry.error = par_job_q.error;
+    par_entry.last  = par_pos_q + LEN_W'(par_job_q.geom.z) >= par_job_q.geom.parity_limit;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      par_valid_q <= 1'b0;
+      par_ready_q <= 1'b0;
+      par_sent_q  <= 1'b0;
+      par_index_q <= '0;
+    end else begin
+      if (info_take && info_last) par_valid_q <= 1'b1;
+      if (p0_rot_s3) par_ready_q <= 1'b1;
+      if (par_push && par_entry.last) par_sent_q <= 1'b1;
+      if (par_step) begin
+        par_index_q <= par_final ? '0 : par_index_q + 1'b1;
+        if (par_final) begin
+          par_valid_q <= 1'b0;
+          par_ready_q <= 1'b0;
+          par_sent_q  <= 1'b0;
+        end
+      end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (queue_push) queue_q[queue_wr_q] <= queue_in;
+    if (info_take && info_last) par_pos_q <= info_pos_q + LEN_W'(job_geom.z);
+    else if (par_step) par_pos_q <= par_pos_q + LEN_W'(par_job_q.geom.z);
+    if (p0_rot_s3) chain_prev_q <= p0_rotated_s3;
+    else if (par_step && par_index_q != '0) chain_prev_q <= chain_col;
   end
 
-  assign core_out_valid = queue_count_q != '0;
-  assign core_out_col   = queue_q[queue_rd_q].col;
-  assign core_out_last  = queue_q[queue_rd_q].last;
-  assign core_out_error = queue_q[queue_rd_q].error;
+  // Queue information columns
+  assign info_head = info_fifo_q[info_rd_q];
+  assign info_pop = info_count_q != '0 && out_room && !par_push &&
+      (!par_valid_q || par_quiet || info_head.job == par_job_q.job);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      info_wr_q    <= '0;
+      info_rd_q    <= '0;
+      info_count_q <= '0;
+    end else begin
+      if (info_push) info_wr_q <= info_wr_q + 1'b1;
+      if (info_pop) info_rd_q <= info_rd_q + 1'b1;
+      info_count_q <= info_count_q + INFO_COUNT_W'(info_push) - INFO_COUNT_W'(info_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (info_push) info_fifo_q[info_wr_q] <= info_in;
+  end
+
+  // Queue sent columns
+  assign out_room = out_count_q < OUT_COUNT_W'(OUT_DEPTH);
+  assign out_push = par_push || info_pop;
+  assign out_in   = par_push ? par_entry : info_head.entry;
+  assign out_pop  = core_out_valid && out_core_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_wr_q    <= '0;
+      out_rd_q    <= '0;
+      out_count_q <= '0;
+    end else begin
+      if (out_push) out_wr_q <= out_wr_q + 1'b1;
+      if (out_pop) out_rd_q <= out_rd_q + 1'b1;
+      out_count_q <= out_count_q + OUT_COUNT_W'(out_push) - OUT_COUNT_W'(out_pop);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_push) out_fifo_q[out_wr_q] <= out_in;
+  end
+
+  assign core_out_valid = out_count_q != '0;
+  assign core_out_col   = out_fifo_q[out_rd_q].col;
+  assign core_out_keep  = out_fifo_q[out_rd_q].keep;
+  assign core_out_last  = out_fifo_q[out_rd_q].last;
+  assign core_out_error = out_fifo_q[out_rd_q].error;
 
 endmodule

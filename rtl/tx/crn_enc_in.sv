@@ -27,6 +27,11 @@ module crn_enc_in
     output logic         [CODE_ID_W-1:0] enc_code_job_id,
     output logic         [    GEN_W-1:0] enc_code_job_gen,
 
+    // Commits and invalidations
+    input logic                 regs_code_commit,
+    input logic                 regs_code_invalidate,
+    input logic [CODE_ID_W-1:0] regs_code_sel,
+
     // Column table build
     output logic                          in_tbl_build_valid,
     output logic         [ENC_BANK_W-1:0] in_tbl_build_bank,
@@ -40,10 +45,10 @@ module crn_enc_in
     output dma_req_t in_dma_rd_req,
 
     // Jobs to the packer, and banks it has finished with
-    output logic                     in_pack_job_valid,
-    input  logic                     pack_in_job_ready,
-    output enc_pack_t                in_pack_job,
-    input  logic                     pack_in_release_valid,
+    output logic                       in_pack_job_valid,
+    input  logic                       pack_in_job_ready,
+    output enc_pack_t                  in_pack_job,
+    input  logic                       pack_in_release_valid,
     input  logic      [ENC_BANK_W-1:0] pack_in_release_bank,
 
     // Jobs to the egress
@@ -68,38 +73,49 @@ module crn_enc_in
   } in_state_e;
 
   // Intake state
-  in_state_e                                   state_q;
-  job_t                                        job_q;
-  code_params_t                                code_q;
-  logic         [NUM_RINGS-1:0]                ring_request;
-  logic         [NUM_RINGS-1:0]                ring_pick;
-  logic         [NUM_RINGS-1:0]                ring_rotate_q;
-  logic         [   RING_W-1:0]                ring_index;
-  logic                                        take;
-  logic         [ROB_SLOT_W-1:0]               slot_q;
-  logic                                        desc_bad;
-  enc_job_t                                    out_job_q;
-  logic                                        push_done;
+  in_state_e                                     state_q;
+  job_t                                          job_q;
+  code_params_t                                  code_q;
+  logic         [ NUM_RINGS-1:0]                 ring_request;
+  logic         [ NUM_RINGS-1:0]                 ring_pick;
+  logic         [ NUM_RINGS-1:0]                 ring_rotate_q;
+  logic         [    RING_W-1:0]                 ring_index;
+  logic                                          take;
+  logic         [ROB_SLOT_W-1:0]                 slot_q;
+  logic                                          desc_bad;
+  enc_job_t                                      out_job_q;
+  logic                                          push_done;
 
   // Table banks
-  logic         [ ENC_BANKS-1:0]               bank_valid_q;
-  logic         [ ENC_BANKS-1:0][CODE_ID_W-1:0] bank_id_q;
-  logic         [ ENC_BANKS-1:0][    GEN_W-1:0] bank_gen_q;
-  logic         [ ENC_BANKS-1:0][  USERS_W-1:0] bank_users_q;
-  logic         [ ENC_BANKS-1:0]               bank_hit;
-  logic         [ ENC_BANKS-1:0]               bank_free;
-  logic         [ENC_BANK_W-1:0]               bank_recent_q;
-  logic         [ENC_BANK_W-1:0]               hit_bank;
-  logic         [ENC_BANK_W-1:0]               victim_bank;
-  logic         [ENC_BANK_W-1:0]               job_bank_q;
-  logic                                        bank_claim;
-  logic                                        build_start;
+  logic         [ ENC_BANKS-1:0]                 bank_valid_q;
+  logic         [ ENC_BANKS-1:0][ CODE_ID_W-1:0] bank_id_q;
+  logic         [ ENC_BANKS-1:0][     GEN_W-1:0] bank_gen_q;
+  logic         [ ENC_BANKS-1:0][   USERS_W-1:0] bank_users_q;
+  logic         [ ENC_BANKS-1:0]                 bank_hit;
+  logic         [ ENC_BANKS-1:0]                 bank_free;
+  logic         [ ENC_BANKS-1:0][ENC_BANK_W-1:0] bank_age_q;
+  logic         [ ENC_BANKS-1:0]                 bank_oldest;
+  logic                                          bank_touch;
+  logic         [ENC_BANK_W-1:0]                 touch_bank;
+  logic         [ENC_BANK_W-1:0]                 hit_bank;
+  logic         [ENC_BANK_W-1:0]                 victim_bank;
+  logic         [ENC_BANK_W-1:0]                 job_bank_q;
+  logic                                          bank_claim;
+  logic                                          build_start;
+  logic                                          code_drop;
+  logic         [ ENC_BANKS-1:0]                 bank_drop;
+  logic                                          build_drop_q;
+  logic                                          build_drop;
+  logic                                          build_keep;
 
   // Job lengths
-  logic         [    LEN_W-1:0]                info_len_q;
-  logic         [    LEN_W-1:0]                code_len_q;
-  logic         [    LEN_W-1:0]                payload_len_q;
-  logic         [  BEATS_W-1:0]                mem_beats;
+  logic         [     LEN_W-1:0]                 info_len_q;
+  logic         [     LEN_W-1:0]                 code_len_q;
+  logic         [     LEN_W-1:0]                 payload_len_q;
+  logic         [   BEATS_W-1:0]                 mem_beats;
+  logic         [     LEN_W-1:0]                 info_limit_q;
+  logic         [     LEN_W-1:0]                 parity_limit_q;
+  logic                                          parity_sent_q;
 
   // Only the control word, tag, index and payload address are judged
   /* verilator lint_off UNUSEDSIGNAL */
@@ -141,8 +157,60 @@ module crn_enc_in
     assign bank_free[b] = bank_users_q[b] == '0;
   end
 
-  assign hit_bank = ENC_BANK_W'(bank_hit[1]);
-  assign victim_bank = bank_free[~bank_recent_q] ? ~bank_recent_q : bank_recent_q;
+  // Drop every table of a code that is committed or invalidated. The 8-bit
+  // generation wraps, so a kept table could otherwise match a later commit.
+  assign code_drop = regs_code_commit || regs_code_invalidate;
+
+  for (genvar b = 0; b < ENC_BANKS; b++) begin : g_drop
+    assign bank_drop[b] = code_drop && bank_id_q[b] == regs_code_sel;
+  end
+
+  // A table built across a drop of its code serves its own job only
+  assign build_drop = build_drop_q || (code_drop && regs_code_sel == enc_code_lookup_id);
+  assign build_keep = !tbl_in_build_ecc && !build_drop;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) build_drop_q <= 1'b0;
+    else if (state_q == IN_IDLE) build_drop_q <= 1'b0;
+    else build_drop_q <= build_drop;
+  end
+
+  // Index of the hit, and the least recently used bank without users
+  always_comb begin
+    hit_bank    = '0;
+    victim_bank = '0;
+    for (int b = 0; b < ENC_BANKS; b++) begin
+      if (bank_hit[b]) hit_bank = hit_bank | ENC_BANK_W'(b);
+      if (bank_oldest[b]) victim_bank = victim_bank | ENC_BANK_W'(b);
+    end
+  end
+
+  for (genvar b = 0; b < ENC_BANKS; b++) begin : g_oldest
+    always_comb begin
+      bank_oldest[b] = bank_free[b];
+      for (int other = 0; other < ENC_BANKS; other++) begin
+        if (other != b && bank_free[other] && bank_age_q[other] > bank_age_q[b]) begin
+          bank_oldest[b] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Age the banks: 0 is the one used last, and ages stay a permutation
+  assign bank_touch = (state_q == IN_CHECK && !desc_bad && code_enc_valid && bank_hit != '0) ||
+      build_start;
+  assign touch_bank = (state_q == IN_CHECK) ? hit_bank : victim_bank;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int b = 0; b < ENC_BANKS; b++) bank_age_q[b] <= ENC_BANK_W'(b);
+    end else if (bank_touch) begin
+      for (int b = 0; b < ENC_BANKS; b++) begin
+        if (ENC_BANK_W'(b) == touch_bank) bank_age_q[b] <= '0;
+        else if (bank_age_q[b] < bank_age_q[touch_bank]) bank_age_q[b] <= bank_age_q[b] + 1'b1;
+      end
+    end
+  end
   assign build_start = state_q == IN_BANK && bank_free != '0;
 
   // A job holds its bank from the lookup until its last column enters the core
@@ -169,7 +237,6 @@ module crn_enc_in
       bank_valid_q  <= '0;
       bank_id_q     <= '0;
       bank_gen_q    <= '0;
-      bank_recent_q <= '0;
       job_bank_q    <= '0;
     end else begin
       case (state_q)
@@ -179,14 +246,13 @@ module crn_enc_in
             ring_rotate_q <= ~((ring_pick - 1'b1) | ring_pick);
           end
         end
-        IN_LOOKUP: state_q <= IN_CHECK;
+        IN_LOOKUP:  state_q <= IN_CHECK;
         IN_CHECK: begin
           if (desc_bad || !code_enc_valid) begin
             state_q <= IN_PUSH;
           end else if (bank_hit != '0) begin
-            state_q       <= IN_SIZE;
-            job_bank_q    <= hit_bank;
-            bank_recent_q <= hit_bank;
+            state_q    <= IN_SIZE;
+            job_bank_q <= hit_bank;
           end else begin
             state_q <= IN_BANK;
           end
@@ -201,13 +267,12 @@ module crn_enc_in
         IN_BUILD: begin
           if (tbl_in_build_done) begin
             state_q                  <= tbl_in_build_ecc ? IN_PUSH : IN_SIZE;
-            bank_valid_q[job_bank_q] <= !tbl_in_build_ecc;
+            bank_valid_q[job_bank_q] <= build_keep;
             bank_id_q[job_bank_q]    <= code_q.code_id;
             bank_gen_q[job_bank_q]   <= code_q.generation;
-            bank_recent_q            <= job_bank_q;
           end
         end
-        IN_SIZE: state_q <= IN_LENGTHS;
+        IN_SIZE:    state_q <= IN_LENGTHS;
         IN_LENGTHS: state_q <= IN_REQUEST;
         IN_REQUEST: begin
           if (mem_beats == '0 || dma_in_rd_req_ready) state_q <= IN_PUSH;
@@ -216,6 +281,14 @@ module crn_enc_in
           if (push_done) state_q <= IN_IDLE;
         end
       endcase
+
+      // Drop tables of a committed code, except the one whose tag is written now
+      for (int b = 0; b < ENC_BANKS; b++) begin
+        if (bank_drop[b] &&
+            !(state_q == IN_BUILD && tbl_in_build_done && ENC_BANK_W'(b) == job_bank_q)) begin
+          bank_valid_q[b] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -274,27 +347,31 @@ module crn_enc_in
       logic [LEN_W-1:0] parity_kept;
       info_kept   = info_len_q - LEN_W'(code_q.shorten);
       parity_kept = code_len_q - LEN_W'(code_q.puncture);
-      out_job_q.encode       <= 1'b1;
-      out_job_q.info_limit   <= (info_kept < parity_kept) ? info_kept : parity_kept;
-      out_job_q.parity_limit <= parity_kept;
-      out_job_q.length       <= parity_kept - LEN_W'(code_q.shorten);
+      out_job_q.encode <= 1'b1;
+      out_job_q.length <= parity_kept - LEN_W'(code_q.shorten);
+      info_limit_q     <= (info_kept < parity_kept) ? info_kept : parity_kept;
+      parity_limit_q   <= parity_kept;
+      parity_sent_q    <= parity_kept > info_len_q;
     end
   end
 
   // Packing plan of the job
   always_comb begin
-    in_pack_job                   = '0;
-    in_pack_job.bank              = job_bank_q;
-    in_pack_job.crc_en            = code_q.crc_en;
-    in_pack_job.geom.z            = code_q.z;
-    in_pack_job.geom.k_b          = out_job_q.k_b;
-    in_pack_job.geom.m_b          = code_q.m_b;
-    in_pack_job.geom.parity_row   = code_q.parity_row;
+    in_pack_job = '0;
+    in_pack_job.bank = job_bank_q;
+    in_pack_job.crc_en = code_q.crc_en;
+    in_pack_job.geom.z = code_q.z;
+    in_pack_job.geom.k_b = out_job_q.k_b;
+    in_pack_job.geom.m_b = code_q.m_b;
+    in_pack_job.geom.parity_row = code_q.parity_row;
     in_pack_job.geom.parity_shift = code_q.parity_shift;
-    in_pack_job.mem_beats         = mem_beats;
+    in_pack_job.geom.info_limit = info_limit_q;
+    in_pack_job.geom.parity_limit = parity_limit_q;
+    in_pack_job.geom.parity_sent = parity_sent_q;
+    in_pack_job.mem_beats = mem_beats;
     in_pack_job.info_beats = ENC_BEAT_IDX_W'((info_len_q + LEN_W'(AXI_DATA_W - 1)) >> ENC_OFFSET_W);
-    in_pack_job.crc_beat          = ENC_BEAT_IDX_W'(payload_len_q >> ENC_OFFSET_W);
-    in_pack_job.crc_offset        = payload_len_q[ENC_OFFSET_W-1:0];
+    in_pack_job.crc_beat = ENC_BEAT_IDX_W'(payload_len_q >> ENC_OFFSET_W);
+    in_pack_job.crc_offset = payload_len_q[ENC_OFFSET_W-1:0];
     in_pack_job.tail_bytes = (payload_len_q[ENC_OFFSET_W-1:3] == '0) ?
         ENC_CRC_BYTES_W'(BEAT_BYTES) : ENC_CRC_BYTES_W'(payload_len_q[ENC_OFFSET_W-1:3]);
   end

@@ -18,6 +18,7 @@ module crn_enc_out
     input  logic             core_out_valid,
     output logic             out_core_ready,
     input  logic [LANES-1:0] core_out_col,
+    input  logic [  Z_W-1:0] core_out_keep,
     input  logic             core_out_last,
     input  logic             core_out_error,
 
@@ -69,13 +70,6 @@ module crn_enc_out
     logic [STREAM_W-1:0] data;
   } tx_beat_t;
 
-  // Next job with the kept lanes of its first two columns
-  typedef struct packed {
-    enc_job_t       job;
-    logic [Z_W-1:0] keep_first;
-    logic [Z_W-1:0] keep_second;
-  } next_job_t;
-
   typedef struct packed {
     logic                  beat;
     logic [ROB_ADDR_W-1:0] index;
@@ -91,7 +85,7 @@ module crn_enc_out
   logic                         job_pop;
   enc_job_t                     job_head;
   logic                         next_valid_q;
-  next_job_t                    next_q;
+  enc_job_t                     next_q;
   logic                         next_pop;
   logic                         job_load;
   logic                         job_skip;
@@ -101,11 +95,6 @@ module crn_enc_out
   out_state_e                   state_q;
   enc_job_t                     job_q;
   status_e                      status_q;
-  logic       [       NB_W-1:0] col_index_q;
-  logic       [      LEN_W-1:0] col_pos_q;
-  logic       [        Z_W-1:0] keep_q;
-  logic       [        Z_W-1:0] keep_next;
-  logic       [        Z_W-1:0] keep_now;
   logic                         all_in_q;
   logic                         last_seen_q;
   logic       [ TX_BEATS_W-1:0] beats_sent_q;
@@ -148,15 +137,6 @@ module crn_enc_out
   cpl_entry_t                   cpl_in;
   logic       [    LASTS_W-1:0] lasts_gone_q;
 
-  // Kept lanes of a column: positions below the limit, at most Z
-  function automatic logic [Z_W-1:0] keep_of(input logic [LEN_W-1:0] limit,
-                                             input logic [LEN_W-1:0] pos, input logic [Z_W-1:0] z);
-    logic [LEN_W-1:0] room;
-    if (limit <= pos) return '0;
-    room = limit - pos;
-    return (room < LEN_W'(z)) ? Z_W'(room) : z;
-  endfunction
-
   // Queue jobs
   assign out_in_job_ready = job_count_q < JOB_COUNT_W'(JOB_DEPTH);
   assign job_push = in_out_job_valid && out_in_job_ready;
@@ -187,12 +167,7 @@ module crn_enc_out
   end
 
   always_ff @(posedge clk) begin
-    if (job_pop) begin
-      next_q.job         <= job_head;
-      next_q.keep_first  <= keep_of(job_head.info_limit, '0, job_head.z);
-      next_q.keep_second <= keep_of((job_head.k_b > COL_W'(1)) ? job_head.info_limit :
-                                    job_head.parity_limit, LEN_W'(job_head.z), job_head.z);
-    end
+    if (job_pop) next_q <= job_head;
   end
 
   // Frame control
@@ -208,9 +183,9 @@ module crn_enc_out
   assign cut_now = state_q == OUT_RUN &&
       (aborting || (core_out_valid && core_out_error && !all_in_q));
 
-  // Columns that keep no lane pass without waiting for the gearbox
+  // The core sends only columns with kept lanes
   assign col_take = state_q == OUT_RUN && !cut_now && core_out_valid && !all_in_q &&
-      (fill_after < FILL_W'(STREAM_W) || keep_q == '0);
+      fill_after < FILL_W'(STREAM_W);
 
   // Last beat of a frame queued, its record follows once its columns are all in
   assign finish = emit && emit_last;
@@ -218,11 +193,11 @@ module crn_enc_out
 
   // The next frame starts in the cycle after the last beat, and its first
   // column is taken beside that beat, so the port never idles between frames.
-  assign job_load = next_valid_q && next_q.job.encode && (state_q == OUT_IDLE || frame_done);
-  assign job_skip = next_valid_q && !next_q.job.encode && state_q == OUT_IDLE && cpl_room;
+  assign job_load = next_valid_q && next_q.encode && (state_q == OUT_IDLE || frame_done);
+  assign job_skip = next_valid_q && !next_q.encode && state_q == OUT_IDLE && cpl_room;
   assign next_pop = job_load || job_skip;
   assign chain_take = job_load && state_q == OUT_RUN && all_in_q && core_out_valid &&
-      !ring_aborting[next_q.job.ring];
+      !ring_aborting[next_q.ring];
   assign any_take = col_take || chain_take;
 
   always_comb begin
@@ -234,32 +209,16 @@ module crn_enc_out
     end
   end
 
-  // Next column's share of the transmitted positions
-  always_comb begin
-    logic [LEN_W-1:0] pos;
-    logic [ NB_W-1:0] col;
-    pos = col_pos_q + LEN_W'(job_q.z);
-    col = col_index_q + 1'b1;
-    keep_next =
-        keep_of((col < NB_W'(job_q.k_b)) ? job_q.info_limit : job_q.parity_limit, pos, job_q.z);
-  end
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q      <= OUT_IDLE;
       status_q     <= ST_OK;
-      col_index_q  <= '0;
-      col_pos_q    <= '0;
-      keep_q       <= '0;
       all_in_q     <= 1'b0;
       last_seen_q  <= 1'b0;
       beats_sent_q <= '0;
     end else if (job_load) begin
       state_q      <= OUT_RUN;
-      status_q     <= next_q.job.status;
-      col_index_q  <= chain_take ? NB_W'(1) : '0;
-      col_pos_q    <= chain_take ? LEN_W'(next_q.job.z) : '0;
-      keep_q       <= chain_take ? next_q.keep_second : next_q.keep_first;
+      status_q     <= next_q.status;
       all_in_q     <= chain_take && core_out_last;
       last_seen_q  <= chain_take && core_out_last;
       beats_sent_q <= '0;
@@ -272,14 +231,9 @@ module crn_enc_out
             status_q    <= aborting ? ST_ABORTED : ST_DMA_READ_ERROR;
             last_seen_q <= last_seen_q || (!aborting && core_out_last);
           end else begin
-            if (col_take) begin
-              col_index_q <= col_index_q + 1'b1;
-              col_pos_q   <= col_pos_q + LEN_W'(job_q.z);
-              keep_q      <= keep_next;
-              if (core_out_last) begin
-                all_in_q    <= 1'b1;
-                last_seen_q <= 1'b1;
-              end
+            if (col_take && core_out_last) begin
+              all_in_q    <= 1'b1;
+              last_seen_q <= 1'b1;
             end
             if (emit) begin
               beats_sent_q <= beats_sent_q + 1'b1;
@@ -302,14 +256,12 @@ module crn_enc_out
   end
 
   always_ff @(posedge clk) begin
-    if (job_load) job_q <= next_q.job;
+    if (job_load) job_q <= next_q;
   end
 
   // Pack kept lanes behind the bits already held
-  assign keep_now = chain_take ? next_q.keep_first : keep_q;
-
   for (genvar lane = 0; lane < LANES; lane++) begin : g_keep
-    assign keep_mask[lane] = Z_W'(lane) < keep_now;
+    assign keep_mask[lane] = Z_W'(lane) < core_out_keep;
   end
 
   assign col_placed = BUF_W'(core_out_col & keep_mask) << fill_after;
@@ -320,7 +272,7 @@ module crn_enc_out
     end else if (state_q != OUT_RUN || cut_now) begin
       fill_q <= '0;
     end else begin
-      fill_q <= fill_after + (any_take ? FILL_W'(keep_now) : '0);
+      fill_q <= fill_after + (any_take ? FILL_W'(core_out_keep) : '0);
     end
   end
 
@@ -338,7 +290,7 @@ module crn_enc_out
   // Queue egress beats, a cut frame ends with a discard beat
   always_comb begin
     tx_push = 1'b0;
-    tx_in   = '0;
+    tx_in = '0;
     tx_in.dest = job_q.dest;
     if (emit) begin
       tx_push    = 1'b1;
@@ -377,27 +329,27 @@ module crn_enc_out
 
   // Completion record of a frame, or of a job that was not encoded
   always_comb begin
-    cpl_push                  = 1'b0;
-    cpl_in                    = '0;
-    cpl_in.index              = {job_q.ring, job_q.slot};
-    cpl_in.beat               = beats_sent_q != '0 || emit;
-    cpl_in.rec.status         = status_q;
-    cpl_in.rec.code_id        = job_q.code_id;
-    cpl_in.rec.generation     = job_q.generation;
-    cpl_in.rec.tag            = job_q.tag;
-    cpl_in.rec.desc_index     = job_q.desc_index;
-    cpl_in.rec.ring           = job_q.ring;
+    cpl_push              = 1'b0;
+    cpl_in                = '0;
+    cpl_in.index          = {job_q.ring, job_q.slot};
+    cpl_in.beat           = beats_sent_q != '0 || emit;
+    cpl_in.rec.status     = status_q;
+    cpl_in.rec.code_id    = job_q.code_id;
+    cpl_in.rec.generation = job_q.generation;
+    cpl_in.rec.tag        = job_q.tag;
+    cpl_in.rec.desc_index = job_q.desc_index;
+    cpl_in.rec.ring       = job_q.ring;
     if (job_skip) begin
-      cpl_push              = 1'b1;
-      cpl_in.index          = {next_q.job.ring, next_q.job.slot};
-      cpl_in.beat           = 1'b0;
-      cpl_in.rec.status     = (next_q.job.status == ST_CODE_ECC_ERROR &&
-                               ring_aborting[next_q.job.ring]) ? ST_ABORTED : next_q.job.status;
-      cpl_in.rec.code_id    = next_q.job.code_id;
-      cpl_in.rec.generation = next_q.job.generation;
-      cpl_in.rec.tag        = next_q.job.tag;
-      cpl_in.rec.desc_index = next_q.job.desc_index;
-      cpl_in.rec.ring       = next_q.job.ring;
+      cpl_push = 1'b1;
+      cpl_in.index = {next_q.ring, next_q.slot};
+      cpl_in.beat = 1'b0;
+      cpl_in.rec.status     = (next_q.status == ST_CODE_ECC_ERROR &&
+                               ring_aborting[next_q.ring]) ? ST_ABORTED : next_q.status;
+      cpl_in.rec.code_id = next_q.code_id;
+      cpl_in.rec.generation = next_q.generation;
+      cpl_in.rec.tag = next_q.tag;
+      cpl_in.rec.desc_index = next_q.desc_index;
+      cpl_in.rec.ring = next_q.ring;
     end else if (frame_done || (state_q == OUT_DONE && cpl_room)) begin
       cpl_push = 1'b1;
     end
@@ -415,7 +367,7 @@ module crn_enc_out
     end else begin
       if (cpl_push) cpl_wr_q <= cpl_wr_q + 1'b1;
       if (cpl_pop) cpl_rd_q <= cpl_rd_q + 1'b1;
-      cpl_count_q  <= cpl_count_q + CPL_COUNT_W'(cpl_push) - CPL_COUNT_W'(cpl_pop);
+      cpl_count_q <= cpl_count_q + CPL_COUNT_W'(cpl_push) - CPL_COUNT_W'(cpl_pop);
       lasts_gone_q <= lasts_gone_q + LASTS_W'(tx_pop && tx_tlast) -
           LASTS_W'(cpl_pop && cpl_fifo_q[cpl_rd_q].beat);
     end
@@ -428,6 +380,6 @@ module crn_enc_out
   assign out_rob_valid = cpl_count_q != '0 && (!cpl_fifo_q[cpl_rd_q].beat || lasts_gone_q != '0);
   assign out_rob_index = cpl_fifo_q[cpl_rd_q].index;
   assign out_rob_rec   = cpl_fifo_q[cpl_rd_q].rec;
-  assign unused_fields = ^{job_q, next_q.job};
+  assign unused_fields = ^{job_q, next_q};
 
 endmodule

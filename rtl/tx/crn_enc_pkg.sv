@@ -6,9 +6,9 @@ package crn_enc_pkg;
   // Rotators, one per circulant of an information column
   localparam int ENC_SLOTS = COL_DEG_MAX;
 
-  // Table banks, one for the core and one to build into
-  localparam int ENC_BANKS = 2;
-  localparam int ENC_BANK_W = 1;
+  // Table banks, kept per code and replaced least recently used first
+  localparam int ENC_BANKS = 4;
+  localparam int ENC_BANK_W = 2;
 
   // Information beats of one job
   localparam int ENC_BEAT_IDX_W = 9;
@@ -22,13 +22,16 @@ package crn_enc_pkg;
     logic [SHIFT_W-1:0] shift;
   } enc_slot_t;
 
-  // Code geometry the core needs for one job
+  // Code geometry and sent positions the core needs for one job
   typedef struct packed {
     logic [Z_W-1:0]     z;
     logic [COL_W-1:0]   k_b;
     logic [MB_W-1:0]    m_b;
     logic [LAYER_W-1:0] parity_row;
     logic [SHIFT_W-1:0] parity_shift;
+    logic [LEN_W-1:0]   info_limit;
+    logic [LEN_W-1:0]   parity_limit;
+    logic               parity_sent;
   } enc_geom_t;
 
   // Transmit job from the intake to the packer
@@ -57,9 +60,16 @@ package crn_enc_pkg;
     logic [Z_W-1:0]        z;
     logic [COL_W-1:0]      k_b;
     logic [NB_W-1:0]       n_b;
-    logic [LEN_W-1:0]      info_limit;
-    logic [LEN_W-1:0]      parity_limit;
     logic [LEN_W-1:0]      length;
   } enc_job_t;
+
+  // Kept lanes of a column: positions below the limit, at most Z
+  function automatic logic [Z_W-1:0] enc_keep(input logic [LEN_W-1:0] limit,
+                                              input logic [LEN_W-1:0] pos, input logic [Z_W-1:0] z);
+    logic [LEN_W-1:0] room;
+    room = limit - pos;
+    if (limit <= pos) return '0;
+    return (room < LEN_W'(z)) ? Z_W'(room) : z;
+  endfunction
 
 endpackage

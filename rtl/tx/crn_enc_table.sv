@@ -11,8 +11,8 @@ module crn_enc_table
     input  logic                          in_tbl_build_valid,
     input  logic         [ENC_BANK_W-1:0] in_tbl_build_bank,
     input  code_params_t                  in_tbl_build_code,
-    output logic         tbl_in_build_done,
-    output logic         tbl_in_build_ecc,
+    output logic                          tbl_in_build_done,
+    output logic                          tbl_in_build_ecc,
 
     // Code pool
     output logic                        enc_code_req_valid,
@@ -22,57 +22,73 @@ module crn_enc_table
     input  code_rsp_t                   code_enc_rsp,
 
     // Core reads
-    input  logic                      core_tbl_rd_en,
-    input  logic      [    COL_W-1:0] core_tbl_rd_col,
+    input  logic                       core_tbl_rd_en,
+    input  logic      [     COL_W-1:0] core_tbl_rd_col,
     input  logic      [ENC_BANK_W-1:0] pack_tbl_rd_bank,
-    output enc_slot_t [ENC_SLOTS-1:0] tbl_core_slots
+    output enc_slot_t [ ENC_SLOTS-1:0] tbl_core_slots
 );
 
-  localparam int RSP_DEPTH = 2;
+  localparam int RSP_DEPTH = 4;
   localparam int RSP_PTR_W = $clog2(RSP_DEPTH);
   localparam int RSP_COUNT_W = $clog2(RSP_DEPTH + 1);
   localparam int FILL_W = $clog2(ENC_SLOTS + 1);
+  localparam int SLOT_W = $clog2(ENC_SLOTS);
   localparam int SLOT_DATA_W = LAYER_W + SHIFT_W;
   localparam int WORD_IDX_W = $clog2(ENTRIES_PER_WORD);
   localparam int WORDS_W = ENTRY_CNT_W - WORD_IDX_W + 1;
-  localparam int TABLE_DEPTH = ENC_BANKS * COL_MAX;
+  localparam int RAM_W = ENC_BANKS * SLOT_DATA_W;
 
   // Build state
-  logic                                           busy_q;
-  logic        [ ENC_BANK_W-1:0]                  bank_q;
-  logic        [      COL_W-1:0]                  k_b_q;
-  logic        [POOL_WORD_W-1:0]                  req_word_q;
-  logic        [    WORDS_W-1:0]                  req_left_q;
-  logic        [ENTRY_CNT_W-1:0]                  entries_left_q;
-  logic        [ WORD_IDX_W-1:0]                  entry_pos_q;
-  logic        [    LAYER_W-1:0]                  layer_q;
-  logic                                           ecc_q;
-  logic        [RSP_COUNT_W-1:0]                  credit_used_q;
-  logic                                           req_take;
+  logic                                                          busy_q;
+  logic      [      ENC_BANK_W-1:0]                              bank_q;
+  logic      [           COL_W-1:0]                              k_b_q;
+  logic      [     POOL_WORD_W-1:0]                              req_word_q;
+  logic      [         WORDS_W-1:0]                              req_left_q;
+  logic      [     ENTRY_CNT_W-1:0]                              entries_left_q;
+  logic      [         LAYER_W-1:0]                              layer_q;
+  logic                                                          ecc_q;
+  logic      [     RSP_COUNT_W-1:0]                              credit_used_q;
+  logic                                                          req_take;
 
   // Response queue
-  code_rsp_t   [  RSP_DEPTH-1:0]                  rsp_q;
-  logic        [  RSP_PTR_W-1:0]                  rsp_wr_q;
-  logic        [  RSP_PTR_W-1:0]                  rsp_rd_q;
-  logic        [RSP_COUNT_W-1:0]                  rsp_count_q;
-  logic                                           rsp_pop;
+  code_rsp_t [       RSP_DEPTH-1:0]                              rsp_q;
+  logic      [       RSP_PTR_W-1:0]                              rsp_wr_q;
+  logic      [       RSP_PTR_W-1:0]                              rsp_rd_q;
+  logic      [     RSP_COUNT_W-1:0]                              rsp_count_q;
+  logic                                                          rsp_pop;
 
-  // Entry being placed
-  logic                                           entry_valid;
-  code_entry_t                                    entry;
-  logic                                           entry_bad;
-  logic                                           entry_last;
-  logic                                           entry_info;
-  logic        [  ENC_BANKS-1:0][COL_MAX-1:0][FILL_W-1:0] fill_q;
-  logic        [     FILL_W-1:0]                  entry_slot;
-  logic        [  ENC_SLOTS-1:0]                  slot_wr_en;
-  logic        [SLOT_DATA_W-1:0]                  slot_wdata;
+  // Entries of the head word
+  code_rsp_t                                                     word;
+  logic                                                          word_valid;
+  logic                                                          word_last;
+  logic      [ENTRIES_PER_WORD-1:0]                              entry_real;
+  logic      [ENTRIES_PER_WORD-1:0]                              entry_place;
+  logic      [ENTRIES_PER_WORD-1:0][     FILL_W-1:0]             entry_fill;
+  logic      [ENTRIES_PER_WORD-1:0][     SLOT_W-1:0]             entry_ram;
+  logic      [ENTRIES_PER_WORD-1:0][    LAYER_W-1:0]             entry_layer;
+  logic      [ENTRIES_PER_WORD-1:0]                              entry_grant;
+  logic      [ENTRIES_PER_WORD-1:0]                              placed_q;
+  logic      [ENTRIES_PER_WORD-1:0]                              placed_next;
+  logic                                                          word_bad;
+  logic      [         LAYER_W-1:0]                              word_layers;
 
-  logic                                           unused_fields;
+  // Fill counts: one set under construction, one per bank for the core
+  logic      [         COL_MAX-1:0][     FILL_W-1:0]             build_fill_q;
+  logic      [         COL_MAX-1:0][     FILL_W-1:0]             build_fill_next;
+  logic      [       ENC_BANKS-1:0][    COL_MAX-1:0][FILL_W-1:0] fill_q;
+
+  // Slot RAM writes
+  logic      [       ENC_SLOTS-1:0]                              ram_wr_en;
+  logic      [       ENC_SLOTS-1:0][      COL_W-1:0]             ram_wr_col;
+  logic      [       ENC_SLOTS-1:0][SLOT_DATA_W-1:0]             ram_wdata;
 
   // Core read side
-  logic        [  ENC_SLOTS-1:0][SLOT_DATA_W-1:0] slot_rdata;
-  logic        [  ENC_SLOTS-1:0]                  slot_valid_s1;
+  logic      [       ENC_SLOTS-1:0][      RAM_W-1:0]             ram_rdata;
+  logic      [          SLOT_W-1:0]                              rd_turn_s1;
+  logic      [      ENC_BANK_W-1:0]                              rd_bank_s1;
+  logic      [       ENC_SLOTS-1:0]                              slot_valid_s1;
+
+  logic                                                          unused_fields;
 
   // Start a build
   always_ff @(posedge clk or negedge rst_n) begin
@@ -80,30 +96,24 @@ module crn_enc_table
       busy_q         <= 1'b0;
       req_left_q     <= '0;
       entries_left_q <= '0;
-      entry_pos_q    <= '0;
       layer_q        <= '0;
       ecc_q          <= 1'b0;
-      fill_q         <= '0;
       bank_q         <= '0;
     end else if (in_tbl_build_valid && !busy_q) begin
       busy_q <= 1'b1;
-      req_left_q     <= WORDS_W'(({1'b0, in_tbl_build_code.count} + (ENTRY_CNT_W + 1)'(ENTRIES_PER_WORD - 1)) >>
-          WORD_IDX_W);
+      req_left_q <= WORDS_W'(({1'b0, in_tbl_build_code.count} +
+                              (ENTRY_CNT_W + 1)'(ENTRIES_PER_WORD - 1)) >> WORD_IDX_W);
       entries_left_q <= in_tbl_build_code.count;
-      entry_pos_q <= '0;
       layer_q <= '0;
       ecc_q <= 1'b0;
       bank_q <= in_tbl_build_bank;
-      fill_q[in_tbl_build_bank] <= '0;
     end else begin
       if (req_take) req_left_q <= req_left_q - 1'b1;
-      if (entry_valid) begin
-        entries_left_q <= entries_left_q - 1'b1;
-        entry_pos_q    <= entry_pos_q + 1'b1;
-        if (entry.eol) layer_q <= layer_q + 1'b1;
-        if (entry_bad) ecc_q <= 1'b1;
-        if (entry_info && !entry_bad) fill_q[bank_q][entry.col] <= entry_slot + 1'b1;
-        if (entry_last) busy_q <= 1'b0;
+      if (rsp_pop) begin
+        entries_left_q <= word_last ? '0 : entries_left_q - ENTRY_CNT_W'(ENTRIES_PER_WORD);
+        layer_q        <= layer_q + word_layers;
+        if (word_bad) ecc_q <= 1'b1;
+        if (word_last) busy_q <= 1'b0;
       end
     end
   end
@@ -147,48 +157,141 @@ module crn_enc_table
     if (code_enc_rsp_valid) rsp_q[rsp_wr_q] <= code_enc_rsp;
   end
 
-  // Place one entry per cycle into the next free slot of its column
-  assign entry_valid = busy_q && rsp_count_q != '0;
-  assign entry = rsp_q[rsp_rd_q].entry[entry_pos_q];
-  assign entry_bad = rsp_q[rsp_rd_q].uncorrectable[entry_pos_q];
-  assign entry_last = entries_left_q == ENTRY_CNT_W'(1);
-  assign entry_info = entry.col < k_b_q;
-  assign entry_slot = fill_q[bank_q][entry.col];
-  assign rsp_pop = entry_valid && (entry_pos_q == '1 || entry_last);
-  assign slot_wdata = {layer_q, entry.shift};
+  // Work out slot, layer and target RAM of every entry of the head word.
+  // Slot f of column j lives in RAM (f + j) mod 8, so that the first
+  // circulants of neighbouring columns land in different RAMs.
+  assign word_valid = busy_q && rsp_count_q != '0;
+  assign word = rsp_q[rsp_rd_q];
+  assign word_last = entries_left_q <= ENTRY_CNT_W'(ENTRIES_PER_WORD);
 
+  always_comb begin
+    logic [LAYER_W-1:0] layer;
+    layer       = layer_q;
+    word_bad    = 1'b0;
+    entry_real  = '0;
+    entry_place = '0;
+    for (int j = 0; j < ENTRIES_PER_WORD; j++) begin
+      logic [FILL_W-1:0] fill;
+      entry_real[j]  = word_last ? ENTRY_CNT_W'(j) < entries_left_q : 1'b1;
+      entry_place[j] = entry_real[j] && !word.uncorrectable[j] && word.entry[j].col < k_b_q;
+      if (entry_real[j] && word.uncorrectable[j]) word_bad = 1'b1;
+      entry_layer[j] = layer;
+      if (entry_real[j] && word.entry[j].eol) layer = layer + 1'b1;
+      fill = build_fill_q[word.entry[j].col];
+      for (int i = 0; i < j; i++) begin
+        if (entry_place[i] && word.entry[i].col == word.entry[j].col) fill = fill + 1'b1;
+      end
+      entry_fill[j] = fill;
+      entry_ram[j]  = SLOT_W'(fill) + SLOT_W'(word.entry[j].col);
+    end
+    word_layers = layer - layer_q;
+  end
+
+  // Place every waiting entry whose RAM no earlier waiting entry claims
+  always_comb begin
+    for (int j = 0; j < ENTRIES_PER_WORD; j++) begin
+      entry_grant[j] = word_valid && entry_place[j] && !placed_q[j];
+      for (int i = 0; i < j; i++) begin
+        if (entry_place[i] && !placed_q[i] && entry_ram[i] == entry_ram[j]) entry_grant[j] = 1'b0;
+      end
+    end
+    placed_next = placed_q | entry_grant;
+  end
+
+  assign rsp_pop = word_valid && (placed_next & entry_place) == entry_place;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) placed_q <= '0;
+    else if (rsp_pop) placed_q <= '0;
+    else if (word_valid) placed_q <= placed_next;
+  end
+
+  always_comb begin
+    ram_wr_en  = '0;
+    ram_wr_col = '0;
+    ram_wdata  = '0;
+    for (int j = 0; j < ENTRIES_PER_WORD; j++) begin
+      if (entry_grant[j]) begin
+        ram_wr_en[entry_ram[j]]  = 1'b1;
+        ram_wr_col[entry_ram[j]] = word.entry[j].col;
+        ram_wdata[entry_ram[j]]  = {entry_layer[j], word.entry[j].shift};
+      end
+    end
+  end
+
+  // Count the circulants of each column once its word is done
+  always_comb begin
+    build_fill_next = build_fill_q;
+    for (int j = 0; j < ENTRIES_PER_WORD; j++) begin
+      if (entry_place[j]) build_fill_next[word.entry[j].col] = entry_fill[j] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      build_fill_q <= '0;
+      fill_q       <= '0;
+    end else if (in_tbl_build_valid && !busy_q) begin
+      build_fill_q <= '0;
+    end else if (rsp_pop) begin
+      build_fill_q <= build_fill_next;
+      if (word_last) fill_q[bank_q] <= build_fill_next;
+    end
+  end
+
+  // Slot RAMs, one word per column with a field per bank. A build writes
+  // only its own bank's field, through the write mask.
   for (genvar k = 0; k < ENC_SLOTS; k++) begin : g_slot
-    assign slot_wr_en[k] = entry_valid && entry_info && !entry_bad && entry_slot == FILL_W'(k);
+    logic [RAM_W-1:0] bank_mask;
+
+    assign bank_mask = RAM_W'({SLOT_DATA_W{1'b1}}) << (SLOT_DATA_W * bank_q);
 
     crn_ram_1r1w #(
-        .DEPTH(TABLE_DEPTH),
-        .WIDTH(SLOT_DATA_W)
+        .DEPTH(COL_MAX),
+        .WIDTH(RAM_W)
     ) u_slot_ram (
         .clk          (clk),
         .ram_rd_en    (core_tbl_rd_en),
-        .ram_rd_addr  ({pack_tbl_rd_bank, core_tbl_rd_col}),
-        .ram_rdata    (slot_rdata[k]),
-        .ram_wr_en    (slot_wr_en[k]),
-        .ram_wr_addr  ({bank_q, entry.col}),
-        .ram_wdata    (slot_wdata),
+        .ram_rd_addr  (core_tbl_rd_col),
+        .ram_rdata    (ram_rdata[k]),
+        .ram_wr_en    (ram_wr_en[k]),
+        .ram_wr_addr  (ram_wr_col[k]),
+        .ram_wdata    ({ENC_BANKS{ram_wdata[k]}}),
+        .ram_wr_mask  (bank_mask),
         .ram_flip_en  (1'b0),
         .ram_flip_addr('0),
         .ram_flip_mask('0)
     );
-
-    // Slots past the column's degree are empty
-    always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) slot_valid_s1[k] <= 1'b0;
-      else if (core_tbl_rd_en)
-        slot_valid_s1[k] <= fill_q[pack_tbl_rd_bank][core_tbl_rd_col] > FILL_W'(k);
-    end
-
-    assign tbl_core_slots[k].valid = slot_valid_s1[k];
-    assign tbl_core_slots[k].row   = slot_rdata[k][SHIFT_W+:LAYER_W];
-    assign tbl_core_slots[k].shift = slot_rdata[k][SHIFT_W-1:0];
   end
 
-  assign unused_fields = ^{in_tbl_build_code, entry.reserved};
+  // Slots past the column's degree are empty
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_turn_s1    <= '0;
+      rd_bank_s1    <= '0;
+      slot_valid_s1 <= '0;
+    end else if (core_tbl_rd_en) begin
+      rd_turn_s1 <= SLOT_W'(core_tbl_rd_col);
+      rd_bank_s1 <= pack_tbl_rd_bank;
+      for (int k = 0; k < ENC_SLOTS; k++) begin
+        slot_valid_s1[k] <= fill_q[pack_tbl_rd_bank][core_tbl_rd_col] > FILL_W'(k);
+      end
+    end
+  end
+
+  // Pick the bank's field and turn RAM order back into slot order
+  for (genvar k = 0; k < ENC_SLOTS; k++) begin : g_unturn
+    logic [      RAM_W-1:0] ram_word;
+    logic [SLOT_DATA_W-1:0] slot_data;
+
+    assign ram_word = ram_rdata[SLOT_W'(k)+rd_turn_s1];
+    assign slot_data = ram_word[SLOT_DATA_W*rd_bank_s1+:SLOT_DATA_W];
+    assign tbl_core_slots[k].valid = slot_valid_s1[k];
+    assign tbl_core_slots[k].row = slot_data[SHIFT_W+:LAYER_W];
+    assign tbl_core_slots[k].shift = slot_data[SHIFT_W-1:0];
+  end
+
+  assign unused_fields = ^{in_tbl_build_code, word};
 
   // Report the end of the build
   always_ff @(posedge clk or negedge rst_n) begin
@@ -196,8 +299,8 @@ module crn_enc_table
       tbl_in_build_done <= 1'b0;
       tbl_in_build_ecc  <= 1'b0;
     end else begin
-      tbl_in_build_done <= entry_valid && entry_last;
-      tbl_in_build_ecc  <= entry_valid && entry_last && (ecc_q || entry_bad);
+      tbl_in_build_done <= rsp_pop && word_last;
+      tbl_in_build_ecc  <= rsp_pop && word_last && (ecc_q || word_bad);
     end
   end
 

@@ -33,6 +33,9 @@ module crn_encoder
     output logic                           enc_code_job_start,
     output logic         [  CODE_ID_W-1:0] enc_code_job_id,
     output logic         [      GEN_W-1:0] enc_code_job_gen,
+    input  logic                           regs_code_commit,
+    input  logic                           regs_code_invalidate,
+    input  logic         [  CODE_ID_W-1:0] regs_code_sel,
     output logic                           enc_code_req_valid,
     output logic         [POOL_WORD_W-1:0] enc_code_req_word,
     input  logic                           code_enc_req_ready,
@@ -56,33 +59,34 @@ module crn_encoder
     output logic                tx_tlast
 );
 
-  logic                           in_tbl_build_valid;
-  logic         [ ENC_BANK_W-1:0] in_tbl_build_bank;
-  code_params_t                   in_tbl_build_code;
-  logic                           tbl_in_build_done;
-  logic                           tbl_in_build_ecc;
-  logic                           in_pack_job_valid;
-  logic                           pack_in_job_ready;
-  enc_pack_t                      in_pack_job;
-  logic                           pack_in_release_valid;
-  logic         [ ENC_BANK_W-1:0] pack_in_release_bank;
-  logic                           pack_core_valid;
-  logic                           core_pack_ready;
-  enc_geom_t                      pack_core_geom;
-  logic                           pack_core_error;
-  logic         [      LANES-1:0] pack_core_col;
-  logic         [ ENC_BANK_W-1:0] pack_tbl_rd_bank;
-  logic                           core_tbl_rd_en;
-  logic         [      COL_W-1:0] core_tbl_rd_col;
-  enc_slot_t    [  ENC_SLOTS-1:0] tbl_core_slots;
-  logic                           core_out_valid;
-  logic                           out_core_ready;
-  logic         [      LANES-1:0] core_out_col;
-  logic                           core_out_last;
-  logic                           core_out_error;
-  logic                           in_out_job_valid;
-  logic                           out_in_job_ready;
-  enc_job_t                       in_out_job;
+  logic                          in_tbl_build_valid;
+  logic         [ENC_BANK_W-1:0] in_tbl_build_bank;
+  code_params_t                  in_tbl_build_code;
+  logic                          tbl_in_build_done;
+  logic                          tbl_in_build_ecc;
+  logic                          in_pack_job_valid;
+  logic                          pack_in_job_ready;
+  enc_pack_t                     in_pack_job;
+  logic                          pack_in_release_valid;
+  logic         [ENC_BANK_W-1:0] pack_in_release_bank;
+  logic                          pack_core_valid;
+  logic                          core_pack_ready;
+  enc_geom_t                     pack_core_geom;
+  logic                          pack_core_error;
+  logic         [     LANES-1:0] pack_core_col;
+  logic         [ENC_BANK_W-1:0] pack_tbl_rd_bank;
+  logic                          core_tbl_rd_en;
+  logic         [     COL_W-1:0] core_tbl_rd_col;
+  enc_slot_t    [ ENC_SLOTS-1:0] tbl_core_slots;
+  logic                          core_out_valid;
+  logic                          out_core_ready;
+  logic         [     LANES-1:0] core_out_col;
+  logic         [       Z_W-1:0] core_out_keep;
+  logic                          core_out_last;
+  logic                          core_out_error;
+  logic                          in_out_job_valid;
+  logic                          out_in_job_ready;
+  enc_job_t                      in_out_job;
 
   // Job intake, table banks and payload requests
   crn_enc_in u_in (
@@ -102,6 +106,9 @@ module crn_encoder
       .enc_code_job_start   (enc_code_job_start),
       .enc_code_job_id      (enc_code_job_id),
       .enc_code_job_gen     (enc_code_job_gen),
+      .regs_code_commit     (regs_code_commit),
+      .regs_code_invalidate (regs_code_invalidate),
+      .regs_code_sel        (regs_code_sel),
       .in_tbl_build_valid   (in_tbl_build_valid),
       .in_tbl_build_bank    (in_tbl_build_bank),
       .in_tbl_build_code    (in_tbl_build_code),
@@ -179,6 +186,7 @@ module crn_encoder
       .core_out_valid (core_out_valid),
       .out_core_ready (out_core_ready),
       .core_out_col   (core_out_col),
+      .core_out_keep  (core_out_keep),
       .core_out_last  (core_out_last),
       .core_out_error (core_out_error)
   );
@@ -195,6 +203,7 @@ module crn_encoder
       .core_out_valid  (core_out_valid),
       .out_core_ready  (out_core_ready),
       .core_out_col    (core_out_col),
+      .core_out_keep   (core_out_keep),
       .core_out_last   (core_out_last),
       .core_out_error  (core_out_error),
       .ring_aborting   (ring_aborting),
