@@ -28,6 +28,32 @@ module crn_check_issue_chk
   assert property (@(posedge clk) disable iff (!rst_n || pipe_issue_clear)
       valid_p0 && !issue_p0 && !take_p0 |=> valid_p0 && $stable(entry_p0));
 
+
+  // Last issued entry, cleared with the pipeline
+  logic [COL_W-1:0] issued_col_q;
+  logic             issued_eol_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued_col_q <= '0;
+      issued_eol_q <= 1'b0;
+    end else if (pipe_issue_clear) begin
+      issued_eol_q <= 1'b0;
+    end else if (issue_p0) begin
+      issued_col_q <= entry_p0.col;
+      issued_eol_q <= entry_p0.eol;
+    end
+  end
+
+  // Same column last in one layer and first in the next
+  c_adjacent_layers :
+  cover property (@(posedge clk) disable iff (!rst_n || pipe_issue_clear)
+      issue_p0 && issued_eol_q && entry_p0.col == issued_col_q);
+
+  c_adjacent_stall :
+  cover property (@(posedge clk) disable iff (!rst_n || pipe_issue_clear)
+      valid_p0 && pending_p0 && issued_eol_q && entry_p0.col == issued_col_q);
+
 endmodule
 
 bind crn_check_issue crn_check_issue_chk u_check_issue_chk (

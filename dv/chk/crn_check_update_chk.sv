@@ -14,12 +14,12 @@ module crn_check_update_chk
     input logic [1:0] wrq_count_q,
     input logic       msg_enqueue,
     input logic       valid_q3,
-    input logic       valid_q5,
+    input logic       valid_q4,
     input logic       commit_q3,
-    input logic       commit_q5,
+    input logic       commit_q4,
     input logic [ITER_W-1:0] iter_upd_commit,
     input logic [ITER_W-1:0] ctl_q3_iter,
-    input logic [ITER_W-1:0] ctl_q5_iter
+    input logic [ITER_W-1:0] ctl_q4_iter
 );
 
   localparam int CNT_W = $clog2(RS_SLOTS + 1) + 1;
@@ -55,9 +55,9 @@ module crn_check_update_chk
   assert property (@(posedge clk) disable iff (!rst_n || pipe_upd_clear)
       valid_q3 |-> commit_q3 == (ctl_q3_iter <= iter_upd_commit));
 
-  upd_commit_q5 :
+  upd_commit_q4 :
   assert property (@(posedge clk) disable iff (!rst_n || pipe_upd_clear)
-      valid_q5 |-> commit_q5 == (ctl_q5_iter <= iter_upd_commit));
+      valid_q4 |-> commit_q4 == (ctl_q4_iter <= iter_upd_commit));
 
 endmodule
 
@@ -66,5 +66,5 @@ bind crn_check_update crn_check_update_chk #(
 ) u_check_update_chk (
     .*,
     .ctl_q3_iter(ctl_q3.iter),
-    .ctl_q5_iter(ctl_q5.iter)
+    .ctl_q4_iter(ctl_q4.iter)
 );

@@ -94,6 +94,24 @@ module crn_cq_chk
       RING_IDX_W'(write_q[r] - tail_q[r]) <= RING_IDX_W'(OUT_MAX + 4));
   end
 
+
+  // Queue full, and an entry written on a later pass
+  logic [NUM_RINGS-1:0] queue_full;
+  logic                 write_wrapped;
+
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      queue_full[r] = 17'(RING_IDX_W'(write_q[r] - head_q[r])) == (17'(1) << regs_cq_log2[r]);
+    end
+    write_wrapped = ((write_q[rob_cq_ring] >> regs_cq_log2[rob_cq_ring]) & 16'd1) != '0;
+  end
+
+  c_queue_full :
+  cover property (@(posedge clk) disable iff (!rst_n) queue_full != '0);
+
+  c_queue_wrap :
+  cover property (@(posedge clk) disable iff (!rst_n) accept_write && write_wrapped);
+
 endmodule
 
 bind crn_cq crn_cq_chk u_cq_chk (

@@ -35,6 +35,10 @@ module crn_dispatch_chk
     input logic                                                      disp_unld_valid,
     input logic                                                      unld_disp_ready,
     input unld_job_t                                                 disp_unld_job,
+    input logic                                                      disp_unld_kill,
+    input logic                                                      unld_disp_kill_ready,
+    input logic      [  CORE_W-1:0]                                  disp_unld_kill_core,
+    input logic      [CHAN_SEL_W-1:0]                                disp_unld_kill_buffer,
     input logic                                                      disp_rob_valid,
     input logic                                                      rob_disp_ready,
     input logic         [ROB_ADDR_W-1:0]                             disp_rob_index,
@@ -141,6 +145,14 @@ module crn_dispatch_chk
   else $error("unload request changed before it was taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
+      disp_unld_kill && !unld_disp_kill_ready |=> disp_unld_kill && $stable(
+      disp_unld_kill_core
+  ) && $stable(
+      disp_unld_kill_buffer
+  ))
+  else $error("unload kill changed before it was taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
       disp_rob_valid && !rob_disp_ready |=> disp_rob_valid && $stable(
       disp_rob_index
   ) && $stable(
@@ -190,6 +202,10 @@ bind crn_dispatch crn_dispatch_chk #(
     .disp_unld_valid      (disp_unld_valid),
     .unld_disp_ready      (unld_disp_ready),
     .disp_unld_job        (disp_unld_job),
+    .disp_unld_kill       (disp_unld_kill),
+    .unld_disp_kill_ready (unld_disp_kill_ready),
+    .disp_unld_kill_core  (disp_unld_kill_core),
+    .disp_unld_kill_buffer(disp_unld_kill_buffer),
     .disp_rob_valid       (disp_rob_valid),
     .rob_disp_ready       (rob_disp_ready),
     .disp_rob_index       (disp_rob_index),

@@ -143,4 +143,9 @@ module crn_dma_rd_chk
       dma_log_event
   ));
 
+
+  // Every read burst slot in use
+  c_reads_max :
+  cover property (@(posedge clk) disable iff (!rst_n) rd_outstanding == OUT_W'(OUTSTANDING));
+
 endmodule

@@ -155,4 +155,9 @@ module crn_dma_wr_chk
       dma_log_event
   ));
 
+
+  // Every write burst slot in use
+  c_writes_max :
+  cover property (@(posedge clk) disable iff (!rst_n) wr_outstanding == OUT_W'(OUTSTANDING));
+
 endmodule

@@ -73,9 +73,10 @@ module crn_enc_in_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       pack_in_release_valid |-> bank_users_q[pack_in_release_bank] != '0);
 
-  a_users_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      bank_users_q[0] <= USERS_W'(6) && bank_users_q[1] <= USERS_W'(6));
+  for (genvar b = 0; b < ENC_BANKS; b++) begin : g_users
+    a_users_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) bank_users_q[b] <= USERS_W'(6));
+  end
 
 endmodule
 

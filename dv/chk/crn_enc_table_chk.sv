@@ -12,9 +12,11 @@ module crn_enc_table_chk
     input logic                  core_tbl_rd_en,
     input logic [ENC_BANK_W-1:0] pack_tbl_rd_bank,
     input logic       code_enc_rsp_valid,
-    input logic [1:0] rsp_count_q,
-    input logic [1:0] credit_used_q,
-    input logic       rsp_pop
+    input logic [2:0] rsp_count_q,
+    input logic [2:0] credit_used_q,
+    input logic       rsp_pop,
+    input logic       word_valid,
+    input logic [ENTRIES_PER_WORD-1:0] entry_grant
 );
 
   // Builds start only while idle, and the core never reads the bank being built
@@ -27,15 +29,19 @@ module crn_enc_table_chk
 
   // Responses always find room
   a_credit_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) credit_used_q <= 2'd2);
+  assert property (@(posedge clk) disable iff (!rst_n) credit_used_q <= 3'd4);
 
   a_rsp_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      code_enc_rsp_valid |-> rsp_count_q < 2'd2 || rsp_pop);
+      code_enc_rsp_valid |-> rsp_count_q < 3'd4 || rsp_pop);
 
   a_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       code_enc_rsp_valid |-> credit_used_q > rsp_count_q);
+
+  // A waiting word places an entry or leaves in every cycle
+  a_word_progress :
+  assert property (@(posedge clk) disable iff (!rst_n) word_valid |-> entry_grant != '0 || rsp_pop);
 
 endmodule
 

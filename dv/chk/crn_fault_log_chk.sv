@@ -14,7 +14,10 @@ module crn_fault_log_chk
     input logic         [$clog2(DEPTH+1)-1:0] count_q,
     input logic                               overflow_q,
     input logic                               drop,
-    input logic                               lost_any
+    input logic                               lost_any,
+    input logic         [               47:0] stamp_now,
+    input logic                               stamp_carry_q,
+    input logic         [               23:0] stamp_low_q
 );
 
   count_bound :
@@ -31,6 +34,26 @@ module crn_fault_log_chk
 
   lost_counted :
   assert property (@(posedge clk) disable iff (!rst_n) drop |-> lost_any);
+
+  // Stamp steps by one every cycle across the split
+  logic [47:0] stamp_expect_q;
+  logic        stamp_known_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stamp_expect_q <= '0;
+      stamp_known_q  <= 1'b0;
+    end else begin
+      stamp_expect_q <= stamp_now + 48'd1;
+      stamp_known_q  <= 1'b1;
+    end
+  end
+
+  stamp_step :
+  assert property (@(posedge clk) disable iff (!rst_n) stamp_known_q |-> stamp_now == stamp_expect_q);
+
+  stamp_carry_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n) stamp_carry_q == (stamp_low_q == '1));
 
   for (genvar s = 0; s < NUM_SOURCES; s++) begin : g_source
     // Sources hold their event until taken
@@ -65,5 +88,8 @@ bind crn_fault_log crn_fault_log_chk #(
     .count_q(count_q),
     .overflow_q(overflow_q),
     .drop(drop),
-    .lost_any(lost_sum != '0)
+    .lost_any(lost_sum != '0),
+    .stamp_now(stamp_now),
+    .stamp_carry_q(stamp_carry_q),
+    .stamp_low_q(stamp_low_q)
 );

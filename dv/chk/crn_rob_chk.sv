@@ -180,6 +180,17 @@ module crn_rob_chk
   logic unused;
   assign unused = ^{ring_rob_error, rob_fill_done, cq_rob_room};
 
+
+  // Every entry of one ring taken
+  logic [RINGS-1:0] ring_full;
+
+  always_comb begin
+    for (int r = 0; r < RINGS; r++) ring_full[r] = int'(rob_ring_count[r]) == PER_RING;
+  end
+
+  c_ring_full :
+  cover property (@(posedge clk) disable iff (!rst_n) ring_full != '0);
+
 endmodule
 
 bind crn_rob crn_rob_chk #(

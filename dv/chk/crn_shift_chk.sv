@@ -3,8 +3,9 @@
 module crn_shift_chk
   import crn_pkg::*;
 #(
-    parameter int LANES = 256,
-    parameter int WIDTH = 1
+    parameter int LANES  = 256,
+    parameter int WIDTH  = 1,
+    parameter int STAGES = 2
 ) (
     input logic                   clk,
     input logic                   rst_n,
@@ -39,7 +40,7 @@ module crn_shift_chk
     end
   end
 
-  // Expected output, two enabled cycles later
+  // Expected output, STAGES enabled cycles later
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       expect_valid_s1 <= 1'b0;
@@ -58,7 +59,20 @@ module crn_shift_chk
   end
 
   // Output equals the rotate
-  a_rotate :
-  assert property (@(posedge clk) !rst_n || !expect_valid_s2 || shift_out == expect_s2);
+  if (STAGES == 1) begin : g_one_stage
+    a_rotate :
+    assert property (@(posedge clk) !rst_n || !expect_valid_s1 || shift_out == expect_s1);
+  end else begin : g_two_stages
+    a_rotate :
+    assert property (@(posedge clk) !rst_n || !expect_valid_s2 || shift_out == expect_s2);
+  end
+
+  // Rotate amounts at both ends
+  c_shift_zero :
+  cover property (@(posedge clk) rst_n && shift_en && legal_s0 && shift_amount == '0);
+
+  c_shift_top :
+  cover property (@(posedge clk)
+      rst_n && shift_en && legal_s0 && int'(shift_amount) == int'(shift_z) - 1);
 
 endmodule

@@ -27,7 +27,12 @@ module crn_unload_chk
     input logic                                  rob_unld_ready,
     input logic                                  unld_disp_done,
     input logic                                  disp_unld_kill,
+    input logic                                  unld_disp_kill_ready,
+    input logic      [    CORE_W-1:0]            disp_unld_kill_core,
+    input logic      [CHAN_SEL_W-1:0]            disp_unld_kill_buffer,
     input logic                                  unld_disp_killed,
+    input logic      [    CORE_W-1:0]            unld_disp_killed_core,
+    input logic      [CHAN_SEL_W-1:0]            unld_disp_killed_buffer,
     input logic      [   BEATS_W-1:0]            beats_due_q
 );
 
@@ -80,13 +85,34 @@ module crn_unload_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     unld_disp_done |-> unld_rob_valid && rob_unld_ready && unld_core_release != '0);
 
-  // A killed job writes no record and gives its core back
-  logic kill_open_q;
+  // A kill ends only the job it names, which then writes no record and gives its core back
+  logic [    CORE_W-1:0] job_core_q;
+  logic [CHAN_SEL_W-1:0] job_buffer_q;
+  logic                  job_live_q;
+  logic                  kill_hit;
+  logic                  kill_open_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) job_live_q <= 1'b0;
+    else if (disp_unld_valid && unld_disp_ready) job_live_q <= 1'b1;
+    else if (unld_disp_done || unld_disp_killed) job_live_q <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (disp_unld_valid && unld_disp_ready) begin
+      job_core_q   <= disp_unld_job.core;
+      job_buffer_q <= disp_unld_job.buffer;
+    end
+  end
+
+  assign kill_hit = disp_unld_kill && unld_disp_kill_ready && job_live_q && !kill_open_q &&
+      !unld_disp_done && disp_unld_kill_core == job_core_q &&
+      disp_unld_kill_buffer == job_buffer_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) kill_open_q <= 1'b0;
     else if (unld_disp_killed) kill_open_q <= 1'b0;
-    else if (disp_unld_kill && !unld_disp_ready && !unld_disp_done) kill_open_q <= 1'b1;
+    else if (kill_hit) kill_open_q <= 1'b1;
   end
 
   killed_releases :
@@ -96,11 +122,15 @@ module crn_unload_chk
   killed_only_after_kill :
   assert property (@(posedge clk) disable iff (!rst_n) unld_disp_killed |-> kill_open_q);
 
+  killed_names_job :
+  assert property (@(posedge clk) disable iff (!rst_n) unld_disp_killed |->
+    unld_disp_killed_core == job_core_q && unld_disp_killed_buffer == job_buffer_q);
+
   no_record_after_kill :
   assert property (@(posedge clk) disable iff (!rst_n) kill_open_q |-> !unld_rob_valid);
 
   no_column_on_kill :
-  assert property (@(posedge clk) disable iff (!rst_n) disp_unld_kill |-> unld_core_ready == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) kill_hit |-> unld_core_ready == '0);
 
   // Every requested beat is made before the record
   beats_complete :

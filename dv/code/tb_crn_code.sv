@@ -78,7 +78,7 @@ module tb_crn_code;
   logic                                               code_log_valid;
   fault_event_t                                       code_log_event;
   logic                                               log_code_ready;
-  logic          [                               3:0] code_log_lost;
+  logic          [             3:0]                   code_log_lost;
 
   crn_code_store #(
       .NUM_CORES(NUM_CORES)
@@ -205,6 +205,18 @@ module tb_crn_code;
   int seq_hot_word = -1;
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // Watch for a commit reported right after a job event of the watched code
+  int   install_watch_code = -1;
+  int   install_after_event = 0;
+  logic watched_event_q = 1'b0;
+
+  always @(posedge clk) begin
+    watched_event_q <= install_watch_code >= 0 &&
+        ((disp_code_job_start && int'(disp_code_job_id) == install_watch_code) ||
+         (rob_code_job_done && int'(rob_code_job_id) == install_watch_code));
+    if (install_watch_code >= 0 && code_regs_done && watched_event_q) install_after_event++;
+  end
 
   // Collect log events, sampling count_before the edge and driving after it
   always @(posedge clk) begin
@@ -735,11 +747,58 @@ module tb_crn_code;
     commit(1, stage_of(cases[index]), result, entry);
     if (result != CHK_OK) error($sformatf("recommit after drain gave %0d", result));
     read_info(1, info);
-    if (info[15:8] != 0 || info[23:16] != 1) error($sformatf("info %h after the second recommit", info));
+    if (info[15:8] != 0 || info[23:16] != 1)
+      error($sformatf("info %h after the second recommit", info));
     job_done(1, new_generation);
     wait_cycles(3);
     read_info(1, info);
     if (info[23:16] != 0) error($sformatf("info %h after the last job", info));
+    end_test();
+  endtask
+
+  task automatic test_install_wait();
+    int index;
+    int generation;
+    int entry;
+    int info;
+    check_result_e result;
+    code_params_t params;
+    bit valid;
+    begin_test("install waits for a cycle without job events of its code");
+    index = find_case("valid_z16_mb3");
+    lookup(1, valid, params);
+    if (!valid) error("code 1 not valid");
+    generation = int'(params.generation);
+
+    // Start and finish jobs of code 1 in every cycle while it is recommitted
+    install_watch_code = 1;
+    install_after_event = 0;
+    fork
+      commit(1, stage_of(cases[index]), result, entry);
+      begin
+        for (int cycle_index = 0; cycle_index < 1000; cycle_index++) begin
+          @(negedge clk);
+          disp_code_job_start = cycle_index % 2 == 0;
+          disp_code_job_id = CODE_ID_W'(1);
+          disp_code_job_gen = GEN_W'(generation);
+          rob_code_job_done = cycle_index % 2 == 1;
+          rob_code_job_id = CODE_ID_W'(1);
+          rob_code_job_gen = GEN_W'(generation);
+        end
+        @(negedge clk);
+        disp_code_job_start = 1'b0;
+        rob_code_job_done   = 1'b0;
+      end
+    join
+    install_watch_code = -1;
+    $display("  recommit result %0d, %0d answers right after a job event", result,
+             install_after_event);
+
+    // Check the install waited and every job was counted out
+    if (result != CHK_OK) error($sformatf("recommit gave %0d", result));
+    if (install_after_event != 0) error("commit answered in the cycle after a job event");
+    read_info(1, info);
+    if (info[15:8] != 0 || info[23:16] != 0) error($sformatf("info %h after the jobs", info));
     end_test();
   endtask
 
@@ -981,6 +1040,7 @@ module tb_crn_code;
     if ($value$plusargs("test=%s", only_test)) begin
       test_rules();
       if (only_test == "generation_starts") test_generation_starts();
+      else if (only_test == "install_wait") test_install_wait();
       else begin
         $display("FAIL no test named %s", only_test);
         failed++;
@@ -991,6 +1051,7 @@ module tb_crn_code;
       test_generations();
       test_live_regions();
       test_generation_starts();
+      test_install_wait();
       test_corrected_read();
       test_uncorrectable();
       test_scrubber();

@@ -460,6 +460,7 @@ module crn_core_tb
   int next_buffer = 0;
   bit preloaded[3] = '{0, 0, 0};
   longint last_frame_cycles;
+  longint last_decode_cycles;
 
   task automatic decode_run(input int max_iter, input bit early_term, input int last_iter,
                             input int expect_iterations, input int expect_converged,
@@ -489,6 +490,7 @@ module crn_core_tb
       check(0, $sformatf("no end of decode within %0d cycles", limit));
       return;
     end
+    last_decode_cycles = cycle - start;
     check(!done_result.fault, $sformatf(
           "decode reported a fault in memory %0d at %0d",
           done_result.fault_mem,
@@ -568,6 +570,7 @@ module crn_core_tb
                case_unsat, 1);
     $display("  full run: %0d iterations, %0d cycles from start to unload done", case_iterations,
              last_frame_cycles);
+    $display("  decode: %0d cycles from start to done", last_decode_cycles);
     $display("  stalls: column %0d, message word %0d, layer buffer %0d, stop decision %0d",
              stall_count[0], stall_count[1], stall_count[2], stall_count[3]);
     for (int d = 0; d < LAYER_MAX; d++) begin

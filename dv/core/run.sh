@@ -110,7 +110,7 @@ fi
 if wanted iter_ctrl_tb && build_tb iter_ctrl_tb rtl/crn_pkg.sv rtl/core/crn_popcount.sv \
     rtl/core/crn_iter_ctrl.sv dv/core/iter_ctrl_tb.sv; then
   echo "core: running iter_ctrl_tb"
-  "$build/iter_ctrl_tb/tb" "${run_flags[@]}" >"$build/iter_ctrl_tb.log" 2>&1
+  "$build/iter_ctrl_tb/tb" "${run_flags[@]}" $(covfile "$build/iter_ctrl_tb.dat") >"$build/iter_ctrl_tb.log" 2>&1
   tally "$build/iter_ctrl_tb.log"
 fi
 
@@ -165,7 +165,7 @@ if [ ${#runs[@]} -gt 0 ] && build_tb crn_core_tb "${core_files[@]}"; then
       tally "$build/cases/${run% *}_${run#* }.log"
     done
     for run in "${runs[@]}"; do
-      [[ $run == uc1_*" normal" ]] && grep -hE '^  (full run|stalls|column stalls)' \
+      [[ $run == uc1_*" normal" ]] && grep -hE '^  (full run|decode|stalls|column stalls)' \
         "$build/cases/${run% *}_normal.log"
     done | sort | uniq -c | sed 's/^/core perf: /'
   fi

@@ -21,6 +21,7 @@ module shift_tb
   logic [              SHIFT_W-1:0] wide_amount;
   logic [WIDE_LANES*WIDE_WIDTH-1:0] wide_in;
   logic [WIDE_LANES*WIDE_WIDTH-1:0] wide_out;
+  logic [WIDE_LANES*WIDE_WIDTH-1:0] single_out;
   logic                             narrow_en;
   logic [                  Z_W-1:0] narrow_z;
   logic [              SHIFT_W-1:0] narrow_amount;
@@ -38,6 +39,21 @@ module shift_tb
       .shift_amount(wide_amount),
       .shift_in    (wide_in),
       .shift_out   (wide_out)
+  );
+
+  // One-stage form on the same inputs
+  crn_shift #(
+      .LANES (WIDE_LANES),
+      .WIDTH (WIDE_WIDTH),
+      .STAGES(1)
+  ) u_single (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .shift_en    (wide_en),
+      .shift_z     (wide_z),
+      .shift_amount(wide_amount),
+      .shift_in    (wide_in),
+      .shift_out   (single_out)
   );
 
   crn_shift #(
@@ -78,14 +94,20 @@ module shift_tb
     begin
       logic [WIDE_LANES*WIDE_WIDTH-1:0] sample;
       sample = wide_in;
-      repeat (2) @(negedge clk);
+      @(negedge clk);
+      if (single_out !== sample) errors++;
+      @(negedge clk);
       if (wide_out !== sample) errors++;
     end
     wide_z = 9'd20;
     wide_amount = 8'd19;
     wide_in = '0;
     wide_in[0+:WIDE_WIDTH] = 3'd5;
-    repeat (2) @(negedge clk);
+    @(negedge clk);
+    if (single_out[1*WIDE_WIDTH+:WIDE_WIDTH] !== 3'd5 ||
+        single_out[20*WIDE_WIDTH+:WIDE_WIDTH] !== 0)
+      errors++;
+    @(negedge clk);
     if (wide_out[1*WIDE_WIDTH+:WIDE_WIDTH] !== 3'd5 || wide_out[20*WIDE_WIDTH+:WIDE_WIDTH] !== 0)
       errors++;
     if (errors == 0) begin

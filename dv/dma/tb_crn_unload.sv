@@ -20,7 +20,12 @@ module tb_crn_unload;
   logic                                      unld_disp_ready;
   unld_job_t                                 disp_unld_job;
   logic                                      disp_unld_kill;
+  logic                                      unld_disp_kill_ready;
+  logic      [    CORE_W-1:0]                disp_unld_kill_core;
+  logic      [CHAN_SEL_W-1:0]                disp_unld_kill_buffer;
   logic                                      unld_disp_killed;
+  logic      [    CORE_W-1:0]                unld_disp_killed_core;
+  logic      [CHAN_SEL_W-1:0]                unld_disp_killed_buffer;
   logic      [ NUM_CORES-1:0]                unld_core_start;
   logic      [ NUM_CORES-1:0]                core_unld_valid;
   logic      [ NUM_CORES-1:0]                unld_core_ready;
@@ -57,7 +62,12 @@ module tb_crn_unload;
       .unld_disp_ready      (unld_disp_ready),
       .disp_unld_job        (disp_unld_job),
       .disp_unld_kill       (disp_unld_kill),
+      .unld_disp_kill_ready (unld_disp_kill_ready),
+      .disp_unld_kill_core  (disp_unld_kill_core),
+      .disp_unld_kill_buffer(disp_unld_kill_buffer),
       .unld_disp_killed     (unld_disp_killed),
+      .unld_disp_killed_core(unld_disp_killed_core),
+      .unld_disp_killed_buffer(unld_disp_killed_buffer),
       .unld_core_start      (unld_core_start),
       .core_unld_valid      (core_unld_valid),
       .unld_core_ready      (unld_core_ready),
@@ -163,8 +173,8 @@ module tb_crn_unload;
         end
         check_record();
       end
-      // A kill is ignored only in the cycle the record is taken
-      if (disp_unld_kill) kill_at_record = unld_rob_valid && rob_unld_ready;
+      // A kill is ignored only from the cycle the record is taken
+      if (disp_unld_kill && unld_rob_valid && rob_unld_ready) kill_at_record = 1;
       if (unld_disp_killed) begin
         killed_seen = 1;
         if (rsp_delay.size() != 0 || answered != requests.size()) begin
@@ -383,7 +393,17 @@ module tb_crn_unload;
     endcase
     kill_pass = passes;
     kill_column = col_next;
+
+    // Name another buffer of the core first, which must not end the job
+    disp_unld_kill_core = disp_unld_job.core;
+    disp_unld_kill_buffer = disp_unld_job.buffer ^ CHAN_SEL_W'(1);
     disp_unld_kill = 1'b1;
+    @(negedge clk);
+    if (unld_disp_kill_ready !== 1'b1) begin
+      $display("ERROR case %0d kill not taken", case_index);
+      case_errors++;
+    end
+    disp_unld_kill_buffer = disp_unld_job.buffer;
     @(negedge clk);
     disp_unld_kill = 1'b0;
 
@@ -456,6 +476,8 @@ module tb_crn_unload;
     failed = 0;
     disp_unld_valid = 1'b0;
     disp_unld_kill = 1'b0;
+    disp_unld_kill_core = '0;
+    disp_unld_kill_buffer = '0;
     disp_unld_job = '0;
     core_unld_valid = '0;
     core_unld_col = '0;
@@ -560,6 +582,7 @@ module tb_crn_unload;
       addr_save = 48'h0020_0000_0000 + AXI_ADDR_W'(case_index) * 48'h1_0000;
       disp_unld_job = '0;
       disp_unld_job.core = CORE_W'(core);
+      disp_unld_job.buffer = CHAN_SEL_W'(case_index % 3);
       disp_unld_job.rob_index = ROB_ADDR_W'(case_index % ROB_RECORDS);
       disp_unld_job.retried = case_index % 2 != 0;
       disp_unld_job.job.kind = JOB_MEM;

@@ -39,6 +39,17 @@ TESTS = {
     "alternate": [(4, "z64_crc" if i % 2 else "mb32_e640", ST_OK) for i in range(8)]
                  + [(4, "z20_shift19", ST_OK), (4, "z64_crc", ST_OK)],
     "b2b": [(4, "z64_crc", ST_OK) for _ in range(10)],
+    # One job at a time, five codes, so that only a least recently used choice
+    # keeps z16_mb3 for its third job
+    "lru": [(4, name, ST_OK) for name in ("z16_mb3", "z20_shift19", "z24_adjacent",
+                                          "z32_short_crc", "z16_mb3", "z32_limits",
+                                          "z16_mb3")],
+    # The use case 1 code needs a testbench built with 256 lanes
+    "uc1_alternate": [(4, "uc1" if i % 2 == 0 else "z64_crc", ST_OK) for i in range(8)],
+    "partial": [(4, name, ST_OK) for name in ("z64_crc", "z20_shift19", "z24_adjacent",
+                                              "z64_crc")],
+    # Job 2 runs on code 0 after the testbench commits the second code there
+    "stale": [(4, "z64_crc", ST_OK), (4, "z64_crc", ST_OK), (4, "z20_shift19", ST_OK)],
     "abort": [(4 if i % 3 else 5, "mb32_e640" if i % 2 else "z64_crc", ST_OK)
               for i in range(12)],
     "errors": [(4, "z64_crc", ST_OK), (4, "mb32_e640", ST_DMA_READ_ERROR),
@@ -47,6 +58,9 @@ TESTS = {
                (4, "z64_crc", ST_DMA_READ_ERROR), (4, "z16_mb3", ST_OK),
                (4, "z24_adjacent", ST_CODE_ECC_ERROR), (4, "z16_mb3", ST_OK)],
 }
+
+# Puncturing that ends inside a block column, per test and code
+PUNCTURE = {"partial": {"z64_crc": 40, "z20_shift19": 7, "z24_adjacent": 13}}
 
 
 def main():
@@ -65,6 +79,7 @@ def main():
             continue
         code = read_code(os.path.join(CASES, name + ".code"))
         code.base = base
+        code.p = PUNCTURE.get(args.test, {}).get(name, code.p)
         base += -(-code.count // 8) * 8
         codes[name] = (len(codes), code)
         r, x = code.dual_diagonal()

@@ -3,13 +3,15 @@
 set -u
 build=${1:-build/encoder}
 seed=${2:-1}
-tests=${3:-codes alternate errors abort}
+tests=${3:-codes alternate errors abort stale lru partial}
+# CRN_ENC_LANES builds the testbench at another width, 256 for the use case 1 code
+lanes=${CRN_ENC_LANES:-64}
 mkdir -p "$build"
 build=$(cd "$build" && pwd)
 root=$(cd "$(dirname "$0")/../.." && pwd)
-echo "encoder: building"
+echo "encoder: building at $lanes lanes"
 if ! (cd "$root" && verilator --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" --x-assign unique \
-    --x-initial unique -Wno-fatal --top-module tb_crn_encoder --Mdir "$build/obj" \
+    --x-initial unique -Wno-fatal --top-module tb_crn_encoder -GLANES="$lanes" --Mdir "$build/obj" \
     -f dv/macros/macros.f "$root/rtl/crn_pkg.sv" "$root/rtl/tx/crn_enc_pkg.sv" \
     "$root/rtl/common/crn_ram_1r1w.sv" \
     "$root/rtl/rx/crn_crc32.sv" "$root/rtl/core/crn_shift.sv" \

@@ -21,6 +21,7 @@ module tb_crn_enc_core;
   logic                      core_out_valid;
   logic                      out_core_ready;
   logic      [    LANES-1:0] core_out_col;
+  logic      [      Z_W-1:0] core_out_keep;
   logic                      core_out_last;
   logic                      core_out_error;
 
@@ -58,6 +59,7 @@ module tb_crn_enc_core;
       .core_out_valid (core_out_valid),
       .out_core_ready (out_core_ready),
       .core_out_col   (core_out_col),
+      .core_out_keep  (core_out_keep),
       .core_out_last  (core_out_last),
       .core_out_error (core_out_error)
   );
@@ -172,6 +174,9 @@ module tb_crn_enc_core;
     geom.m_b = MB_W'(m_b);
     geom.parity_row = LAYER_W'(r);
     geom.parity_shift = SHIFT_W'(x);
+    geom.info_limit = LEN_W'(k_b * z);
+    geom.parity_limit = LEN_W'((k_b + m_b) * z);
+    geom.parity_sent = 1'b1;
     in_core_geom <= geom;
 
     // Frames with random gaps, backpressure, and a read error in frame 1

@@ -3,11 +3,12 @@
 // Model state changes at once inside clocked processes
 /* verilator lint_off BLKSEQ */
 /* verilator lint_off UNUSEDSIGNAL */
-module tb_crn_encoder;
+module tb_crn_encoder
   import crn_pkg::*;
   import crn_enc_pkg::*;
-
-  localparam int LANES = 64;
+#(
+    parameter int LANES = 64
+);
   localparam int TX_RINGS = 2;
   localparam int FIRST_RING = 4;
   localparam int CYCLE_LIMIT = 40000;
@@ -58,6 +59,9 @@ module tb_crn_encoder;
   logic                                         enc_code_job_start;
   logic         [CODE_ID_W-1:0]                 enc_code_job_id;
   logic         [GEN_W-1:0]                     enc_code_job_gen;
+  logic                                         regs_code_commit = 1'b0;
+  logic                                         regs_code_invalidate = 1'b0;
+  logic         [CODE_ID_W-1:0]                 regs_code_sel = '0;
   logic                                         enc_code_req_valid;
   logic         [POOL_WORD_W-1:0]               enc_code_req_word;
   logic                                         code_enc_req_ready;
@@ -100,6 +104,9 @@ module tb_crn_encoder;
       .enc_code_job_start  (enc_code_job_start),
       .enc_code_job_id     (enc_code_job_id),
       .enc_code_job_gen    (enc_code_job_gen),
+      .regs_code_commit    (regs_code_commit),
+      .regs_code_invalidate(regs_code_invalidate),
+      .regs_code_sel       (regs_code_sel),
       .enc_code_req_valid  (enc_code_req_valid),
       .enc_code_req_word   (enc_code_req_word),
       .code_enc_req_ready  (code_enc_req_ready),
@@ -148,6 +155,7 @@ module tb_crn_encoder;
   int           recent_codes[$];
   bit           code_used[int];
   int           first_word[int];
+  int           hold_from = -1;
 
   function automatic void fail(input string text);
     errors++;
@@ -228,7 +236,7 @@ module tb_crn_encoder;
       automatic int ring = FIRST_RING + r;
       ring_type[ring] = RING_TX;
       rob_tail_slot[ring] = slots[ring];
-      if (ring_queue[r].size() > 0) begin
+      if (ring_queue[r].size() > 0 && (hold_from < 0 || ring_queue[r][0] < hold_from)) begin
         ring_desc_valid[ring] = 1'b1;
         ring_desc_job[ring].kind = JOB_TX;
         ring_desc_job[ring].ring = RING_W'(ring);
@@ -260,8 +268,8 @@ module tb_crn_encoder;
     end
   end
 
-  // Table builds: at least one per code, at most as many as two tables kept
-  // by least recent use would need
+  // Table builds: at least one per code, at most as many as four tables kept
+  // by least recent use would need, where a commit drops the tables of its code
   function automatic void note_code(input int code_id);
     int found = -1;
     if (!params_valid[code_id]) return;
@@ -271,7 +279,7 @@ module tb_crn_encoder;
       recent_codes.delete(found);
     end else begin
       builds_lru++;
-      if (recent_codes.size() == 2) recent_codes.delete(1);
+      if (recent_codes.size() == ENC_BANKS) recent_codes.delete(ENC_BANKS - 1);
     end
     recent_codes.push_front(code_id);
   endfunction
@@ -279,6 +287,24 @@ module tb_crn_encoder;
   always @(posedge clk) begin
     if (rst_n && enc_code_req_valid && code_enc_req_ready && first_word.exists(int'(enc_code_req_word)))
       builds++;
+  end
+
+  // Longest build, from its first pool request to the last entry placed
+  int build_cycles = 0;
+  int build_worst = 0;
+  int build_worst_code = -1;
+  int build_worst_entries = 0;
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_table.busy_q) begin
+      build_cycles++;
+    end else if (build_cycles > 0) begin
+      if (build_cycles > build_worst) begin
+        build_worst = build_cycles;
+        build_worst_code = int'(u_dut.u_in.code_q.code_id);
+        build_worst_entries = int'(u_dut.u_in.code_q.count);
+      end
+      build_cycles = 0;
+    end
   end
 
   // Code table and pool
@@ -447,6 +473,50 @@ module tb_crn_encoder;
     return job.status == int'(ST_CODE_INVALID) ? 0 : job.code_id + 1;
   endfunction
 
+  // Let one job in at a time, each after the record of the one before
+  always @(posedge clk) begin
+    if (test_name == "lru" && hold_from >= 0) hold_from = records + 1;
+  end
+
+  // Pulse a commit of code 0 that leaves it as it was, as a failed validation does
+  task automatic pulse_commit();
+    regs_code_sel <= '0;
+    regs_code_commit <= 1'b1;
+    @(posedge clk);
+    regs_code_commit <= 1'b0;
+    foreach (recent_codes[i]) if (recent_codes[i] == 0) recent_codes.delete(i);
+  endtask
+
+  // Job 0 sees a commit of its code during its build, so job 1 must build
+  // again. Then code 0 is committed until its generation wraps back to the one
+  // job 1's table was built for, the last commit loading the code of job 2.
+  task automatic recommit_past_wrap();
+    int first = int'(params[0].generation);
+    int generation = first;
+    int commits = 0;
+    while (!u_dut.u_table.busy_q && cycle < CYCLE_LIMIT) @(posedge clk);
+    $display("[%0d] %s: failed commit of code 0 during its build", cycle, test_name);
+    pulse_commit();
+    while (records < 1 && cycle < CYCLE_LIMIT) @(posedge clk);
+    hold_from = 2;
+    while (records < 2 && cycle < CYCLE_LIMIT) @(posedge clk);
+    $display("[%0d] %s: committing code 0 past its generation wrap", cycle, test_name);
+    do begin
+      generation = (generation == 255) ? 1 : generation + 1;
+      commits++;
+      pulse_commit();
+      repeat (3) @(posedge clk);
+      params[0].generation = GEN_W'(generation);
+    end while (generation != first);
+    params[0] = params[1];
+    params[0].code_id = '0;
+    params[0].generation = GEN_W'(generation);
+    jobs[2].code_id = 0;
+    $display("[%0d] %s: %0d commits, code 0 at generation %0d again", cycle, test_name, commits,
+             generation);
+    hold_from = -1;
+  endtask
+
   // Abort one ring at a beat inside a frame, then restart it
   task automatic abort_at(input int ring, input int beat);
     while (!(current.data.size() >= beat && current.dest >= 4 == (ring == 5)) &&
@@ -472,6 +542,8 @@ module tb_crn_encoder;
     ring_aborting = '0;
     ring_accepting = '1;
     foreach (slots[r]) slots[r] = ROB_SLOT_W'(r * 3);
+    if (test_name == "stale") hold_from = 1;
+    if (test_name == "lru") hold_from = 1;
     case (test_name)
       "codes", "errors": begin
         ready_pct = 70;
@@ -490,6 +562,7 @@ module tb_crn_encoder;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     if (test_name == "abort") abort_at(5, 3);
+    if (test_name == "stale") recommit_past_wrap();
     while (records < expected_jobs - ring_queue[0].size() - ring_queue[1].size() ||
            ring_queue[0].size() + ring_queue[1].size() > 0) begin
       @(posedge clk);
@@ -506,12 +579,16 @@ module tb_crn_encoder;
     if (frames.size() != 0) fail($sformatf("%0d egress frames belong to no record", frames.size()));
     if (current.data.size() != 0) fail("egress frame without TLAST at the end");
     if (records != expected_jobs) fail($sformatf("%0d records for %0d jobs", records, expected_jobs));
+    if ((test_name == "stale" || test_name == "lru") && builds != builds_lru)
+      fail($sformatf("%0d table builds, %0d expected after the commits", builds, builds_lru));
     if (builds < code_used.size() || builds > builds_lru)
       fail($sformatf("%0d table builds for %0d codes, at most %0d expected", builds, code_used.size(),
                      builds_lru));
     $display("%s: %0d records, %0d cut frames, %0d ended without a beat, %0d aborted", test_name,
              records, cut_frames, silent_ends, aborted);
-    $display("%s: %0d table builds for %0d codes", test_name, builds, code_used.size());
+    $display("%s: %0d table builds for %0d codes, longest %0d cycles (code %0d, %0d entries)",
+             test_name, builds, code_used.size(), build_worst, build_worst_code,
+             build_worst_entries);
     $display("%s: %0d frames, idle egress cycles between frames after the first: worst %0d, total %0d, inside frames %0d",
              test_name, frames_seen, gap_worst, gap_total, idle_inside);
     if (test_name == "abort" && (aborted == 0 || cut_frames == 0 || silent_ends == 0))

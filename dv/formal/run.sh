@@ -24,13 +24,16 @@ for proof in "${proofs[@]}"; do
   echo "formal: $name"
   # Run from the proof's folder because the file lists are relative to it
   # Limit each solver's CPU time, so that shared cores do not end a proof early
-  (cd "$folder" && ulimit -t 3600 && timeout 10800 sby -f -d "$out/$name" "$(basename "$proof")") \
+  # Time the proof with its solvers, which sby waits for
+  (cd "$folder" && ulimit -t 3600 && /usr/bin/time -f '%e %U %S' -o "$out/$name.time" \
+    timeout 10800 sby -f -d "$out/$name" "$(basename "$proof")") \
     >"$out/$name.log" 2>&1
+  spent=$(awk 'END { printf "%.0f s wall, %.0f s CPU", $1, $2 + $3 }' "$out/$name.time" 2>/dev/null)
   if grep -q "DONE (PASS" "$out/$name.log"; then
-    echo "PASS $name"
+    echo "PASS $name ($spent)"
     passed=$((passed + 1))
   else
-    echo "FAIL $name (see $out/$name.log)"
+    echo "FAIL $name ($spent, see $out/$name.log)"
     grep -E "summary|ERROR|failed assertion" "$out/$name.log" | tail -8
     failed=$((failed + 1))
   fi

@@ -116,6 +116,18 @@ def z64_crc(rng):
     return code, True
 
 
+def z64_e512(rng):
+    # 32 layers of 16 entries, 512 in all, for transmit table builds longer than a frame
+    mb, kb, z = 32, 96, 64
+    degrees = [5] * 63 + [4] * 33
+    capacity = [14] * mb
+    capacity[11] = 13
+    rows_of = construct.assign_rows(degrees, capacity, rng)
+    code = construct.build_code("z64_e512", z, mb, kb, rows_of, 11, 21, rng, crc=True,
+                                weights=DEFAULT_WEIGHTS)
+    return code, True
+
+
 def rank_check(code):
     """GF(2) rank of H by galois; above N = 4,096 the parity part alone, which decides it."""
     h = code.parity_check_matrix()
@@ -129,7 +141,8 @@ def main():
     args = parser.parse_args()
     os.makedirs(args.out, exist_ok=True)
 
-    builders = [use_case_1, z16_mb3, z20_shift19, mb32_e640, z24_adjacent, z32_family, z64_crc]
+    builders = [use_case_1, z16_mb3, z20_shift19, mb32_e640, z24_adjacent, z32_family, z64_crc,
+                z64_e512]
     failures = 0
     next_base = 0
     for seed, builder in enumerate(builders, 1):

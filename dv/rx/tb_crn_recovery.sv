@@ -34,6 +34,8 @@ module tb_crn_recovery;
   logic [NUM_CORES_MAX-1:0] core_remove;
   logic [NUM_CORES_MAX-1:0] core_return;
   logic        abort;
+  int          fill_delay;
+  int          job_ring        [MAX_JOBS];
 
   // Scoreboard
   int          done_count      [MAX_JOBS];
@@ -106,6 +108,11 @@ module tb_crn_recovery;
   logic         [NC-1:0]                        core_disp_unld_done;
   logic         [NC-1:0]                        core_disp_unld_fault;
   logic                                         unld_disp_killed;
+  logic         [    CORE_W-1:0]                unld_disp_killed_core;
+  logic         [CHAN_SEL_W-1:0]                unld_disp_killed_buffer;
+  logic                                         unld_disp_kill_ready;
+  logic         [    CORE_W-1:0]                disp_unld_kill_core;
+  logic         [CHAN_SEL_W-1:0]                disp_unld_kill_buffer;
   logic         [NC-1:0]                        disp_core_kill;
   logic                                         disp_unld_valid;
   logic                                         unld_disp_ready;
@@ -120,6 +127,8 @@ module tb_crn_recovery;
   fault_event_t                                 disp_log_event;
   logic [NC-1:0][SLOTS-1:0][RING_W-1:0]          disp_log_ring;
   logic [NC-1:0][SLOTS-1:0][RING_IDX_W-1:0]      disp_log_desc_index;
+  logic         [    RING_W-1:0]                disp_log_copy_ring;
+  logic         [RING_IDX_W-1:0]                disp_log_copy_desc_index;
   logic                                         unused;
 
   assign unused = ^{disp_log_ring, disp_log_desc_index, disp_ring_pop, disp_rob_alloc, disp_code_job_start, disp_code_job_id,
@@ -202,7 +211,12 @@ module tb_crn_recovery;
       .unld_disp_ready       (unld_disp_ready),
       .disp_unld_job         (disp_unld_job),
       .disp_unld_kill        (disp_unld_kill),
+      .unld_disp_kill_ready  (unld_disp_kill_ready),
+      .disp_unld_kill_core   (disp_unld_kill_core),
+      .disp_unld_kill_buffer (disp_unld_kill_buffer),
       .unld_disp_killed      (unld_disp_killed),
+      .unld_disp_killed_core (unld_disp_killed_core),
+      .unld_disp_killed_buffer(unld_disp_killed_buffer),
       .regs_disp_core_return (core_return),
       .regs_disp_core_remove (core_remove),
       .disp_regs_in_service  (disp_regs_in_service),
@@ -216,7 +230,9 @@ module tb_crn_recovery;
       .disp_log_event        (disp_log_event),
       .log_disp_ready        (1'b1),
       .disp_log_ring         (disp_log_ring),
-      .disp_log_desc_index   (disp_log_desc_index)
+      .disp_log_desc_index   (disp_log_desc_index),
+      .disp_log_copy_ring    (disp_log_copy_ring),
+      .disp_log_copy_desc_index(disp_log_copy_desc_index)
   );
 
   // Column word of job id and column, so a copy that moves the wrong data shows
@@ -235,6 +251,7 @@ module tb_crn_recovery;
   int          left_q       [NC];
   int          job_q        [NC];
   logic        fault_q      [NC];
+  longint      started_q    [NC];
   logic [NC-1:0]            copy_valid_q [2];
   logic [NC-1:0][31:0]      copy_word_q  [2];
 
@@ -291,12 +308,20 @@ module tb_crn_recovery;
           if (attempts[id] == 1) first_core[id] = c;
           busy_q[c] <= 1'b1;
           decoding_q[c] <= 1'b1;
+          started_q[c] = cycle;
           job_q[c] <= id;
           left_q[c] <= dec_cycles[id];
           fault_q[c] <= attempts[id] <= faults_planned[id];
         end else if (disp_core_kill[c]) begin
           busy_q[c] <= 1'b0;
           decoding_q[c] <= 1'b0;
+
+          // A watchdog kill comes exactly WATCHDOG cycles after the start
+          if (!abort && cycle - started_q[c] != longint'(watchdog)) begin
+            errors++;
+            $display("[%0t] core %0d killed %0d cycles after its start, WATCHDOG %0d", $time, c,
+                     cycle - started_q[c], watchdog);
+          end
         end else if (core_disp_done_valid[c]) begin
           decoding_q[c] <= 1'b0;
           if (fault_q[c]) busy_q[c] <= 1'b0;
@@ -325,9 +350,60 @@ module tb_crn_recovery;
     end
   end
 
+  // Copy event names. The core sends a channel parity event two cycles after each copy read,
+  // and the dispatcher must name the copied job for it, also in the cycles after the copy ends
+  // while the source buffer takes a new frame.
+  logic [NC-1:0]         copy_event_q     [2];
+  int                    copy_job_id;
+  logic [    CORE_W-1:0] copy_src_core_q;
+  logic [CHAN_SEL_W-1:0] copy_src_buffer_q;
+  longint                name_cycle;
+  longint                copy_end_cycle;
+  int                    copy_events;
+  int                    late_places;
+  int                    name_errors;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_event_q[0] <= '0;
+      copy_event_q[1] <= '0;
+      copy_end_cycle = -10;
+    end else begin
+      name_cycle++;
+      copy_event_q[0] <= copy_core_rd_valid;
+      copy_event_q[1] <= copy_event_q[0];
+      if (copy_event_q[1] != '0 || name_cycle <= copy_end_cycle + 3) begin
+        if (copy_event_q[1] != '0) copy_events++;
+        if (disp_log_copy_ring != RING_W'(job_ring[copy_job_id]) ||
+            int'(disp_log_copy_desc_index) != copy_job_id) begin
+          name_errors++;
+          $display("[%0t] %s: copy event named job %0d on ring %0d, copied job %0d", $time,
+                   test_name, disp_log_copy_desc_index, disp_log_copy_ring, copy_job_id);
+        end
+      end
+      if (u_dispatch.adm_place && u_dispatch.adm_place_core == copy_src_core_q &&
+          u_dispatch.adm_place_buffer == copy_src_buffer_q &&
+          name_cycle <= copy_end_cycle + 3) begin
+        late_places++;
+        $display("[%0t] %s: frame %0d placed in the copy source %0d cycles after the copy ended",
+                 $time, test_name, job_of({u_dispatch.adm_place_job.ring,
+                                           u_dispatch.adm_place_job.slot}),
+                 name_cycle - copy_end_cycle);
+      end
+      if (u_dispatch.copy_start) begin
+        copy_job_id = job_of(u_dispatch.buf_rob_index_q[u_dispatch.copy_src_core]
+                                                       [u_dispatch.copy_src_buffer]);
+        copy_src_core_q   = u_dispatch.copy_src_core;
+        copy_src_buffer_q = u_dispatch.copy_src_buffer;
+      end
+      if (u_dispatch.copy_done) copy_end_cycle = name_cycle;
+    end
+  end
+
   // Unload model: the information, a save pass for a failed job with save, then the record.
-  // The core reports each pass done, with a planned parity fault. A kill ends the job
-  // KILL_CYCLES later without a record, and either end releases the core.
+  // The core reports each pass done, with a planned parity fault. A kill that names the job
+  // ends it KILL_CYCLES later without a record, and either end releases the core. Kills wait
+  // while a job is being killed, and a kill of another job is taken and dropped.
   typedef enum {
     UM_IDLE,
     UM_INFO,
@@ -345,15 +421,19 @@ module tb_crn_recovery;
   logic          unld_rec_valid;
   logic          unld_kill_take;
   logic [NC-1:0] unld_release;
-  int            kills_idle;
+  int            kills_dropped;
 
   assign unld_id = job_of(unld_job_q.rob_index);
   assign unld_disp_ready = unld_state_q == UM_IDLE;
   assign unld_rec_valid = unld_state_q == UM_RECORD;
   assign rob_disp_ready = !unld_rec_valid;
-  assign unld_kill_take = disp_unld_kill && unld_state_q != UM_IDLE &&
-      unld_state_q != UM_KILL && unld_state_q != UM_RECORD;
+  assign unld_disp_kill_ready = unld_state_q != UM_KILL;
+  assign unld_kill_take = disp_unld_kill && unld_disp_kill_ready && unld_state_q != UM_IDLE &&
+      unld_state_q != UM_RECORD && disp_unld_kill_core == unld_job_q.core &&
+      disp_unld_kill_buffer == unld_job_q.buffer;
   assign unld_disp_killed = unld_state_q == UM_KILL && unld_left_q == 0;
+  assign unld_disp_killed_core = unld_job_q.core;
+  assign unld_disp_killed_buffer = unld_job_q.buffer;
 
   always_comb begin
     unld_release = '0;
@@ -385,7 +465,7 @@ module tb_crn_recovery;
       end
 
       // Kills: only an aborted or faulted job may be ended
-      if (disp_unld_kill && unld_state_q == UM_IDLE) kills_idle++;
+      if (disp_unld_kill && unld_disp_kill_ready && !unld_kill_take) kills_dropped++;
       if (unld_kill_take) begin
         kills++;
         if (!ring_aborting[unld_job_q.job.ring] &&
@@ -451,21 +531,38 @@ module tb_crn_recovery;
     end
   end
 
-  // Reorder buffer model, one record a cycle, the unload first
+  // Reorder buffer model, one record a cycle, the unload first. A record's fill can be
+  // held back by fill_delay cycles, so that a job keeps its buffer after its record.
+  typedef struct {
+    logic [ROB_ADDR_W-1:0] index;
+    longint                due;
+  } fill_t;
+
+  fill_t  fills[$];
+  longint rob_cycle;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rob_fill_done <= 1'b0;
+      rob_cycle = 0;
+      fills.delete();
     end else begin
+      rob_cycle++;
       rob_fill_done <= 1'b0;
       if (unld_rec_valid) begin
         complete(unld_id, save_job[unld_id] ? ST_DECODE_FAIL : ST_OK, unld_job_q.retried,
                  int'(unld_job_q.core));
-        rob_fill_done  <= 1'b1;
-        rob_fill_index <= unld_job_q.rob_index;
+        fills.push_back('{index: unld_job_q.rob_index, due: rob_cycle + longint'(fill_delay)});
       end else if (disp_rob_valid) begin
         complete(job_of(disp_rob_index), disp_rob_rec.status, disp_rob_rec.retried, -1);
+        fills.push_back('{index: disp_rob_index, due: rob_cycle + longint'(fill_delay)});
+      end
+
+      // Fill the oldest record that is due
+      if (fills.size() != 0 && fills[0].due <= rob_cycle) begin
         rob_fill_done  <= 1'b1;
-        rob_fill_index <= disp_rob_index;
+        rob_fill_index <= fills[0].index;
+        void'(fills.pop_front());
       end
     end
   end
@@ -491,6 +588,7 @@ module tb_crn_recovery;
     logic [CHAN_SEL_W-1:0] buffer;
     job = '0;
     job.kind = JOB_LINE;
+    job.ring = RING_W'(job_ring[id]);
     job.slot = ROB_SLOT_W'(id);
     job.desc_index = RING_IDX_W'(id);
     job.desc.tag = 32'(id);
@@ -557,6 +655,7 @@ module tb_crn_recovery;
     core_remove <= '0;
     core_return <= '0;
     abort = 1'b0;
+    fill_delay = 0;
     ingr_disp_req_valid = 1'b0;
     ingr_disp_load_valid = 1'b0;
     ingr_disp_loaded = 1'b0;
@@ -565,7 +664,10 @@ module tb_crn_recovery;
     log_repeats = 0;
     copy_jobs = 0;
     kills = 0;
-    kills_idle = 0;
+    kills_dropped = 0;
+    copy_events = 0;
+    late_places = 0;
+    name_errors = 0;
     for (int i = 0; i < MAX_JOBS; i++) begin
       dec_cycles[i] = 100;
       faults_planned[i] = 0;
@@ -573,6 +675,7 @@ module tb_crn_recovery;
       info_faults[i] = 0;
       save_faults[i] = 0;
       save_job[i] = 1'b0;
+      job_ring[i] = 0;
       unload_passes[i] = 0;
       done_count[i] = 0;
       first_core[i] = -1;
@@ -598,7 +701,7 @@ module tb_crn_recovery;
       errors++;
       $display("%s: cycle watchdog, %0d of %0d jobs completed", test_name, done, count);
     end
-    repeat (20) @(posedge clk);
+    repeat (20 + fill_delay) @(posedge clk);
     for (int c = 0; c < NC; c++) begin
       for (int s = 0; s < SLOTS; s++) begin
         if (u_dispatch.buf_state_q[c][s] != BUF_FREE) begin
@@ -947,12 +1050,175 @@ module tb_crn_recovery;
     end
   endtask
 
+  // Unload picks against the core rotation, on while rotation_check is set
+  logic               rotation_check;
+  logic               rotation_valid_q;
+  logic [NC-1:0]      rotation_waiting_q;
+  int                 rotation_last;
+  int                 rotation_picks;
+  int                 rotation_wraps;
+  int                 rotation_errors;
+
+  function automatic int rotation_expect(logic [NC-1:0] waiting, int last);
+    for (int c = last + 1; c < NC; c++) if (waiting[c]) return c;
+    for (int c = 0; c < NC; c++) if (waiting[c]) return c;
+    return -1;
+  endfunction
+
+  // Check each new unload request against the waiting cores of the cycle before
+  always @(negedge clk) begin
+    logic [NC-1:0] waiting;
+    int expected;
+    for (int c = 0; c < NC; c++) begin
+      waiting[c] = 1'b0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (u_dispatch.buf_state_q[c][s] == BUF_UNLOAD_WAIT) waiting[c] = 1'b1;
+      end
+    end
+    if (rotation_check && disp_unld_valid && !rotation_valid_q) begin
+      expected = rotation_expect(rotation_waiting_q, rotation_last);
+      rotation_picks++;
+      if ($countones(rotation_waiting_q) > 1 && expected <= rotation_last) rotation_wraps++;
+      if (int'(disp_unld_job.core) != expected) begin
+        rotation_errors++;
+        $display("[%0t] %s: unload of core %0d with cores %b waiting after core %0d, expected core %0d",
+                 $time, test_name, disp_unld_job.core, rotation_waiting_q, rotation_last, expected);
+      end
+      rotation_last = int'(disp_unld_job.core);
+    end
+    rotation_valid_q <= disp_unld_valid;
+    rotation_waiting_q <= waiting;
+  end
+
+  // Unloads follow the core rotation and wrap to the lowest waiting core
+  task automatic test_unload_rotation();
+    reset_all();
+    rotation_last = -1;
+    rotation_picks = 0;
+    rotation_wraps = 0;
+    rotation_errors = 0;
+    rotation_check = 1'b1;
+    dec_cycles[0] = 100;
+    dec_cycles[1] = 90;
+    dec_cycles[2] = 40;
+    dec_cycles[3] = 5;
+    save_job[3] = 1'b1;
+    for (int i = 0; i < 4; i++) send_line(i, 0);
+    wait_jobs(4);
+    rotation_check = 1'b0;
+    for (int i = 0; i < 4; i++) expect_job(i, i == 3 ? ST_DECODE_FAIL : ST_OK, 1'b0);
+    expect_count("unload requests", rotation_picks, 4);
+    expect_count("unload requests out of rotation", rotation_errors, 0);
+    if (rotation_wraps == 0) begin
+      errors++;
+      $display("%s: no unload request wrapped with two cores waiting", test_name);
+    end
+  endtask
+
+  // A core out of service between busy cores takes no frame
+  task automatic test_skip_removed();
+    reset_all();
+    pulse_remove(4'b0010);
+    for (int i = 0; i < 3; i++) dec_cycles[i] = 300;
+    for (int i = 0; i < 3; i++) send_line(i, 0);
+    wait_jobs(3);
+    for (int i = 0; i < 3; i++) begin
+      expect_job(i, ST_OK, 1'b0);
+      if (first_core[i] == 1 || done_core[i] == 1) begin
+        errors++;
+        $display("%s: job %0d ran on core 1, which is out of service", test_name, i);
+      end
+    end
+  endtask
+
+  // Wait until the unload model hands over the record of a job
+  task automatic wait_record(int id);
+    int waited;
+    waited = 0;
+    while (!(unld_rec_valid && unld_id == id) && waited < TEST_CYCLES) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= TEST_CYCLES) begin
+      errors++;
+      $display("%s: record of job %0d never handed over", test_name, id);
+    end
+  endtask
+
+  // Kills that meet. The abort of a job whose record is taken, but whose buffer is not yet
+  // free, meets the unload fault of the next job on another ring. Then the abort of such a
+  // job and of the job being unloaded, on two cores, ask for kills in the same cycle.
+  task automatic test_kill_meet();
+    reset_all();
+    fill_delay = 40;
+    job_ring[1] = 1;
+    info_faults[1] = 1;
+    send_line(0, 0);
+    send_line(1, 0);
+    wait_record(0);
+    @(negedge clk);
+    abort = 1'b1;
+    wait_jobs(2);
+    abort = 1'b0;
+    expect_job(0, ST_OK, 1'b0);
+    expect_job(1, ST_OK, 1'b1);
+    expect_count("unload kills", kills, 1);
+    expect_count("kills of a job past its record", kills_dropped, 1);
+
+    // Two cores ask in one cycle
+    send_line(2, 0);
+    send_line(3, 0);
+    wait_unload(3, UM_INFO, UNLOAD_CYCLES);
+    $display("[%0t] %s: job 2 on core %0d, job 3 on core %0d", $time, test_name,
+             first_core[2], first_core[3]);
+    abort = 1'b1;
+    wait_jobs(4);
+    abort = 1'b0;
+    expect_job(2, ST_OK, 1'b0);
+    expect_job(3, ST_ABORTED, 1'b0);
+    expect_count("unload kills", kills, 2);
+    expect_count("kills of a job past its record", kills_dropped, 2);
+
+    // Every core faults in its next unload, from buffers that held the killed jobs
+    for (int i = 4; i < 8; i++) begin
+      info_faults[i] = 1;
+      dec_cycles[i] = 100 + 40 * (i - 4);
+    end
+    for (int i = 4; i < 8; i++) send_line(i, 0);
+    wait_jobs(8);
+    for (int i = 4; i < 8; i++) expect_job(i, ST_OK, 1'b1);
+    expect_count("unload kills", kills, 6);
+  endtask
+
+  // A new frame asks for a buffer while the job of a faulted decode is copied, and is placed in
+  // the copy source one, two or three cycles after the copy ends. Cores 2 and 3 are out of
+  // service, so every other buffer holds a long decode and the copy goes to a spare buffer.
+  task automatic test_copy_name(int delay);
+    reset_all();
+    pulse_remove(4'b1100);
+    faults_planned[0] = 1;
+    dec_cycles[0] = 60;
+    job_ring[0] = 1;
+    for (int i = 1; i < 4; i++) dec_cycles[i] = 600;
+    for (int i = 0; i < 4; i++) send_line(i, 0);
+    while (!u_dispatch.copy_start) @(negedge clk);
+    repeat (delay) @(negedge clk);
+    send_line(4, 0);
+    wait_jobs(5);
+    expect_job(0, ST_OK, 1'b1);
+    for (int i = 1; i < 5; i++) expect_job(i, ST_OK, 1'b0);
+    expect_count("frames placed in the copy source up to 3 cycles after the copy", late_places, 1);
+    expect_count("copy events", copy_events, n_b);
+    expect_count("copy events named wrongly", name_errors, 0);
+  endtask
+
   initial begin
     string only;
     errors = 0;
     cycle = 0;
     test_start = 0;
     rst_n = 1'b0;
+    rotation_check = 1'b0;
     if (!$value$plusargs("test=%s", only)) only = "all";
     if (only == "all" || only == "fault_first") begin
       test_name = "fault_first";
@@ -1001,6 +1267,24 @@ module tb_crn_recovery;
     if (only == "all" || only == "abort_unload") begin
       test_name = "abort_unload";
       test_abort_unload();
+    end
+    if (only == "all" || only == "unload_rotation") begin
+      test_name = "unload_rotation";
+      test_unload_rotation();
+    end
+    if (only == "all" || only == "skip_removed") begin
+      test_name = "skip_removed";
+      test_skip_removed();
+    end
+    if (only == "all" || only == "kill_meet") begin
+      test_name = "kill_meet";
+      test_kill_meet();
+    end
+    for (int late = 1; late <= 3; late++) begin
+      if (only == "all" || only == $sformatf("copy_name%0d", late)) begin
+        test_name = $sformatf("copy_name%0d", late);
+        test_copy_name(late + 7);
+      end
     end
     if (errors == 0) $display("PASS recovery_%s", only);
     else $display("FAIL recovery_%s (%0d errors)", only, errors);

@@ -128,6 +128,16 @@ module tb_crn_rx;
     end
   end
 
+  // Check that the dispatcher pops memory rings only
+  always @(posedge clk) begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (rst_n && disp_ring_pop[r] && ring_type[r] != RING_RX_MEM) begin
+        cq_errors++;
+        $display("%t dispatcher popped ring %0d, which is not a memory ring", $time, r);
+      end
+    end
+  end
+
   // Reorder buffer, fillers 0 unload, 1 dispatcher, 2 ingress, 3 TX rejection
   localparam int CREATORS = 3;
   localparam int FILLERS = 4;
@@ -333,13 +343,19 @@ module tb_crn_rx;
   logic      [COL_W-1:0] copy_core_rd_col;
   col_word_t [NC-1:0] core_copy_rd_word;
   logic               disp_unld_kill;
+  logic [CORE_W-1:0]  disp_unld_kill_core;
+  logic [CHAN_SEL_W-1:0] disp_unld_kill_buffer;
   logic      [NC-1:0][CHAN_BUFS:0][RING_W-1:0] disp_log_ring;
   logic      [NC-1:0][CHAN_BUFS:0][RING_IDX_W-1:0] disp_log_desc_index;
+  logic      [    RING_W-1:0] disp_log_copy_ring;
+  logic      [RING_IDX_W-1:0] disp_log_copy_desc_index;
   logic               unused_recovery;
 
   assign core_copy_rd_word = '0;
   assign unused_recovery = ^{copy_core_rd_valid, copy_core_rd_buffer, copy_core_rd_col,
-                             disp_unld_kill, disp_log_ring, disp_log_desc_index};
+                             disp_unld_kill, disp_unld_kill_core, disp_unld_kill_buffer,
+                             disp_log_ring, disp_log_desc_index, disp_log_copy_ring,
+                             disp_log_copy_desc_index};
 
   crn_dispatch #(
       .NUM_CORES(NC)
@@ -406,7 +422,12 @@ module tb_crn_rx;
       .unld_disp_ready       (unld_disp_ready),
       .disp_unld_job         (disp_unld_job),
       .disp_unld_kill        (disp_unld_kill),
+      .unld_disp_kill_ready  (1'b1),
+      .disp_unld_kill_core   (disp_unld_kill_core),
+      .disp_unld_kill_buffer (disp_unld_kill_buffer),
       .unld_disp_killed      (1'b0),
+      .unld_disp_killed_core ('0),
+      .unld_disp_killed_buffer('0),
       .regs_disp_core_return ('0),
       .regs_disp_core_remove (core_remove),
       .disp_regs_in_service  (disp_regs_in_service),
@@ -420,7 +441,9 @@ module tb_crn_rx;
       .disp_log_event        (disp_log_event),
       .log_disp_ready        (1'b1),
       .disp_log_ring         (disp_log_ring),
-      .disp_log_desc_index   (disp_log_desc_index)
+      .disp_log_desc_index   (disp_log_desc_index),
+      .disp_log_copy_ring    (disp_log_copy_ring),
+      .disp_log_copy_desc_index(disp_log_copy_desc_index)
   );
 
   // Memory model, one request at a time, beat b of a request carries b / 2

@@ -99,6 +99,9 @@ module crn_tb_axi_mem
   // A due B response waits while no read burst is outstanding, for at most
   // b_hold_max cycles, so that reads and writes are outstanding together
   int unsigned b_hold_max = 0;
+
+  // Serve due read bursts oldest first across IDs instead of at random
+  bit          r_oldest_first = 1'b0;
   err_range_t  err_ranges[$];
   err_range_t  delay_ranges[$];
   int unsigned delay_cycles[$];
@@ -276,6 +279,12 @@ module crn_tb_axi_mem
     end
     if (held) b_held++;
     if (candidates.size() == 0) return -1;
+    if (read && r_oldest_first) begin
+      int oldest = candidates[0];
+      foreach (candidates[i]) if (rd_q[candidates[i]][0].order < rd_q[oldest][0].order)
+        oldest = candidates[i];
+      return oldest;
+    end
     return candidates[$urandom_range(candidates.size() - 1)];
   endfunction
 

@@ -266,6 +266,8 @@ task automatic wait_cycles(input int count);
 endtask
 
 // Reset with an APB access in the first cycle after the block leaves reset
+logic [63:0] reset_release_cycle = '0;
+
 task automatic apply_reset(input int low_cycles = 10);
   #0.3 rst_n = 1'b0;
 
@@ -277,6 +279,7 @@ task automatic apply_reset(input int low_cycles = 10);
   repeat (low_cycles - 1) @(posedge clk);
   #0.4 rst_n = 1'b1;
   repeat (2) @(posedge clk);
+  reset_release_cycle = cycle;
   u_apb.expect_read(REG_ID, CRN_ID_VALUE);
   $display("[%0d] %s: reset done, ID read in the first cycle after reset", cycle, test_name);
 endtask
@@ -332,6 +335,7 @@ task automatic program_code(input tb_code code, input bit read_back = 1'b1);
     fail($sformatf("code %0d: generation %0d unchanged by commit", code.id, data[7:0]));
   end
   code_gen[code.id] = data[7:0];
+  cov_code(code);
   $display("[%0d] %s: code %0d committed (Z %0d, n_b %0d, m_b %0d, %0d entries), generation %0d",
            cycle, test_name, code.id, code.z, code.nb, code.mb, code.count, data[7:0]);
 endtask
@@ -598,6 +602,7 @@ task automatic service_ring(input int ring);
     job = ring_pending[ring].pop_front();
     choose_expectation(ring, job, entry);
     check_entry(ring, job, entry, entry_cycle, phase);
+    cov_entry(job, entry);
     if (job.kind == int'(RING_TX)) check_tx_completion(ring, job, entry, entry_cycle);
     cq_entry_cycle[ring][int'(cq_head[ring])] = entry_cycle;
     if (status_count.exists(int'(entry[7:0]))) status_count[int'(entry[7:0])]++;

@@ -88,6 +88,7 @@ localparam logic [255:0] FULL_ENTRY_MASK = '1;
 
 typedef struct {
   logic [47:0] stamp;
+  longint      cycle;
   logic [3:0]  kind;
   logic [2:0]  source;
   int          core;
@@ -271,6 +272,10 @@ task automatic drain_fault_log();
     reg_read(REG_LOG_DATA3, data[3]);
     reg_write(REG_LOG_POP, 32'h1);
     record.stamp = {data[2][31:16], data[0]};
+
+    // Stamps count from the end of reset and testbench cycles from time zero,
+    // so every comparison with a testbench cycle uses this converted stamp
+    record.cycle = longint'(record.stamp) + longint'(reset_release_cycle);
     record.kind = data[1][3:0];
     record.source = data[1][6:4];
     record.core = int'(data[1][9:8]);
@@ -279,6 +284,7 @@ task automatic drain_fault_log();
     record.address = int'(data[2][15:0]);
     record.repeat_fault = data[3][0];
     log_records.push_back(record);
+    cov_fault(record.kind, record.source, record.repeat_fault);
   end
 endtask
 
@@ -330,9 +336,9 @@ function automatic void check_log_order(output int same_cycle);
 endfunction
 
 function automatic string log_text(input log_record_t record);
-  return $sformatf("stamp %0d kind %0d source %0d core %0d ring %0d index %0d address %0d",
-                   record.stamp, record.kind, record.source, record.core, record.ring,
-                   record.index, record.address);
+  return $sformatf("stamp %0d (cycle %0d) kind %0d source %0d core %0d ring %0d index %0d address %0d",
+                   record.stamp, record.cycle, record.kind, record.source, record.core,
+                   record.ring, record.index, record.address);
 endfunction
 
 // Core faults (parity and watchdog) logged against a job
@@ -352,8 +358,8 @@ function automatic int channel_errors_of(input tb_job job);
   int core = int'(job.entry_seen[84:83]);
   foreach (log_records[i]) begin
     if (log_records[i].kind == FK_CHAN_PARITY && log_records[i].core == core &&
-        log_records[i].stamp <= 48'(job.done_cycle) && log_records[i].stamp + 48'(job_span) >=
-        48'(job.done_cycle))
+        log_records[i].cycle <= longint'(job.done_cycle) &&
+        log_records[i].cycle + longint'(job_span) >= longint'(job.done_cycle))
       count++;
   end
   return count;

@@ -8,7 +8,7 @@ function automatic logic [63:0] default_cycle_limit(input string name);
     "reset_regs": return 64'd100000;
     "random_traffic", "dr1_full_cq", "abort_restart", "reset_traffic": return 64'd2000000;
     "uc1_throughput": return 64'd1500000;
-    "paused_line", "rob_flip": return 64'd300000;
+    "paused_line", "rob_flip", "cq_write_error": return 64'd300000;
     "line_pauses": return 64'd400000;
     "reset_points": return 64'd1000000;
     "abort_unload": return 64'd400000;
@@ -17,7 +17,8 @@ function automatic logic [63:0] default_cycle_limit(input string name);
         "abort_redecode", "fault_log_multi": return 64'd400000;
     "all_buffers_faulted": return 64'd600000;
     "redecode_line_rate": return 64'd2000000;
-    "tx_b2b", "tx_b2b_alternate", "tx_abort_overlap", "uc1_mem_throughput":
+    "tx_b2b", "tx_b2b_alternate", "tx_b2b_rotate", "tx_abort_overlap", "uc1_mem_throughput",
+        "arq_shared_reads":
       return perf_cycle_limit(name);
     "desc_wait": return 64'd300000;
     "unload_fault", "save_fault": return 64'd200000;
@@ -452,6 +453,7 @@ task automatic run_test(input string name);
     "reset_regs": test_reset_regs();
     "single_line": test_single_line();
     "paused_line": test_paused_line();
+    "cq_write_error": test_cq_write_error();
     "rob_flip": test_rob_flip();
     "small_codes", "decode_fail", "all_erasure", "length_errors", "bad_descriptor",
         "code_invalid", "dma_errors", "rx_mem": begin

@@ -107,7 +107,7 @@ endfunction
 
 // A log record names a flipped word
 function automatic bit record_names_flip(input log_record_t r, input flip_record_t flip);
-  if (longint'(r.stamp) < longint'(flip.cycle)) return 1'b0;
+  if (r.cycle < longint'(flip.cycle)) return 1'b0;
   case (flip.ram)
     RAM_CODE:
     return (r.kind == FK_CODE_CORRECTED || r.kind == FK_CODE_UNCORR) &&
@@ -140,7 +140,7 @@ function automatic int record_of_flip(input flip_record_t flip, input longint re
     foreach (log_records[i]) begin
       log_record_t r = log_records[i];
       if ((r.kind == FK_PARITY || r.kind == FK_WATCHDOG) && r.core == flip.core &&
-          longint'(r.stamp) + 64 >= read_cycle && longint'(r.stamp) <= read_cycle + 400)
+          r.cycle + 64 >= read_cycle && r.cycle <= read_cycle + 400)
         return i;
     end
   end

@@ -77,6 +77,38 @@ always @(posedge clk) begin
   end
 end
 
+// Line frames with the cycles their first beat was presented and taken, and
+// every cycle of TVALID without TREADY
+bit          shared_watch_on = 1'b0;
+bit          shared_in_frame = 1'b0;
+bit          shared_taken = 1'b0;
+logic [63:0] shared_presented[$];
+logic [63:0] shared_first_taken[$];
+logic [63:0] shared_last_taken[$];
+int          shared_stall_frame[$];
+logic [63:0] shared_stall_cycle[$];
+
+always @(posedge clk) begin
+  if (shared_watch_on && rx_tvalid) begin
+    if (!shared_in_frame) begin
+      shared_in_frame = 1'b1;
+      shared_taken = 1'b0;
+      shared_presented.push_back(cycle);
+    end
+    if (!rx_tready) begin
+      shared_stall_frame.push_back(shared_presented.size() - 1);
+      shared_stall_cycle.push_back(cycle);
+    end else begin
+      if (!shared_taken) shared_first_taken.push_back(cycle);
+      shared_taken = 1'b1;
+      if (rx_tlast) begin
+        shared_last_taken.push_back(cycle);
+        shared_in_frame = 1'b0;
+      end
+    end
+  end
+end
+
 // Memory with one fixed read latency and every other channel at full rate
 function automatic void axi_fixed_read_latency(input int unsigned latency);
   axi_fast();
@@ -141,6 +173,50 @@ function automatic int unsigned report_egress_gaps(input tb_job job_list[$]);
   return gaps + idle_inside;
 endfunction
 
+// Idle egress cycles from the last beat of the first frame on
+//
+// The egress may idle inside a frame whose Z is below 64, so those cycles are
+// printed on their own and left out of the target.
+function automatic void report_rotation_gaps(input tb_job job_list[$]);
+  int unsigned gaps = 0;
+  int unsigned idle_wide = 0;
+  int unsigned idle_narrow = 0;
+  int unsigned worst = 0;
+  if (u_tx.frames.size() != job_list.size()) begin
+    fail($sformatf("%0d egress frames for %0d TX jobs", u_tx.frames.size(), job_list.size()));
+    return;
+  end
+  foreach (u_tx.frames[i]) begin
+    tb_code code = codes[job_list[i].code_id];
+    int unsigned size = u_tx.frames[i].data.size();
+    int unsigned idle = int'(u_tx.frames[i].last_cycle - u_tx.frames[i].first_cycle) + 1 - size;
+    int unsigned gap = 0;
+    string read_text = "";
+    if (i > 0) begin
+      logic [63:0] read = payload_read_cycle(job_list[i]);
+      gap = int'(u_tx.frames[i].first_cycle - u_tx.frames[i - 1].last_cycle) - 1;
+      gaps += gap;
+      if (gap > worst) worst = gap;
+      if (code.z >= 64) idle_wide += idle;
+      else idle_narrow += idle;
+      if (read == '1) read_text = ", no payload read seen";
+      else begin
+        read_text = $sformatf(", payload read issued at cycle %0d, %0d cycles before the previous last beat",
+                              read, longint'(u_tx.frames[i - 1].last_cycle) - longint'(read));
+      end
+    end
+    $display("[%0d] %s: frame %0d (code %0d, Z %0d, %0d entries): %0d idle cycles before it, %0d beats in cycles %0d to %0d, %0d idle inside%s",
+             cycle, test_name, i, code.id, code.z, code.count, gap, size,
+             u_tx.frames[i].first_cycle, u_tx.frames[i].last_cycle, idle, read_text);
+  end
+  $display("%s: figure: %0d idle egress cycles between %0d frames (worst gap %0d), %0d idle inside frames of Z 64 and above, after the first frame (target: none); %0d idle inside frames of Z below 64, which the egress may take",
+           test_name, gaps, u_tx.frames.size(), worst, idle_wide, idle_narrow);
+  if (gaps != 0 || idle_wide != 0) begin
+    fail($sformatf("egress idle for %0d cycles between frames and %0d inside frames of Z 64 and above after the first frame, target none",
+                   gaps, idle_wide));
+  end
+endfunction
+
 // Back-to-back TX frames with every descriptor posted ahead
 task automatic test_tx_b2b();
   tb_job job_list[$];
@@ -156,8 +232,13 @@ task automatic test_tx_b2b();
            job_list.size(), PERF_READ_LATENCY);
   wait_jobs(job_list);
   end_checks();
-  void'(report_egress_gaps(job_list));
+  if (test_name == "tx_b2b_rotate") report_rotation_gaps(job_list);
+  else void'(report_egress_gaps(job_list));
   require_count("TX frame checked", tx_frames_checked);
+  if (tx_frames_checked != job_list.size()) begin
+    fail($sformatf("%0d of %0d TX frames checked against the model", tx_frames_checked,
+                   job_list.size()));
+  end
 endtask
 
 // Abort of the TX ring while job n is on the egress and job n+1 is read or encoded
@@ -273,6 +354,134 @@ task automatic test_tx_abort_overlap();
   require_count("TX frame checked", tx_frames_checked);
 endtask
 
+// Combined line frames while memory frames share the read channel
+//
+// A stall counts once the frame has had its first L + 16 cycles, L being the
+// first-copy latency from the AR handshake of its first burst to that burst's
+// first beat, and once its first beat has been taken, so that a wait for a
+// core buffer before the frame starts is not counted.
+task automatic test_arq_shared_reads();
+  tb_job job_list[$];
+  tb_frame frame_list[$];
+  tb_job combined[$];
+  tb_job memory[$];
+  tb_code code;
+  logic [63:0] post_cycle;
+  int unsigned late_total = 0;
+  int unsigned early_total = 0;
+  int unsigned worst_copy_latency = 0;
+  int unsigned shared_bursts = 0;
+  real bits;
+  real gbps;
+  bring_up();
+  axi_fixed_read_latency(PERF_READ_LATENCY);
+  u_rx.frame_gap_pct = 0;
+  select_group(0, job_list, frame_list);
+  foreach (job_list[i]) begin
+    if (job_list[i].kind == int'(RING_RX_MEM)) memory.push_back(job_list[i]);
+    else combined.push_back(job_list[i]);
+  end
+  setup_rings_for(job_list, 4, 4);
+  start_service();
+  read_log.delete();
+  read_log_on = 1'b1;
+  shared_watch_on = 1'b1;
+  post_cycle = cycle;
+  fork
+    post_jobs(job_list);
+    begin
+      wait_cycles(64);
+      send_frames(frame_list);
+    end
+  join
+  $display("[%0d] %s: %0d combined line frames and %0d memory frames posted, read latency %0d cycles",
+           cycle, test_name, combined.size(), memory.size(), PERF_READ_LATENCY);
+  wait_jobs(job_list);
+  while (!u_rx.idle()) wait_cycles(8);
+  shared_watch_on = 1'b0;
+  read_log_on = 1'b0;
+  wait_cycles(200);
+  stop_service();
+  for (int r = 0; r < 2; r++) check_ring_counts(r);
+
+  // Stalls of each combined frame after its first L + 16 cycles
+  if (shared_presented.size() != combined.size() || shared_last_taken.size() != combined.size()) begin
+    fail($sformatf("%0d line frames seen for %0d combined jobs", shared_presented.size(),
+                   combined.size()));
+  end else begin
+    foreach (combined[i]) begin
+      logic [47:0] lo = combined[i].desc[175:128];
+      logic [47:0] hi = lo + 48'(codes[combined[i].code_id].nb * 64 - 1);
+      int first = -1;
+      int unsigned latency = 0;
+      int unsigned worst = 0;
+      int unsigned early = 0;
+      int unsigned late = 0;
+      int unsigned overlap = 0;
+      logic [63:0] allowed;
+      logic [63:0] first_late = '0;
+      foreach (read_log[b]) begin
+        if (read_log[b].addr >= lo && read_log[b].addr <= hi) begin
+          if (first < 0) first = b;
+          if (read_log[b].started && read_log[b].first_cycle - read_log[b].ar_cycle > 64'(worst))
+            worst = int'(read_log[b].first_cycle - read_log[b].ar_cycle);
+        end else if (read_log[b].ar_cycle >= shared_presented[i]
+                     && read_log[b].ar_cycle <= shared_last_taken[i]) begin
+          foreach (memory[m]) begin
+            logic [47:0] frame_lo = memory[m].desc[175:128];
+            if (read_log[b].addr >= frame_lo && read_log[b].addr < frame_lo + 48'(frame_bytes(memory[m])))
+              overlap++;
+          end
+        end
+      end
+      if (first < 0 || !read_log[first].started) begin
+        fail($sformatf("combined job %0d: no first-copy read seen", combined[i].id));
+        continue;
+      end
+      latency = int'(read_log[first].first_cycle - read_log[first].ar_cycle);
+      allowed = shared_presented[i] + 64'(latency) + 64'd16;
+      if (allowed < shared_first_taken[i]) allowed = shared_first_taken[i];
+      foreach (shared_stall_frame[s]) begin
+        if (shared_stall_frame[s] != i) continue;
+        if (shared_stall_cycle[s] > allowed) begin
+          late++;
+          if (first_late == 0) first_late = shared_stall_cycle[s];
+        end else early++;
+      end
+      if (worst > worst_copy_latency) worst_copy_latency = worst;
+      late_total += late;
+      early_total += early;
+      shared_bursts += overlap;
+      $display("[%0d] %s: combined frame %0d (job %0d): presented at %0d, first beat taken %0d cycles later, first-copy AR %0d cycles after presented, L %0d, worst first-beat latency of its first copy %0d, %0d stall cycles in its start, %0d after it%s, %0d memory frame bursts issued while it was on the line",
+               cycle, test_name, i, combined[i].id, shared_presented[i],
+               shared_first_taken[i] - shared_presented[i],
+               longint'(read_log[first].ar_cycle) - longint'(shared_presented[i]), latency, worst,
+               early, late,
+               first_late == 0 ? "" : $sformatf(" (first at %0d cycles)", first_late - shared_presented[i]),
+               overlap);
+    end
+  end
+
+  // Memory frames in descriptor order, and their throughput
+  for (int i = 1; i < memory.size(); i++) begin
+    if (memory[i].done_cycle < memory[i - 1].done_cycle) begin
+      fail($sformatf("memory job %0d completed before job %0d", memory[i].id, memory[i - 1].id));
+    end
+  end
+  code = codes[memory[0].code_id];
+  bits = real'((code.nb - code.mb) * code.z - code.shorten) * real'(memory.size());
+  gbps = bits / real'(memory[$].done_cycle - post_cycle) * PERF_CLOCK_GHZ;
+  $display("%s: figure: %0d stall cycles after the first L + 16 cycles of %0d combined frames (target: none), %0d in their starts, worst first-beat latency of a first-copy burst %0d cycles, %0d memory frame bursts shared the read channel with them; RX_MEM %0d frames in order, %0.2f Gb/s at 600 MHz from the PRODUCER write to the last completion",
+           test_name, late_total, combined.size(), early_total, worst_copy_latency, shared_bursts,
+           memory.size(), gbps);
+  if (shared_bursts == 0) fail("no memory frame read shared the read channel with a combined frame");
+  if (late_total != 0) begin
+    fail($sformatf("rx_tready low for %0d cycles after the first L + 16 cycles of the combined frames",
+                   late_total));
+  end
+  require_status(ST_OK);
+endtask
+
 // Use case 1 from memory at a fixed read latency
 task automatic test_uc1_mem_throughput();
   tb_job job_list[$];
@@ -304,7 +513,7 @@ endtask
 // Cycle limits of this group
 function automatic logic [63:0] perf_cycle_limit(input string name);
   case (name)
-    "uc1_mem_throughput": return 64'd600000;
+    "uc1_mem_throughput", "arq_shared_reads": return 64'd600000;
     default: return 64'd300000;
   endcase
 endfunction
@@ -319,9 +528,10 @@ bit perf_test_done = 1'b0;
 task automatic run_test_perf(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "tx_b2b", "tx_b2b_alternate": perf_test_go = 1;
+    "tx_b2b", "tx_b2b_alternate", "tx_b2b_rotate": perf_test_go = 1;
     "tx_abort_overlap": perf_test_go = 2;
     "uc1_mem_throughput": perf_test_go = 3;
+    "arq_shared_reads": perf_test_go = 4;
     default: found = 1'b0;
   endcase
   if (found) wait (perf_test_done);
@@ -342,5 +552,11 @@ end
 initial begin
   wait (perf_test_go == 3);
   test_uc1_mem_throughput();
+  perf_test_done = 1'b1;
+end
+
+initial begin
+  wait (perf_test_go == 4);
+  test_arq_shared_reads();
   perf_test_done = 1'b1;
 end

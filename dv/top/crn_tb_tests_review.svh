@@ -8,6 +8,7 @@ localparam int HOLD_CYCLES = 20000;
 localparam int RESUME_CYCLES = 50000;
 localparam int ROB_FLIP_SLOT = 2;
 localparam int ROB_FLIP_BIT = 0;
+localparam int CQ_ERROR_WAIT_CYCLES = 40000;
 
 // Line frame paused mid-frame while RX_MEM jobs run on another ring
 task automatic test_paused_line();
@@ -208,4 +209,89 @@ task automatic test_rob_flip();
   end
   if (!found) fail("fault log holds no corrected-error record of the reorder buffer");
   u_apb.expect_read(REG_LOG_STATUS, 32'h0);
+endtask
+
+// Completion write answered with SLVERR on one ring while another ring runs
+task automatic test_cq_write_error();
+  tb_job first_jobs[$];
+  tb_job other_jobs[$];
+  tb_job later_jobs[$];
+  tb_frame frame_list[$];
+  tb_job failed;
+  logic [47:0] failed_slot;
+  logic [31:0] data;
+  bring_up();
+  axi_fast();
+  select_group(0, first_jobs, frame_list);
+  select_group(1, other_jobs, frame_list);
+  select_group(2, later_jobs, frame_list);
+  setup_ring(1, int'(RING_RX_MEM), 4, 4);
+  setup_ring(2, int'(RING_RX_MEM), 4, 4);
+  u_apb.write(REG_IRQ_ENABLE, 32'h1 << (8 + 1));
+  start_service();
+
+  // Complete the first ring 1 job normally
+  post_jobs(first_jobs[0:0]);
+  wait_jobs(first_jobs[0:0]);
+  wait_cycles(200);
+  u_apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  u_apb.expect_read(REG_IRQ_STATUS, 32'h0);
+  if (irq !== 1'b0) fail("irq high before any DMA error");
+  $display("[%0d] %s: ring 1 entry 0 written, ring 1 RUNNING", cycle, test_name);
+
+  // Answer the next ring 1 entry with SLVERR while ring 2 jobs run
+  failed = first_jobs[1];
+  failed_slot = ring_cq_base[1] + 48'(32);
+  u_mem.add_error_range(failed_slot, failed_slot + 48'(31), AXI_RESP_SLVERR, 1'b1);
+  irq_seen = 1'b0;
+  post_jobs(first_jobs[1:1]);
+  post_jobs(other_jobs);
+  wait_ring_state(1, RING_STOPPED, CQ_ERROR_WAIT_CYCLES);
+  $display("[%0d] %s: ring 1 stopped after the failed completion write", cycle, test_name);
+
+  // Ring 1 stopped with the DMA error flag, no job in flight and CQ_TAIL held
+  u_apb.read(ring_reg(1, RING_STATUS), data);
+  if (data[2:0] != RING_STOPPED || !data[4] || data[13:8] != 0) begin
+    fail($sformatf("ring 1 STATUS %08h after the failed completion write, expected state STOPPED, DMA error 1, 0 jobs in flight",
+                   data));
+  end
+  u_apb.expect_read(ring_reg(1, RING_CONSUMER), 32'h2, 32'hFFFF);
+  u_apb.expect_read(ring_reg(1, RING_CQ_TAIL), 32'h1, 32'hFFFF);
+  // Check that no later entry reached the zeroed queue
+  for (int slot = 1; slot < (1 << cq_log2[1]); slot++) begin
+    if (u_mem.peek(ring_cq_base[1] + 48'(slot * 32)) != '0) begin
+      fail($sformatf("ring 1 completion slot %0d written after the failed entry", slot));
+    end
+  end
+  if (failed.done) fail($sformatf("job %0d completed although its entry write failed", failed.id));
+
+  // Ring error interrupt
+  u_apb.expect_read(REG_IRQ_STATUS, 32'h1 << (8 + 1), 32'h0000_FF00);
+  if (!irq_seen) fail("irq never rose for the ring 1 error");
+  u_apb.write(REG_IRQ_STATUS, 32'h1 << (8 + 1));
+  wait_cycles(4);
+  if (irq !== 1'b0) fail("irq still high after the ring error bit was cleared");
+  u_apb.expect_read(REG_IRQ_STATUS, 32'h0, 32'h0000_FF00);
+
+  // Retire the failed job in the software view
+  void'(ring_pending[1].pop_front());
+  ring_completed[1]++;
+
+  // Ring 2 keeps running
+  u_apb.expect_read(ring_reg(2, RING_STATUS), 32'(RING_RUNNING), 32'h0000_0017);
+  wait_jobs(other_jobs);
+  post_jobs(later_jobs);
+  wait_jobs(later_jobs);
+  $display("[%0d] %s: %0d ring 2 jobs completed after the ring 1 error", cycle, test_name,
+           other_jobs.size() + later_jobs.size());
+
+  // Enabling ring 1 again clears the DMA error flag
+  u_apb.write(ring_reg(1, RING_CONTROL), 32'h1);
+  u_apb.expect_read(ring_reg(1, RING_STATUS), 32'(RING_RUNNING), 32'h0000_0017);
+  wait_cycles(200);
+  stop_service();
+  u_apb.expect_read(ring_reg(1, RING_CONSUMER), 32'h2, 32'hFFFF);
+  u_apb.expect_read(ring_reg(1, RING_CQ_TAIL), 32'h1, 32'hFFFF);
+  check_ring_counts(2);
+  require_status(ST_OK);
 endtask

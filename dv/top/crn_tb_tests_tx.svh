@@ -355,10 +355,15 @@ endtask
 
 // Abort a ring, check that it stopped with every consumed job completed, restart it
 task automatic abort_and_restart(input int ring, input int frames_offered);
-  logic [31:0] data;
-  int consumed;
   u_apb.write(ring_reg(ring, RING_CONTROL), 32'h2);
   $display("[%0d] %s: ring %0d aborted", cycle, test_name, ring);
+  restart_after_abort(ring, frames_offered);
+endtask
+
+// Wait for STOPPED after an abort already written, check and restart
+task automatic restart_after_abort(input int ring, input int frames_offered);
+  logic [31:0] data;
+  int consumed;
   wait_ring_state(ring, RING_STOPPED);
   while (!u_rx.idle()) wait_cycles(8);
   wait_cycles(500);
@@ -437,10 +442,13 @@ task automatic test_tx_abort();
   tb_job job_list[$];
   tb_frame frame_list[$];
   tb_job again[$];
+  tb_job last_list[$];
   tb_job first;
+  tb_job held;
   logic [47:0] payload;
   int cut_beat;
   int silent_before;
+  int hold_beats;
   int waited = 0;
   bring_up_tx();
   u_tx.ready_pct = 10;
@@ -489,6 +497,37 @@ task automatic test_tx_abort();
   require_status(ST_ABORTED);
   require_count("frame cut by abort", tx_cut_frames);
   require_count("aborted job with no beat sent", tx_silent_ends);
+
+  // Hold the last beat of a frame offered, abort, then let the beat go
+  select_group(2, last_list, frame_list);
+  held = last_list[0];
+  hold_beats = tx_expect[held.id].beats.size();
+  u_tx.hold_at_beat = hold_beats - 1;
+  post_jobs(last_list);
+  waited = 0;
+  while (!(tx_tvalid && tx_tlast && !tx_tuser && u_tx.current.data.size() == hold_beats - 1)
+         && waited < 100000) begin
+    wait_cycles(1);
+    waited++;
+  end
+  if (waited >= 100000) fail($sformatf("TX job %0d never offered its last beat", held.id));
+  u_apb.write(ring_reg(TX_RING, RING_CONTROL), 32'h2);
+  $display("[%0d] %s: ring %0d aborted while beat %0d of %0d of job %0d is offered and held",
+           cycle, test_name, TX_RING, hold_beats, hold_beats, held.id);
+  wait_cycles(200);
+  if (!(tx_tvalid && tx_tlast && !tx_tready) || held.done) begin
+    fail($sformatf("TX job %0d: last beat not held across the abort (valid %0d, last %0d, done %0d)",
+                   held.id, tx_tvalid, tx_tlast, held.done));
+  end
+  u_tx.hold_at_beat = 0;
+  restart_after_abort(TX_RING, 0);
+  if (!held.done || held.status_seen != int'(ST_OK)) begin
+    fail($sformatf("TX job %0d, aborted with its last beat offered, completed %s, expected OK",
+                   held.id, status_name(8'(held.status_seen))));
+  end else begin
+    $display("[%0d] %s: TX job %0d completed OK after the abort that met its offered last beat",
+             cycle, test_name, held.id);
+  end
 
   // A job whose last beat was offered completes OK, also when the abort follows it
   if (tx_complete_aborted > 0) begin

@@ -5,6 +5,10 @@
 
 localparam int DESC_WAIT_STEPS = 3;
 localparam int DESC_WAIT_LATENCY[DESC_WAIT_STEPS] = '{20, 100, 200};
+localparam int DESC_WAIT_TRIALS = 3;
+localparam int DESC_WAIT_MEM_JOBS = 3;
+localparam int DESC_WAIT_FRAME_BURSTS = 6;
+localparam int DESC_WAIT_COPY_BURSTS = 12;
 localparam int PROBE_WAIT_LIMIT = 100000;
 
 int          unload_test_go = 0;
@@ -35,6 +39,81 @@ always @(posedge clk or negedge rst_n) begin
   end
 end
 
+// Read bursts on the bus, each with its handshake and data cycles
+typedef struct {
+  logic [47:0] addr;
+  int          beats;
+  logic [63:0] ar_cycle;
+  logic [63:0] first_cycle;
+  logic [63:0] last_cycle;
+  int unsigned ahead;
+  bit          started;
+  bit          done;
+} read_burst_t;
+
+bit          read_log_on = 1'b0;
+read_burst_t read_log[$];
+int          read_open[16][$];
+
+// Data beats of one ID come back in AR order, so each beat belongs to the
+// oldest open burst of its ID
+always @(posedge clk or negedge rst_n) begin
+  if (!rst_n) begin
+    for (int id = 0; id < 16; id++) read_open[id].delete();
+  end else if (read_log_on) begin
+    if (axi_rvalid && axi_rready && read_open[axi_rid].size() > 0) begin
+      automatic int index = read_open[axi_rid][0];
+      if (!read_log[index].started) begin
+        read_log[index].started = 1'b1;
+        read_log[index].first_cycle = cycle;
+      end
+      if (axi_rlast) begin
+        read_log[index].done = 1'b1;
+        read_log[index].last_cycle = cycle;
+        void'(read_open[axi_rid].pop_front());
+      end
+    end
+    if (axi_arvalid && axi_arready) begin
+      automatic read_burst_t burst;
+      burst.addr = axi_araddr;
+      burst.beats = int'(axi_arlen) + 1;
+      burst.ar_cycle = cycle;
+      burst.first_cycle = '0;
+      burst.last_cycle = '0;
+      burst.ahead = u_mem.reads_outstanding();
+      burst.started = 1'b0;
+      burst.done = 1'b0;
+      read_open[axi_arid].push_back(read_log.size());
+      read_log.push_back(burst);
+    end
+  end
+end
+
+// Bursts on the bus that touch an address range and have not ended
+function automatic int open_reads_in(input logic [47:0] lo, input logic [47:0] hi);
+  int count = 0;
+  for (int id = 0; id < 16; id++) begin
+    foreach (read_open[id][i]) begin
+      read_burst_t burst = read_log[read_open[id][i]];
+      if (burst.addr <= hi && burst.addr + 48'(burst.beats * 32) > lo) count++;
+    end
+  end
+  return count;
+endfunction
+
+// Latest burst that reads an address, -1 for none
+function automatic int read_at(input logic [47:0] addr);
+  for (int i = read_log.size() - 1; i >= 0; i--) begin
+    if (read_log[i].addr <= addr && read_log[i].addr + 48'(read_log[i].beats * 32) > addr) return i;
+  end
+  return -1;
+endfunction
+
+// Memory frame bytes of an RX_MEM job
+function automatic int frame_bytes(input tb_job job);
+  return codes[job.code_id].nb * 64;
+endfunction
+
 // Line frame descriptor wait against 2L + 80 at three read latencies
 //
 // Each frame is presented right after its descriptor is posted, so it waits
@@ -50,6 +129,8 @@ task automatic test_desc_wait();
   u_rx.frame_gap_pct = 0;
   select_group(0, job_list, frame_list);
   setup_rings_for(job_list, 4, 4);
+  setup_ring(1, int'(RING_RX_MEM), 4, 4);
+  setup_ring(2, int'(RING_RX_LINE), 4, 4);
   start_service();
   for (int step = 0; step < DESC_WAIT_STEPS; step++) begin
     int latency = DESC_WAIT_LATENCY[step];
@@ -100,10 +181,139 @@ task automatic test_desc_wait();
       fail($sformatf("a line frame waited %0d cycles for its descriptor at L = %0d, bound %0d",
                      longest, u_mem.longest_read, bound));
     end
+    desc_wait_worst(step, int'(u_mem.longest_read));
   end
   stop_service();
-  check_ring_counts(0);
+  for (int r = 0; r < 3; r++) check_ring_counts(r);
   require_status(ST_OK);
+  require_status(ST_LENGTH_ERROR);
+endtask
+
+// Worst case of the bound: the descriptor read queued behind a full read
+// channel of memory frame and first-copy reads
+//
+// Each trial waits for frame reads on the bus, sends a two-beat combined frame
+// whose first copy is read in full and discarded, and posts the next line
+// descriptor only once the first-copy reads are out. Memory serves bursts
+// oldest first, so the descriptor's data comes after all of them.
+task automatic desc_wait_worst(input int step, input int quiet_latency);
+  tb_job job_list[$];
+  tb_frame frame_list[$];
+  tb_job memory_jobs[$];
+  tb_job copy_jobs[$];
+  tb_job line_jobs[$];
+  tb_frame copy_frames[$];
+  tb_frame line_frames[$];
+  int latency = DESC_WAIT_LATENCY[step];
+  int longest_wait = 0;
+  int bound;
+  int quiet_bound = 2 * quiet_latency + 80;
+  select_group(DESC_WAIT_STEPS + step, job_list, frame_list);
+  foreach (job_list[i]) begin
+    if (job_list[i].kind == int'(RING_RX_MEM)) memory_jobs.push_back(job_list[i]);
+    else if (job_list[i].ring == 2) copy_jobs.push_back(job_list[i]);
+    else line_jobs.push_back(job_list[i]);
+  end
+  foreach (frame_list[i]) begin
+    if (frame_list[i].ring == 2) copy_frames.push_back(frame_list[i]);
+    else line_frames.push_back(frame_list[i]);
+  end
+  if (copy_jobs.size() != DESC_WAIT_TRIALS || line_jobs.size() != DESC_WAIT_TRIALS
+      || memory_jobs.size() != DESC_WAIT_TRIALS * DESC_WAIT_MEM_JOBS) begin
+    fail($sformatf("worst case vectors of step %0d: %0d line, %0d combined, %0d memory jobs", step,
+                   line_jobs.size(), copy_jobs.size(), memory_jobs.size()));
+    return;
+  end
+  u_mem.r_oldest_first = 1'b1;
+  u_mem.longest_read = 0;
+  read_log.delete();
+  read_log_on = 1'b1;
+
+  for (int trial = 0; trial < DESC_WAIT_TRIALS; trial++) begin
+    tb_job batch[$];
+    tb_job single[$];
+    tb_frame frame[$];
+    tb_job line_job = line_jobs[trial];
+    tb_job copy_job = copy_jobs[trial];
+    logic [47:0] copy_lo = copy_job.desc[175:128];
+    logic [47:0] copy_hi = copy_lo + 48'(codes[copy_job.code_id].nb * 64 - 1);
+    logic [47:0] slot;
+    int slot_offset;
+    int frame_reads = 0;
+    int copy_reads = 0;
+    int waited = 0;
+    int descriptor;
+    int frame_wait;
+
+    // Memory frames reading and the combined job's descriptor fetched
+    for (int i = 0; i < DESC_WAIT_MEM_JOBS; i++) batch.push_back(memory_jobs[trial * DESC_WAIT_MEM_JOBS + i]);
+    batch.push_back(copy_job);
+    post_jobs(batch);
+    while (frame_reads < DESC_WAIT_FRAME_BURSTS && waited < PROBE_WAIT_LIMIT) begin
+      frame_reads = 0;
+      for (int i = 0; i < DESC_WAIT_MEM_JOBS; i++) begin
+        tb_job job = batch[i];
+        frame_reads += open_reads_in(job.desc[175:128], job.desc[175:128] + 48'(frame_bytes(job) - 1));
+      end
+      wait_cycles(1);
+      waited++;
+    end
+
+    // Short combined frame, then the line descriptor behind its first-copy reads
+    frame.push_back(copy_frames[trial]);
+    send_frames(frame);
+    waited = 0;
+    while (open_reads_in(copy_lo, copy_hi) < DESC_WAIT_COPY_BURSTS && waited < PROBE_WAIT_LIMIT) begin
+      wait_cycles(1);
+      waited++;
+    end
+    copy_reads = open_reads_in(copy_lo, copy_hi);
+    frame_reads = 0;
+    for (int i = 0; i < DESC_WAIT_MEM_JOBS; i++) begin
+      tb_job job = batch[i];
+      frame_reads += open_reads_in(job.desc[175:128], job.desc[175:128] + 48'(frame_bytes(job) - 1));
+    end
+    single.push_back(line_job);
+    frame.delete();
+    frame.push_back(line_frames[trial]);
+    post_jobs(single);
+    send_frames(frame);
+    wait_jobs(single);
+    wait_jobs(batch);
+    while (!u_rx.idle()) wait_cycles(8);
+    wait_cycles(64);
+
+    // The line frame is the last one sent, so its wait is the last measured
+    frame_wait = int'(line_waits[$]);
+    if (frame_wait > longest_wait) longest_wait = frame_wait;
+    slot_offset = line_job.desc_index % (1 << ring_log2[0]) * 32;
+    slot = ring_desc_base[0] + 48'(slot_offset);
+    descriptor = read_at(slot);
+    if (descriptor < 0 || !read_log[descriptor].done) begin
+      fail($sformatf("no descriptor read of job %0d seen", line_job.id));
+    end else begin
+      $display("[%0d] %s: worst case at read latency %0d, trial %0d: %0d frame and %0d first-copy bursts open when the descriptor was posted, its read had %0d bursts ahead on the bus and took %0d cycles from AR to last beat, frame wait %0d cycles",
+               cycle, test_name, latency, trial, frame_reads, copy_reads,
+               read_log[descriptor].ahead,
+               read_log[descriptor].last_cycle - read_log[descriptor].ar_cycle, frame_wait);
+    end
+    if (copy_reads < DESC_WAIT_COPY_BURSTS) begin
+      fail($sformatf("only %0d first-copy bursts open at the descriptor post, expected %0d", copy_reads,
+                     DESC_WAIT_COPY_BURSTS));
+    end
+    if (frame_reads == 0) fail("no memory frame burst open at the descriptor post");
+  end
+  read_log_on = 1'b0;
+  u_mem.r_oldest_first = 1'b0;
+
+  bound = 2 * int'(u_mem.longest_read) + 80;
+  $display("[%0d] %s: figure: worst case at read latency %0d set: longest descriptor wait %0d cycles, L %0d measured under this load, bound 2L + 80 = %0d; L %0d without other traffic would give %0d",
+           cycle, test_name, latency, longest_wait, u_mem.longest_read, bound, quiet_latency,
+           quiet_bound);
+  if (longest_wait > bound) begin
+    fail($sformatf("a line frame waited %0d cycles for its descriptor behind a full read channel at L = %0d, bound %0d",
+                   longest_wait, u_mem.longest_read, bound));
+  end
 endtask
 
 // Channel store wrapper of one buffer of a core. Each buffer is a wrapper of

@@ -308,6 +308,7 @@ module crn_tb_top
   `include "crn_tb_tests.svh"
   `include "crn_tb_tests_review.svh"
   `include "crn_tb_fault.svh"
+  `include "crn_tb_cov.svh"
   `include "crn_tb_tests_fault.svh"
   `include "crn_tb_tests_recovery.svh"
   `include "crn_tb_tests_rx.svh"

@@ -34,6 +34,9 @@ module crn_tb_tx_sink
   // Settings, changed by the test
   int unsigned ready_pct = 80;
 
+  // TREADY stays low once the open frame holds this many beats, 0 for never
+  int unsigned hold_at_beat = 0;
+
   // Received frames
   frame_t      frames[$];
   frame_t      current;
@@ -81,7 +84,8 @@ module crn_tb_tx_sink
           current.data.delete();
         end
       end
-      tx_tready <= $urandom_range(99) < ready_pct;
+      if (hold_at_beat != 0 && current.data.size() >= hold_at_beat) tx_tready <= 1'b0;
+      else tx_tready <= $urandom_range(99) < ready_pct;
     end
   end
 

@@ -15,16 +15,24 @@ import sys
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import gen_top_vectors as top  # noqa: E402
-from gen_tx_vectors import checker_line, tx_job  # noqa: E402
+from crn_model import txn  # noqa: E402
+from crn_model.encoder import to_beats  # noqa: E402
+from gen_tx_vectors import checker_line, combine_job, merge_pattern, tx_job  # noqa: E402
 
 TX_RING = 4
 MEM_RING = 1
 B2B_FRAMES = 6
 ALTERNATE_CODES = ("uc1", "z64_crc")
 ALTERNATE_FRAMES = 8
+ROTATE_CODES = ("uc1", "z64_e512", "z16_mb3")
+ROTATE_FRAMES = 9
 OVERLAP_FIRST = 6
 OVERLAP_SECOND = 2
 MEM_FRAMES = 16
+LINE_RING = 0
+SHARED_COMBINED = 6
+SHARED_MEMORY = 8
+SHARED_MERGE_RATE = 0.01
 
 
 def build_tx_b2b(vec):
@@ -42,6 +50,15 @@ def build_tx_b2b_alternate(vec):
         tx_job(vec, ALTERNATE_CODES[index % 2], TX_RING, tdest=index % 8)
 
 
+def build_tx_b2b_rotate(vec):
+    # Three codes in turn, so every job needs a table build behind the encoder's two banks
+    checker_line(vec)
+    for name in ROTATE_CODES:
+        vec.code(name)
+    for index in range(ROTATE_FRAMES):
+        tx_job(vec, ROTATE_CODES[index % len(ROTATE_CODES)], TX_RING, tdest=index % 8)
+
+
 def build_tx_abort_overlap(vec):
     # Group 0 is aborted in the middle, group 1 runs after the restart
     checker_line(vec)
@@ -49,6 +66,24 @@ def build_tx_abort_overlap(vec):
         tx_job(vec, "uc1", TX_RING, tdest=2, allow_abort=True)
     for index in range(OVERLAP_SECOND):
         tx_job(vec, "uc1" if index == 0 else "z64_crc", TX_RING, tdest=2, group=1)
+
+
+def build_arq_shared_reads(vec):
+    # Combined use case 1 line frames on ring 0 and use case 1 memory frames on ring 1
+    code_id, code = vec.code("uc1")
+    for index in range(max(SHARED_COMBINED, SHARED_MEMORY)):
+        if index < SHARED_COMBINED:
+            first_hard, first_erase, retry_hard, retry_erase = merge_pattern(vec, code,
+                                                                             SHARED_MERGE_RATE)
+            image = txn.column_words(*txn.derate(code, to_beats(first_hard),
+                                                 to_beats(first_erase)))
+            addr = vec.alloc(len(image))
+            vec.preload(addr, image)
+            combine_job(vec, "uc1", LINE_RING, retry_hard, retry_erase, addr, image,
+                        max_iter=10)
+            vec.admit(LINE_RING, top.KIND_LINE, True)
+        if index < SHARED_MEMORY:
+            vec.mem_job("uc1", MEM_RING, flip=0.002, max_iter=10)
 
 
 def build_uc1_mem_throughput(vec):
@@ -59,7 +94,9 @@ def build_uc1_mem_throughput(vec):
 PERF_BUILDERS = {
     "tx_b2b": build_tx_b2b,
     "tx_b2b_alternate": build_tx_b2b_alternate,
+    "tx_b2b_rotate": build_tx_b2b_rotate,
     "tx_abort_overlap": build_tx_abort_overlap,
+    "arq_shared_reads": build_arq_shared_reads,
     "uc1_mem_throughput": build_uc1_mem_throughput,
 }
 

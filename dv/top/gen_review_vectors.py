@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 # Review case vector builders
 
-"""Vector builders of the paused_line and rob_flip top-level tests.
+"""Vector builders of the paused_line, rob_flip and cq_write_error top-level tests.
 
 gen_top_vectors.py adds REVIEW_BUILDERS to its own table. Run alone from the
 repository root for a quick look at one file:
@@ -24,6 +24,13 @@ PAUSED_MEM_JOBS = 6
 ROB_FLIP_CODE = "z64_crc"
 ROB_FLIP_JOBS = 8
 ROB_FLIP_TARGET = 2
+
+# RX_MEM jobs of the ring whose second entry fails and of the ring that keeps running
+CQ_ERROR_CODE = "z16_mb3"
+CQ_ERROR_RING = 1
+CQ_OTHER_RING = 2
+CQ_OTHER_JOBS = 4
+CQ_LATER_JOBS = 2
 
 
 def last_status(vec):
@@ -70,9 +77,21 @@ def build_rob_flip(vec):
                         top.ST_DECODE_FAIL if failing else top.ST_OK, f"rob_flip job {index}")
 
 
+def build_cq_write_error(vec):
+    # Group 0 is the failing ring, group 1 runs beside its error, group 2 after it
+    vec.code(CQ_ERROR_CODE)
+    for _ in range(2):
+        vec.mem_job(CQ_ERROR_CODE, CQ_ERROR_RING, flip=0.01, group=0)
+    for _ in range(CQ_OTHER_JOBS):
+        vec.mem_job(CQ_ERROR_CODE, CQ_OTHER_RING, flip=0.01, group=1)
+    for _ in range(CQ_LATER_JOBS):
+        vec.mem_job(CQ_ERROR_CODE, CQ_OTHER_RING, flip=0.01, group=2)
+
+
 REVIEW_BUILDERS = {
     "paused_line": build_paused_line,
     "rob_flip": build_rob_flip,
+    "cq_write_error": build_cq_write_error,
 }
 
 

@@ -160,6 +160,11 @@ def build_tx_abort(vec):
             tx_job(vec, "mb32_e640" if index % 2 else "z64_crc", 4, group=group,
                    allow_abort=group == 0)
 
+    # Group 2: the ring is aborted while the first job's last beat is offered, so
+    # that job must complete OK and only the one behind it may end ABORTED
+    tx_job(vec, "z64_crc", 4, group=2)
+    tx_job(vec, "mb32_e640", 4, group=2, allow_abort=True)
+
 
 def build_tx_read_errors(vec):
     """Payload reads answered with SLVERR or DECERR, early and late in the payload."""

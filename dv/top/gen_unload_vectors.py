@@ -3,18 +3,57 @@
 
 """gen_top_vectors.py adds UNLOAD_BUILDERS to its own table."""
 
+import gen_top_vectors as top
 from gen_tx_vectors import checker_line, combine_job, merge_pattern, tx_job
 from crn_model import txn
 from crn_model.encoder import to_beats
 
 DESC_WAIT_LATENCIES = (20, 100, 200)
 DESC_WAIT_FRAMES = 6
+DESC_WAIT_TRIALS = 3
+DESC_WAIT_MEM_JOBS = 3
+DESC_WAIT_WIDE = "mb32_e640"
+SHORT_FRAME_BEATS = 2
+
+
+def short_combined_job(vec, name, ring, group):
+    """Combined line frame cut to two beats, so its first copy is read and discarded."""
+    code_id, code = vec.code(name)
+    hard, erased = vec.channel(code, 0.01, 0.0)
+    image = txn.column_words(*txn.derate(code, to_beats(hard), to_beats(erased)))
+    first_addr = vec.alloc(len(image))
+    vec.preload(first_addr, image)
+    tag = int(vec.rng.integers(0, 1 << 32))
+    out_addr = vec.alloc(32)
+    desc = vec.descriptor(code_id, 8, True, False, False, tag, out_addr, addr_in=first_addr,
+                          combine=True)
+    expect = vec.cpl(top.ST_LENGTH_ERROR, 0, code_id, False, False, False, tag, ring, 0, 0, 0, 0)
+    mask = top.FULL_256 & ~(top.MASK_CORE | top.MASK_GENERATION | top.MASK_ERASURES
+                            | top.MASK_PHASE)
+    job = vec.emit_job(ring, top.KIND_LINE, group, desc, expect, mask, False, code_id, False,
+                       False, out_addr, b"")
+    vec.admit(ring, top.KIND_LINE, True)
+    vec.emit_frame(ring, group, job, to_beats(hard)[:SHORT_FRAME_BEATS],
+                   [0] * SHORT_FRAME_BEATS, False)
+    return job
 
 
 def build_desc_wait(vec):
-    """Short line frames, one group per memory read latency of the sweep."""
+    """Short line frames, one group per memory read latency of the sweep.
+
+    Groups 3 to 5 hold the worst case of each latency: memory frames on ring 1
+    and two-beat combined frames on ring 2, whose first copies (n_b = 128, 256
+    beats) fill the read channel, and one line frame on ring 0 per trial.
+    """
     for group in range(len(DESC_WAIT_LATENCIES)):
         for _ in range(DESC_WAIT_FRAMES):
+            vec.line_job("z16_mb3", 0, flip=0.01, max_iter=6, group=group)
+    for step in range(len(DESC_WAIT_LATENCIES)):
+        group = len(DESC_WAIT_LATENCIES) + step
+        for _ in range(DESC_WAIT_TRIALS):
+            for _ in range(DESC_WAIT_MEM_JOBS):
+                vec.mem_job(DESC_WAIT_WIDE, 1, flip=0.005, max_iter=6, group=group)
+            short_combined_job(vec, DESC_WAIT_WIDE, 2, group)
             vec.line_job("z16_mb3", 0, flip=0.01, max_iter=6, group=group)
 
 

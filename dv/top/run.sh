@@ -9,7 +9,8 @@
 # Environment: CRN_JOBS (build jobs, 0 for all cores), CRN_TEST_JOBS (tests at
 # a time, default all cores), CRN_TOP_BUILD (build folder), CRN_TOP_TIME_LIMIT
 # (seconds per test), CRN_KNOWN_LIMIT (cycle watchdog of known failures),
-# CRN_COVERAGE=1 (line and user coverage, build in build/top_cov by default),
+# CRN_COVERAGE=1 (line and user coverage, build in build/top_cov by default,
+# and "all" also verilates the default build once without coverage),
 # CRN_COVERAGE_LANES (lanes of the coverage build, default 256)
 
 set -u
@@ -120,6 +121,29 @@ build() {
   echo "run.sh: build $name done in $((SECONDS - start)) s ($(grep -o 'Walltime.*' "$dir/logs/build.log" | head -1))"
 }
 
+# Verilate the default build without coverage and compile nothing. The
+# coverage build turns UNOPTFLAT off, and this run keeps that check on the
+# whole design. It runs at 64 lanes, as the builds with an option off do.
+plain_check() {
+  local dir=$BUILD/plain_check design start=$SECONDS
+  design=$(design_files) || return 1
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  # shellcheck disable=SC2086
+  if ! (cd "$ROOT" && verilator --cc --exe --main --timing --assert -Wall \
+      --x-assign unique --x-initial unique --timescale 1ns/100ps \
+      --top-module crn_tb_top -Idv/top -Idv/macros -Irtl -GLANES=64 \
+      rtl/lint/waivers.vlt dv/top/waivers.vlt --Mdir "$dir/obj" $design $TB_FILES) \
+      >"$dir/verilate.log" 2>&1; then
+    grep -E '%(Error|Warning)' "$dir/verilate.log" | head -40
+    echo "run.sh: plain verilation FAILED (see ${dir#"$ROOT"/}/verilate.log)"
+    return 1
+  fi
+  rm -rf "$dir/obj"
+  touch "$dir/passed"
+  echo "run.sh: plain verilation without coverage done in $((SECONDS - start)) s"
+}
+
 # Generate vectors and run one test; the result line decides
 run_one() {
   local test=$1 seed=$2 extra=${3:-} quiet=${4:-}
@@ -196,6 +220,11 @@ run_all() {
     pids+=($!)
     names+=("$name")
   done
+  local plain_pid="" plain_failed=0
+  if [ "$COVERAGE" = 1 ]; then
+    plain_check &
+    plain_pid=$!
+  fi
   for i in "${!pids[@]}"; do
     wait "${pids[$i]}" || bad="$bad ${names[$i]}"
   done
@@ -229,6 +258,14 @@ run_all() {
         ;;
     esac
   done
+  # The test loop's waits can reap the check before this point, so its
+  # verdict is read from the file it leaves
+  [ -n "$plain_pid" ] && wait "$plain_pid" 2>/dev/null
+  if [ -n "$plain_pid" ] && [ ! -f "$BUILD/plain_check/passed" ]; then
+    echo "FAIL plain verilation of the default build"
+    failed=$((failed + 1))
+    failures="$failures plain_verilation"
+  fi
   [ -n "$failures" ] && echo "failed:$failures"
   echo "known issues: $known tests fail as listed in dv/top/known_failures.txt"
   echo "$passed passed, $failed failed"
@@ -240,7 +277,7 @@ main() {
   local seed=${2:-1}
   case "$target" in
     "" | -h | --help)
-      sed -n 3,11p "$0"
+      sed -n 3,14p "$0"
       return 2
       ;;
     list)

@@ -84,6 +84,8 @@ module crn_dispatch_formal
   logic         [   CHAN_SEL_W-1:0]      copy_core_rd_buffer;
   logic         [        COL_W-1:0]      copy_core_rd_col;
   logic                                  disp_unld_kill;
+  logic         [       CORE_W-1:0]      disp_unld_kill_core;
+  logic         [   CHAN_SEL_W-1:0]      disp_unld_kill_buffer;
   logic         [    NUM_CORES-1:0]      copy_dst_open;
   logic                                  copy_waiting;
   logic         [    NUM_CORES-1:0][7:0] wait_q;
@@ -313,7 +315,12 @@ module crn_dispatch_formal
       .unld_disp_ready       (unld_disp_ready),
       .disp_unld_job         (disp_unld_job),
       .disp_unld_kill        (disp_unld_kill),
+      .unld_disp_kill_ready  (1'b1),
+      .disp_unld_kill_core   (disp_unld_kill_core),
+      .disp_unld_kill_buffer (disp_unld_kill_buffer),
       .unld_disp_killed      (1'b0),
+      .unld_disp_killed_core ('0),
+      .unld_disp_killed_buffer('0),
       .regs_disp_core_return (regs_disp_core_return),
       .regs_disp_core_remove (regs_disp_core_remove),
       .disp_regs_in_service  (disp_regs_in_service),

@@ -3,7 +3,8 @@
 module crn_shift_formal
   import crn_pkg::*;
 #(
-    parameter int LANES = 16
+    parameter int LANES  = 16,
+    parameter int STAGES = 2
 ) (
     input logic               clk,
     input logic               rst_n,
@@ -28,8 +29,9 @@ module crn_shift_formal
   end
 
   crn_shift #(
-      .LANES(LANES),
-      .WIDTH(1)
+      .LANES (LANES),
+      .WIDTH (1),
+      .STAGES(STAGES)
   ) u_shift (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -41,8 +43,9 @@ module crn_shift_formal
   );
 
   crn_shift_chk #(
-      .LANES(LANES),
-      .WIDTH(1)
+      .LANES (LANES),
+      .WIDTH (1),
+      .STAGES(STAGES)
   ) u_shift_chk (
       .clk         (clk),
       .rst_n       (rst_n),

@@ -1,0 +1,2 @@
+rtl/crn_pkg.sv
+rtl/rx/crn_unload_pack.sv
