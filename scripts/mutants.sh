@@ -128,6 +128,7 @@ test_args() {
     dv/core/run.sh) echo "$dir/build $out/vectors $seed" ;;
     dv/code/run.sh | dv/dma/run.sh | dv/dma/run_unload.sh | dv/ctrl/run.sh | dv/rx/run.sh | \
       dv/rx/run_arq.sh | dv/enc/run.sh | dv/rx/run_recovery.sh) echo "$dir/build $seed" ;;
+    dv/top/run.sh) echo "all $seed" ;;
     *) return 1 ;;
   esac
 }
@@ -197,6 +198,7 @@ prove_equivalent() {
       echo "read_slang --top $module $options $(sed -e 's/#.*//' -e '/^[[:space:]]*$/d' -e "s|^|$tree/|" "$copy/$list" | tr '\n' ' ')"
       echo "prep -top $module"
       echo "flatten"
+      echo "opt_clean -purge"
       echo "rename $module $side"
       echo "design -stash $side"
     done
@@ -235,13 +237,15 @@ run_one() {
   test=$(row_test "$id")
   dir=$out/$id
   start=$(date +%s)
-  rm -rf "$dir/build" "$dir/result.tsv" "$dir/mutant.diff"
+  rm -rf "$dir/build" "$dir/result.tsv" "$dir/mutant.diff" "$dir/cpu.txt"
   mkdir -p "$dir"
 
   finish() {
+    local cpu
     printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$unit" "$kind" "$1" "$(($(date +%s) - start))" "$2" \
       >"$dir/result.tsv"
-    echo "mutant $id: $1 after $(($(date +%s) - start)) s${2:+, $2}"
+    cpu=$(awk '{ total += $1 + $2 } END { printf "%.0f", total }' "$dir/cpu.txt" 2>/dev/null)
+    echo "mutant $id: $1 after $(($(date +%s) - start)) s${cpu:+ ($cpu s CPU)}${2:+, $2}"
   }
 
   copy_tree "$dir/tree"
@@ -267,19 +271,19 @@ run_one() {
   echo "mutant $id: $unit $kind, $file $where, running $test"
   if [[ $test == "equiv "* ]]; then
     read -r _ module list options <<<"$test"
-    (ulimit -t "$limit"; timeout -k 60 "$wall" bash -c "$(declare -f prove_equivalent); root=$root; \
+    (ulimit -t "$limit"; /usr/bin/time -f '%U %S' -o "$dir/cpu.txt" timeout -k 60 "$wall" bash -c "$(declare -f prove_equivalent); root=$root; \
       prove_equivalent $dir/tree $dir/build $module $list '${options:-}'") >"$dir/test.log" 2>&1
   elif [ $ci -eq 1 ]; then
     # Compile the mutated testbench without optimisation: its build costs far
     # more than the few seconds of simulation that a targeted test runs.
     (cd "$dir/tree" && ulimit -t "$limit" && BUILD=$dir/build SEED=$seed VECTORS=$out/vectors \
-      CRN_JOBS=$share MAKEFLAGS="OPT_FAST=-O0" OMP_NUM_THREADS=$share \
-      timeout -k 60 "$wall" bash -c "$test") \
+      CRN_JOBS=$share MAKEFLAGS="OPT_FAST=-O0 OPT_GLOBAL=-O0" OMP_NUM_THREADS=$share \
+      /usr/bin/time -f '%U %S' -o "$dir/cpu.txt" timeout -k 60 "$wall" bash -c "$test") \
       >"$dir/test.log" 2>&1
   else
     # shellcheck disable=SC2086
     (cd "$dir/tree" && ulimit -t "$limit" && OMP_NUM_THREADS=$share \
-      timeout -k 60 "$wall" bash "$test" $args) \
+      /usr/bin/time -f '%U %S' -o "$dir/cpu.txt" timeout -k 60 "$wall" bash "$test" $args) \
       >"$dir/test.log" 2>&1
   fi
   rc=$?
@@ -334,6 +338,16 @@ run_one() {
   fi
 }
 
+# Drop a finished row's copy and build products, keeping its logs. Each row
+# builds a whole testbench, and two hundred of them do not fit on the disk.
+prune() {
+  local dir=$out/$1
+  rm -rf "$dir/tree"
+  [ -d "$dir/build" ] && find "$dir/build" -type f ! -name '*.log' -delete
+  [ -d "$dir/build" ] && find "$dir/build" -depth -type d -empty -delete
+  return 0
+}
+
 # One unmutated run per test command shows that the test passes on the product
 baselines=()
 declare -A base_unit base_test base_of
@@ -363,20 +377,55 @@ base_field() {
   esac
 }
 
-# Run the baselines, then every row, at most $jobs at a time. The rows wait
-# for every baseline, so that their builds find the baseline objects cached.
+# Run the baselines and rows, at most $jobs at a time. The first baseline of
+# each test script runs ahead of the other baselines of that script, and each
+# row waits for its own baseline, so that a build finds the objects of the
+# same testbench cached instead of compiling them side by side.
+declare -A first_of after
 for id in "${baselines[@]}"; do
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
-    wait -n
-  done
-  (field() { base_field "$1" "$2"; }; run_one "$id") &
+  script=${base_test[$id]%% *}
+  if [ -z "${first_of[$script]:-}" ]; then
+    first_of[$script]=$id
+  else
+    after[$id]=${first_of[$script]}
+  fi
 done
-wait
 for id in "${rows[@]}"; do
-  while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
-    wait -n
+  after[$id]=${base_of[$id]}
+done
+for id in "${baselines[@]}" "${rows[@]}"; do
+  rm -f "$out/$id/result.tsv"
+done
+pending=("${baselines[@]}" "${rows[@]}")
+while [ ${#pending[@]} -gt 0 ]; do
+  started=""
+  for index in "${!pending[@]}"; do
+    id=${pending[$index]}
+    need=${after[$id]:-}
+    if [ -z "$need" ] || [ -s "$out/$need/result.tsv" ]; then
+      while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
+        wait -n
+      done
+      if [[ $id == BASELINE_* ]]; then
+        (field() { base_field "$1" "$2"; }; run_one "$id"; prune "$id") &
+      else
+        (run_one "$id"; prune "$id") &
+      fi
+      unset "pending[$index]"
+      started=$id
+      break
+    fi
   done
-  run_one "$id" &
+  # Nothing can start until a running job ends. With none running, a
+  # baseline ended without a result, and the rows that wait for it start.
+  if [ -z "$started" ]; then
+    if [ -n "$(jobs -rp)" ]; then
+      wait -n
+    else
+      for id in "${pending[@]}"; do after[$id]=""; done
+    fi
+  fi
+  pending=("${pending[@]}")
 done
 wait
 [ -n "${OBJCACHE:-}" ] && ccache --show-stats 2>/dev/null | grep -iE '^(cacheable|  (hits|misses))' | sed 's/^ */mutants: ccache /'
@@ -445,6 +494,10 @@ for id in "${baselines[@]}" "${rows[@]}"; do
       ;;
   esac
 done
+# Add up the CPU time of every test run
+cpu_total=$(for id in "${baselines[@]}" "${rows[@]}"; do cat "$out/$id/cpu.txt" 2>/dev/null; done |
+  awk '{ total += $1 + $2 } END { printf "%.0f", total }')
+echo "mutants: $cpu_total s of CPU in the baselines and rows"
 [ ${#waived[@]} -gt 0 ] && echo "mutants: waived survivors: ${waived[*]}"
 [ ${#excluded[@]} -gt 0 ] && echo "mutants: not counted: ${excluded[*]}"
 
