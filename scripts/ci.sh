@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Run lint, test, elab, formal and the mutants side by side and close with one result line
+# Run lint, test, elab, formal and the mutants side by side, then coverage, and close with one result line
 set -u
 build=${1:-build}
 seed=${2:-1}
@@ -32,6 +32,15 @@ echo "ci: test"
 TIMEFORMAT="%R %U %S"
 { time scripts/run_tests.sh "$build" "$seed" 2>&1; } 2>"$build/results/test.time"
 
+# Merge and judge the coverage data that the tests left
+echo "ci: coverage"
+timed coverage scripts/coverage.sh "$build"
+grep -v '^PASS cover' "$build/results/coverage.log"
+if [ ! -s "$build/results/coverage.txt" ]; then
+  echo "FAIL coverage: no result line, see $build/results/coverage.log"
+  echo "0 passed, 1 failed" >"$build/results/coverage.txt"
+fi
+
 # Show the background checks once they end
 for step in lint elab formal mutants; do
   pid_name=${step}_pid
@@ -49,7 +58,7 @@ done
 
 # Report each step's wall and CPU time
 total_cpu=0
-for step in test lint elab formal mutants; do
+for step in test coverage lint elab formal mutants; do
   read -r wall user sys 2>/dev/null <"$build/results/$step.time" || {
     echo "ci: $step: no time recorded"
     continue

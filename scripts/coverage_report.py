@@ -39,7 +39,16 @@ def read_points(path, root):
             source = fields.get("f", "")
             if os.path.isabs(source):
                 source = os.path.relpath(source, root)
-            key = (source, int(fields.get("l", "0")), fields.get("n", ""), kind, fields.get("o", ""))
+            line = int(fields.get("l", "0"))
+            # Name cover points by group and bin, or by checker and label
+            if kind == "covergroup":
+                key = ("", 0, "", "cover", fields.get("h", f"{source}:{line}"))
+            elif kind == "user":
+                label = fields.get("o", "cover")
+                name = os.path.basename(source).rsplit(".", 1)[0]
+                key = ("", 0, "", "cover", f"{name}.{label}" if label != "cover" else f"{name}:{line}")
+            else:
+                key = (source, line, fields.get("n", ""), kind, fields.get("o", ""))
             points[key] += int(match.group(2))
     return points
 
@@ -78,6 +87,21 @@ def excluded(exclusions, key):
     return False
 
 
+# Read the known misses: a cover point or unit file, a tab, the reason
+def read_known(path):
+    known = {}
+    with open(path, encoding="utf-8") as handle:
+        for number, text in enumerate(handle, 1):
+            text = text.rstrip("\n")
+            if not text.strip() or text.startswith("#"):
+                continue
+            name, _, reason = text.partition("\t")
+            if not reason.strip():
+                raise ValueError(f"{path}:{number}: needs a name, a tab and a reason")
+            known[name.strip()] = {"reason": reason.strip(), "where": f"{path}:{number}", "used": False}
+    return known
+
+
 # Module files under rtl, a package file is no unit
 def rtl_units(root):
     units = []
@@ -103,12 +127,14 @@ def main():
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--runs", help="run list: name, PASS or FAIL, detail")
     parser.add_argument("--table", help="write the per-unit table here as reStructuredText")
+    parser.add_argument("--known", help="known misses: cover points and units, with reasons")
     args = parser.parse_args()
     root = os.path.abspath(args.root)
 
     try:
         points = read_points(args.data, root)
         exclusions = read_exclusions(args.exclusions)
+        known = read_known(args.known) if args.known else {}
     except (OSError, ValueError) as error:
         print(f"coverage: FAIL {error}")
         print("0 passed, 1 failed")
@@ -116,6 +142,7 @@ def main():
 
     passed = 0
     failed = 0
+    known_count = 0
 
     # Runs that gave no data
     if args.runs:
@@ -134,9 +161,8 @@ def main():
     covers = defaultdict(int)
     for key, count in points.items():
         source, line, _, kind, name = key
-        if kind == "user":
-            label = f"{os.path.basename(source)[:-3]}.{name or 'cover'}:{line}"
-            covers[label] += count
+        if kind == "cover":
+            covers[name] += count
             continue
         if kind not in KINDS or not source.startswith("rtl/"):
             continue
@@ -186,6 +212,10 @@ def main():
                 print(f"  not reached {unit}:{line} {name}")
         if met:
             passed += 1
+        elif unit in known:
+            known[unit]["used"] = True
+            print(f"KNOWN unit {unit}: {known[unit]['reason']}")
+            known_count += 1
         else:
             failed += 1
 
@@ -195,11 +225,26 @@ def main():
         if covers[label]:
             print(f"PASS cover {label} ({covers[label]} times)")
             passed += 1
+        elif label in known:
+            known[label]["used"] = True
+            print(f"KNOWN cover {label} never hit: {known[label]['reason']}")
+            known_count += 1
         else:
             print(f"FAIL cover {label} never hit")
             failed += 1
-    if not covers:
-        print("coverage: no cover point in the data")
+    if not any("." in label and label.startswith("cg_") for label in covers):
+        print("FAIL no covergroup bin in the data, the top-level suite gave no cover data")
+        failed += 1
+
+    # A known miss that is met now is only reported, one that the data does not name fails
+    for name, entry in known.items():
+        if entry["used"]:
+            continue
+        if name in covers or name in counts:
+            print(f"NOTE known miss {entry['where']}: {name} is met now, take it off the list")
+        else:
+            print(f"FAIL known miss {entry['where']}: {name} is not in the data")
+            failed += 1
 
     # An exclusion that matches nothing is stale
     for entry in exclusions:
@@ -210,6 +255,7 @@ def main():
     if args.table:
         write_table(args.table, rows)
 
+    print(f"known issues: {known_count} misses as listed in {args.known or 'no list'}")
     print(f"{passed} passed, {failed} failed")
     return 0 if failed == 0 else 1
 

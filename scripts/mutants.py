@@ -6,6 +6,7 @@ import pathlib
 import re
 import subprocess
 import sys
+from collections import Counter
 
 # Fixed operator list, tried in this order from a line-dependent start
 OPERATORS = [
@@ -83,9 +84,10 @@ def main():
 
     table = pathlib.Path(args.table)
     existing = table.read_text().splitlines() if table.exists() else ["id\tunit\tkind\tfile\tline\told\tnew\ttest\tcommand"]
-    # A line is taken by its number or, after edits moved it, by its text
+    # A line is taken by its number or, after edits moved it, by its text. A
+    # text that a file repeats is taken only once every copy of it has a row.
     taken = {(row.split("\t")[3], row.split("\t")[4]) for row in existing[1:]}
-    taken |= {(row.split("\t")[3], row.split("\t")[5]) for row in existing[1:]}
+    named = Counter((row.split("\t")[3], row.split("\t")[5]) for row in existing[1:])
     numbers = [int(row.split("\t")[0][1:]) for row in existing[1:]]
     next_id = max([n for n in numbers if n >= args.first] + [args.first - 1]) + 1
 
@@ -93,6 +95,13 @@ def main():
     if args.lines:
         ranges = [tuple(int(n) for n in part.split("-")) for part in args.lines.split(",")]
     rows = candidate_lines([pathlib.Path(f) for f in args.files], ranges)
+    copies = Counter((str(path), line.strip()) for path in map(pathlib.Path, args.files) for line in path.read_text().splitlines())
+
+    # Count the rows that name one text against the copies of it in the file
+    def text_taken(path, text):
+        key = (str(path), text.strip())
+        return named[key] >= copies[key]
+
     order = shuffled(rows, args.seed + args.unit)
     # An odd row goes to the kind the table holds fewer of
     kinds = [row.split("\t")[2] for row in existing[1:]]
@@ -102,7 +111,7 @@ def main():
     # Draw each kind's share, then fill a share that its kind cannot meet from the other kind
     for second in (False, True):
         for path, number, text, kind in order:
-            if (str(path), str(number)) in taken or (str(path), text.strip()) in taken:
+            if (str(path), str(number)) in taken or text_taken(path, text):
                 continue
             if second:
                 short = [k for k, left in want.items() if left > 0]
@@ -118,7 +127,7 @@ def main():
                 continue
             want[want_kind] -= 1
             taken.add((str(path), str(number)))
-            taken.add((str(path), text.strip()))
+            named[(str(path), text.strip())] += 1
             added.append(f"M{next_id:02d}\t{args.unit}\t{kind}\t{path}\t{number}\t{text.strip()}\t{new.strip()}\t{args.test}\t{args.command}")
             next_id += 1
             if not any(want.values()):

@@ -7,6 +7,17 @@ mkdir -p "$build/results"
 build=$(cd "$build" && pwd)
 status=0
 
+# Build every testbench with line and cover point coverage unless told
+# otherwise, so that make coverage merges the data of this run. The stamp
+# tells this run's data files from older ones.
+export CRN_COVERAGE=${CRN_COVERAGE:-1}
+export CRN_TOP_BUILD=${CRN_TOP_BUILD:-$build/top}
+if [ "$CRN_COVERAGE" = 1 ]; then
+  touch "$build/results/coverage_start"
+else
+  rm -f "$build/results/coverage_start"
+fi
+
 # Run a command with its wall and CPU time written to a file
 run_timed() {
   local file=$1
@@ -75,7 +86,7 @@ low() {
   "$@"
 }
 
-echo "test: starting every suite, seed $seed"
+echo "test: starting every suite, seed $seed, coverage $([ "$CRN_COVERAGE" = 1 ] && echo on || echo off)"
 pids=()
 run_suite --progress top dv/top/run.sh all "$seed" &
 pids+=($!)

@@ -1,41 +1,48 @@
 #!/usr/bin/env bash
 # Write one line per laid-out block from its timing summary and verdict
 set -u
-out=${1:-build/pnr}
-[ -d "$out" ] || {
-  echo "FAIL pnr table: no folder $out"
-  exit 1
-}
-result=$out/result.txt
+[ $# -gt 0 ] || set -- build/pnr
 
-printf '%-22s %8s %10s %6s %9s %11s %9s %11s %8s %8s %6s %s\n' block cells area_um2 util \
-  wns_wc tns_wc wns_bc tns_bc hold_wc hold_bc drc verdict
-for work in "$out"/*/; do
-  block=$(basename "$work")
-  [ -f "$work/sources.txt" ] || continue
-  summary=$work/summary.txt
-  verdict=$(grep -E "^(PASS|FAIL) pnr $block(:| *$)" "$result" 2>/dev/null | tail -1 | cut -d' ' -f1)
-  if [ ! -s "$summary" ]; then
-    stage=$(ls -t "$work/logs/asap7/$block/base" 2>/dev/null | head -1)
-    printf '%-22s %s\n' "$block" "no summary, ${verdict:-running or stopped}, latest log ${stage:-none}"
+printf '%-22s %8s %10s %6s %9s %11s %9s %11s %8s %8s %6s %-8s %s\n' block cells area_um2 util \
+  wns_wc tns_wc wns_bc tns_bc hold_wc hold_bc drc verdict commit
+status=0
+for out in "$@"; do
+  if [ ! -d "$out" ]; then
+    echo "FAIL pnr table: no folder $out"
+    status=1
     continue
   fi
-  awk -v block="$block" -v verdict="${verdict:-none}" '
-    /^cells / {cells = $2}
-    /^cell area/ {cell_area = $3}
-    /^macro area/ {macro_area = $3}
-    /^utilization/ {util = $2}
-    /^setup WC/ {wns_wc = $3; tns_wc = $6}
-    /^setup BC/ {wns_bc = $3; tns_bc = $6}
-    /^hold WC/ {hold_wc = $3}
-    /^hold BC/ {hold_bc = $3}
-    /^drc violations/ {drc = $3}
-    END {
-      if (cells == "" || wns_wc == "" || wns_bc == "" || hold_wc == "" || hold_bc == "" || drc == "") {
-        printf "%-22s summary incomplete\n", block
-        exit 1
-      }
-      printf "%-22s %8s %10.0f %5s%% %9s %11s %9s %11s %8s %8s %6s %s\n", block, cells,
-        cell_area + macro_area, util, wns_wc, tns_wc, wns_bc, tns_bc, hold_wc, hold_bc, drc, verdict
-    }' "$summary"
+  result=$out/result.txt
+  for work in "$out"/*/; do
+    block=$(basename "$work")
+    [ -f "$work/sources.txt" ] || continue
+    summary=$work/summary.txt
+    verdict=$(grep -E "^(PASS|FAIL) pnr $block(:| *$)" "$result" 2>/dev/null | tail -1 | cut -d' ' -f1)
+    if [ ! -s "$summary" ]; then
+      stage=$(ls -t "$work/logs/asap7/$block/base" 2>/dev/null | head -1)
+      printf '%-22s %s\n' "$block" "no summary, ${verdict:-running or stopped}, latest log ${stage:-none}"
+      continue
+    fi
+    awk -v block="$block" -v verdict="${verdict:-none}" '
+      /^cells / {cells = $2}
+      /^cell area/ {cell_area = $3}
+      /^macro area/ {macro_area = $3}
+      /^utilization/ {util = $2}
+      /^setup WC/ {wns_wc = $3; tns_wc = $6}
+      /^setup BC/ {wns_bc = $3; tns_bc = $6}
+      /^hold WC/ {hold_wc = $3}
+      /^hold BC/ {hold_bc = $3}
+      /^drc violations/ {drc = $3}
+      /^commit/ {commit = $2}
+      END {
+        if (cells == "" || wns_wc == "" || wns_bc == "" || hold_wc == "" || hold_bc == "" || drc == "") {
+          printf "%-22s summary incomplete\n", block
+          exit 1
+        }
+        printf "%-22s %8s %10.0f %5s%% %9s %11s %9s %11s %8s %8s %6s %-8s %s\n", block, cells,
+          cell_area + macro_area, util, wns_wc, tns_wc, wns_bc, tns_bc, hold_wc, hold_bc, drc, verdict,
+          (commit == "" ? "unrecorded" : commit)
+      }' "$summary" || status=1
+  done
 done
+exit $status

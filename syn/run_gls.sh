@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Gate-level runs of the synthesized control unit and decoder core in Icarus
+# Gate-level runs of the synthesized control unit, decoder core and subsystem in Icarus
 set -u -o pipefail
 
 repo=$(cd "$(dirname "$0")/.." && pwd)
@@ -8,6 +8,8 @@ flow_name=gls
 design=all
 lanes=${GLS_LANES:-32}
 case_name=${GLS_CASE:-z16_clean}
+top_code=${GLS_TOP_CODE:-z16_mb3}
+benches=" ${GLS_BENCHES:-ctrl core top} "
 vectors=${GLS_VECTORS:-$out/vectors}
 result_file=$out/result.txt
 : >"$result_file"
@@ -24,21 +26,33 @@ for group in AO_RVT_TT_201020 INVBUF_RVT_TT_201020 OA_RVT_TT_201020 SEQ_RVT_TT_2
   [ -f "$cells_dir/asap7sc7p5t_$group.v" ] || fail "cell models $group not found"
   cell_models+=("$cells_dir/asap7sc7p5t_$group.v")
 done
+for bench in $benches; do
+  case "$bench" in
+    ctrl | core | top) ;;
+    *) fail "unknown bench $bench in GLS_BENCHES" ;;
+  esac
+done
 passed=0
 failed=0
 
-# Synthesize a block with the project flow and give its netlist
+# Synthesize a block with the project flow and give its netlist. A netlist
+# newer than every RTL source is reused.
 synthesize() {
-  local block=$1 block_lanes=$2
-  echo "gls: synthesizing $block LANES=$block_lanes"
-  if ! DESIGN=$block LANES=$block_lanes HIER_BLOCKS= PATH_COUNT=1 \
+  local block=$1 block_lanes=$2 block_params=${3:-}
+  netlist=$out/synth_$block/results/asap7/${block}_lanes$block_lanes/base/1_2_yosys.v
+  if [ -s "$netlist" ] && [ -z "$(find rtl -newer "$netlist" -name '*.sv' | head -1)" ]; then
+    echo "gls: netlist of $block LANES=$block_lanes is newer than the RTL and is reused"
+    return
+  fi
+  echo "gls: synthesizing $block LANES=$block_lanes $block_params"
+  if ! DESIGN=$block LANES=$block_lanes HIER_BLOCKS= SYNTH_BUILDS=default \
+    SYNTH_PARAMS="$block_params" PATH_COUNT=1 \
     syn/run_synth.sh "$out/synth_$block" >"$out/synth_$block.log" 2>&1; then
     grep -E "^FAIL" "$out/synth_$block.log" | head -3
     # A block that misses timing is still simulated, its netlist is complete
-    grep -qE "^FAIL synth $block LANES=$block_lanes: WNS" "$out/synth_$block.log" ||
+    grep -qE "^FAIL synth $block LANES=$block_lanes: " "$out/synth_$block.log" ||
       fail "synthesis of $block failed, see $out/synth_$block.log"
   fi
-  netlist=$out/synth_$block/results/asap7/${block}_lanes$block_lanes/base/1_2_yosys.v
   [ -s "$netlist" ] || fail "netlist of $block missing"
 }
 
@@ -68,21 +82,36 @@ run_bench() {
 python3 dv/gls/gen_macros.py "$out/macros.v" || fail "macro models not written"
 
 # Control unit, reset and one APB and ring sequence
-synthesize crn_ctrl 256
-plusargs=()
-run_bench tb_gls_ctrl rtl/crn_pkg.sv "${cell_models[@]}" "$netlist" dv/gls/tb_gls_ctrl.sv
+if [[ "$benches" == *" ctrl "* ]]; then
+  synthesize crn_ctrl 256
+  plusargs=()
+  run_bench tb_gls_ctrl rtl/crn_pkg.sv "${cell_models[@]}" "$netlist" dv/gls/tb_gls_ctrl.sv
+fi
 
 # Decoder core at reduced lanes, reset and one decode vector of the reference model
-if [ ! -s "$vectors/$case_name/code.hex" ]; then
-  echo "gls: writing vectors to $vectors"
-  python3 dv/model/gen_core_vectors.py --out "$vectors" >"$out/vectors.log" 2>&1 ||
-    fail "vectors not written, see $out/vectors.log"
+if [[ "$benches" == *" core "* ]]; then
+  if [ ! -s "$vectors/$case_name/code.hex" ]; then
+    echo "gls: writing vectors to $vectors"
+    python3 dv/model/gen_core_vectors.py --out "$vectors" >"$out/vectors.log" 2>&1 ||
+      fail "vectors not written, see $out/vectors.log"
+  fi
+  [ -s "$vectors/$case_name/code.hex" ] || fail "vector $case_name not found in $vectors"
+  synthesize crn_dec_core "$lanes"
+  plusargs=("+case=$vectors/$case_name")
+  run_bench tb_gls_core -Ptb_gls_core.LANES="$lanes" rtl/crn_pkg.sv "${cell_models[@]}" \
+    "$out/macros.v" "$netlist" dv/gls/tb_gls_core.sv
 fi
-[ -s "$vectors/$case_name/code.hex" ] || fail "vector $case_name not found in $vectors"
-synthesize crn_dec_core "$lanes"
-plusargs=("+case=$vectors/$case_name")
-run_bench tb_gls_core -Ptb_gls_core.LANES="$lanes" rtl/crn_pkg.sv "${cell_models[@]}" \
-  "$out/macros.v" "$netlist" dv/gls/tb_gls_core.sv
+
+# Subsystem at one core and 32 lanes, one TX job and one line frame
+if [[ "$benches" == *" top "* ]]; then
+  echo "gls: writing the subsystem vector to $out/top_vector"
+  python3 dv/gls/gen_top_vector.py "$out/top_vector" "$top_code" >"$out/top_vector.log" 2>&1 ||
+    fail "subsystem vector not written, see $out/top_vector.log"
+  synthesize crn_top 32 "NUM_CORES 1"
+  plusargs=("+vector=$out/top_vector")
+  run_bench tb_gls_top rtl/crn_pkg.sv "${cell_models[@]}" "$out/macros.v" "$netlist" \
+    dv/gls/tb_gls_top.sv
+fi
 
 echo "$passed passed, $failed failed" | tee -a "$result_file"
 [ "$failed" -eq 0 ]

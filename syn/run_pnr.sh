@@ -15,6 +15,7 @@ default_blocks="crn_ctrl crn_stats crn_dma_rd crn_dma_wr crn_code_store crn_code
   crn_ingress crn_arq_combine crn_dispatch crn_unload crn_rob
   crn_enc_in crn_enc_table crn_enc_out crn_enc_core:32 crn_dec_core:32"
 blocks=${PNR_BLOCKS:-$default_blocks}
+unit_blocks=${PNR_UNITS-crn_ctrl}
 timeout_hours=${PNR_TIMEOUT_HOURS:-4}
 
 # Floorplan settings of a block that differ from the configuration
@@ -23,6 +24,42 @@ block_settings() {
     *) echo "" ;;
   esac
 }
+
+# Units of a block laid out one by one instead of the whole block
+block_units() {
+  case "$1" in
+    crn_ctrl) echo "crn_regs crn_ring_mgr crn_cq crn_irq crn_fault_log" ;;
+    *) echo "$1" ;;
+  esac
+}
+
+# Parameters of a unit that differ from its defaults, as crn_top sets them
+block_params() {
+  case "$1" in
+    crn_fault_log) echo "NUM_SOURCES 9 LOST_W 4" ;;
+    *) echo "" ;;
+  esac
+}
+
+# Replace every block of PNR_UNITS by its units
+expanded=
+for block in $blocks; do
+  if [[ " $unit_blocks " == *" ${block%%:*} "* ]]; then
+    suffix=${block#"${block%%:*}"}
+    for unit in $(block_units "${block%%:*}"); do
+      expanded="$expanded $unit$suffix"
+    done
+  else
+    expanded="$expanded $block"
+  fi
+done
+blocks=$expanded
+
+# The commit laid out, marked when the RTL or the flow files differ from it
+commit=$(git -C "$repo" rev-parse --short HEAD 2>/dev/null || echo unknown)
+if [ -n "$(git -C "$repo" status --porcelain -- rtl syn 2>/dev/null)" ]; then
+  commit="$commit+changes"
+fi
 
 check_tools
 passed=0
@@ -33,10 +70,10 @@ for block in $blocks; do
   lanes=${block#*:}
   if [ "$lanes" = "$block" ]; then
     lanes=
-    top_params=
+    top_params=$(block_params "$design")
     nickname=$design
   else
-    top_params="LANES $lanes"
+    top_params="LANES $lanes $(block_params "$design")"
     nickname=${design}_lanes$lanes
   fi
   work=$out/$nickname
@@ -89,6 +126,7 @@ for block in $blocks; do
     drc=unknown
   fi
   echo "drc violations $drc" >>"$summary"
+  echo "commit $commit" >>"$summary"
   cat "$summary"
 
   # Judge the block

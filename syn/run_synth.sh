@@ -17,7 +17,7 @@ source "$repo/syn/flow_common.sh"
 # blocks synthesized once and placed in the top level as timing models
 if [ "$top_design" = crn_top ]; then
   builds=${SYNTH_BUILDS:-default no_encoder no_arq no_stats}
-  hier_blocks=${HIER_BLOCKS:-crn_dec_core crn_enc_core}
+  hier_blocks=${HIER_BLOCKS-crn_dec_core crn_enc_core}
 else
   builds=default
   hier_blocks=${HIER_BLOCKS:-}
@@ -147,7 +147,7 @@ design=$top_design
 sources=$out/sources_$design.txt
 resolve_sources "$(pick_filelist "$design")" "$sources"
 for build in $builds; do
-  top_params="$(build_params "$build")"
+  top_params="$(build_params "$build") ${SYNTH_PARAMS:-}"
   takes_lanes "$design" && top_params="LANES $lanes $top_params"
   work=$out/$build
   [ "$build" = default ] && [ -z "$hier_blocks" ] && work=$out
