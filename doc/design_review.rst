@@ -230,3 +230,69 @@ known-issues list in the README repeats the rows that have no test.
        dispatcher checker. The case itself has no test yet.
      - Not run on this release. ``dr1_full_cq`` passed in the last recorded CI
        run.
+   * - LR-6
+     - A code is committed 256 times while an encoder table bank still holds
+       its old table. The bank's tag (code id and 8-bit generation) matches
+       again, so the next TX job encodes with the old code's table.
+     - high
+     - A commit or invalidation of a code drops every table bank that holds
+       that code, and a build that sees such a commit while it runs serves
+       only its own job and is not kept.
+     - Encoder unit test ``stale`` (255 commits bring the generation back
+       while a bank holds the old table, a different code is loaded, and a
+       commit arrives during a build). On the earlier RTL it fails the
+       last-row assertion.
+     - ``stale``: pass (``dv/enc/run_encoder.sh``).
+   * - LR-7
+     - An abort and an unload fault ask the unload to stop jobs in the same
+       few cycles. The kill request lasted one cycle and named no job, and a
+       second kill was not sent while one was in flight, so a fault kill was
+       lost, the wrong job was stopped, or a job completed twice.
+     - high
+     - Each core keeps its own kill entry naming its buffer. The dispatcher
+       offers one kill at a time and holds it until the unload takes it, and
+       the unload ends only the job that the kill names.
+     - Recovery unit test ``kill_meet`` (an abort meets an unload fault, then
+       two cores ask for kills in one cycle, then every core faults in its
+       unload). On the earlier RTL it fails with 10 errors.
+     - ``kill_meet``: pass (recovery suite, 18 of 18).
+   * - LR-8
+     - A frame is placed in a copy's source buffer in the cycles after the
+       copy ends, while the copy's last channel parity event is still on its
+       way, and the fault record names the new frame.
+     - medium
+     - The copied job's ring and descriptor index are kept from the copy
+       start, and copy events are named from them.
+     - Recovery unit tests ``copy_name1`` to ``copy_name3`` place the new
+       frame 1, 2 and 3 cycles after the copy ends. By reading the core, its
+       last copy event leaves before the copy ends, so the earlier RTL also
+       passed them.
+     - ``copy_name1`` to ``copy_name3``: pass (recovery suite).
+   * - LR-9
+     - TX jobs alternate between the use case 1 code and a Z = 64 code, or
+       three codes rotate. At Z = 64 a block column is one egress beat, so the
+       encoder's parity latency and the punctured columns reach the port, and
+       a table build of up to 640 entries at one entry a cycle is longer than
+       a Z = 64 frame.
+     - medium
+     - The core copies its row sums into a parity set with its own rotator, so
+       the next job's information columns enter while the parity drains, and
+       only columns with transmitted lanes are sent. Four table banks are
+       replaced least recently used first, and a build places a whole pool
+       word a cycle.
+     - Top-level tests ``tx_b2b_alternate`` and ``tx_b2b_rotate``.
+     - ``tx_b2b_alternate``: see the README's measured results.
+       ``tx_b2b_rotate``: known failure, not yet run against the four-bank
+       table.
+   * - LR-10
+     - Combined line frames share the read channel with memory frames, and
+       reads are answered after 200 cycles. First-copy bursts queue behind
+       frame bursts on the read data channel, so the combiner runs dry and
+       ``rx_tready`` falls in the middle of a combined frame.
+     - medium
+     - None yet. The combiner needs its first-copy reads served ahead of
+       memory-frame reads, or a bound on the frame reads in flight while a
+       combined frame runs.
+     - Top-level test ``arq_shared_reads``.
+     - Known failure: 788 stall cycles after the first L + 16 cycles of six
+       combined frames (README known issues).

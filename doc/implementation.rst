@@ -17,9 +17,9 @@ Three make targets drive the flow:
 - ``make pnr`` places and routes blocks one by one through detailed routing
   and times them at the slow and fast corners with extracted parasitics. The
   decoder core and the encoder core are routed at a reduced ``LANES``.
-- ``make gls`` simulates the synthesized netlists of ``crn_ctrl`` and of the
-  decoder core at a reduced ``LANES`` in Icarus, from an unknown state with
-  only the reset applied.
+- ``make gls`` simulates the synthesized netlists of ``crn_ctrl``, of the
+  decoder core at a reduced ``LANES`` and of ``crn_top`` at one core and 32
+  lanes in Icarus, from an unknown state with only the reset applied.
 
 None of them runs in CI. A run of ``make synth`` or of a block over about
 30,000 cells in ``make pnr`` needs the machine's memory to itself.
@@ -67,9 +67,16 @@ environment.
      - builds of ``crn_top`` synthesized by ``make synth``, each with one
        option off by top-level parameter. Only the default build is timed,
        and the cell counts of all of them go to ``cells.txt``
+   * - ``SYNTH_PARAMS``
+     - none
+     - further top-level parameters of the synthesized design, as name and
+       value pairs (``NUM_CORES 1``)
    * - ``PNR_BLOCKS``
      - every shared unit, the encoder units and both cores at 32 lanes
      - blocks laid out by ``make pnr``, each as ``module`` or ``module:LANES``
+   * - ``PNR_UNITS``
+     - ``crn_ctrl``
+     - blocks of ``PNR_BLOCKS`` laid out unit by unit instead of whole
    * - ``PNR_TIMEOUT_HOURS``
      - 4
      - limit for the flow of one block, after which the block fails
@@ -80,6 +87,12 @@ environment.
      - 32, ``z16_clean``
      - lanes of the decoder core netlist and the reference model vector it
        decodes in ``make gls``
+   * - ``GLS_TOP_CODE``
+     - ``z16_mb3``
+     - team code (``dv/tests/cases``) of the subsystem test in ``make gls``
+   * - ``GLS_BENCHES``
+     - ``ctrl core top``
+     - testbenches run by ``make gls``
 
 For example, the decoder core alone at full size is timed with::
 
@@ -98,6 +111,13 @@ parameters. The core checks that ``LANES`` is a multiple of 32, so 32 is its
 smallest size. The blocks run one after another to keep the memory of the run
 within the machine.
 
+A block past 40,000 cells can be laid out unit by unit. ``crn_ctrl`` (53,346
+cells) is, by default: ``make pnr`` lays out ``crn_regs``, ``crn_ring_mgr``,
+``crn_cq``, ``crn_irq`` and ``crn_fault_log`` in its place, the fault log with
+the 9 sources and 4-bit lost counts that ``crn_top`` gives it. The wiring
+between them in ``crn_ctrl`` holds no logic of its own. Set ``PNR_UNITS=`` to
+lay out ``crn_ctrl`` whole.
+
 Every run writes ``result.txt`` in its build folder with one ``PASS`` or
 ``FAIL`` line per block. ``make synth`` fails when the worst setup slack at the
 slow corner is negative after ``repair_design``, in ``crn_top`` or in a block
@@ -105,7 +125,9 @@ below it. ``make pnr`` fails a block that has an unrouted net, a router DRC
 violation, or negative setup or hold slack at either corner.
 ``syn/pnr_table.sh build/pnr`` writes one line per laid-out block from its
 summary: cells, area, utilization, setup WNS and TNS and hold WNS at both
-corners, router DRC count and verdict.
+corners, router DRC count, verdict and the commit laid out (marked
+``+changes`` when ``rtl`` or ``syn`` differed from it). It takes several build
+folders when blocks were laid out in separate runs.
 
 Flow configuration
 ------------------
@@ -233,8 +255,10 @@ are those of the top level plus those of each block instance.
 Gate-level runs
 ---------------
 
-``make gls`` synthesizes ``crn_ctrl`` and the decoder core at ``GLS_LANES``
-with ``syn/run_synth.sh``, and compiles each netlist in Icarus with the ASAP7
+``make gls`` synthesizes ``crn_ctrl``, the decoder core at ``GLS_LANES`` and
+a flat ``crn_top`` with ``NUM_CORES`` 1, ``LANES`` 32 and every option on,
+with ``syn/run_synth.sh``. A netlist newer than every RTL source is reused.
+It compiles each netlist in Icarus with the ASAP7
 cell models of ``$FLOW_HOME/platforms/asap7/verilog/stdcell`` and RAM macro
 models written by ``dv/gls/gen_macros.py``, whose contents and outputs start
 unknown and whose outputs are unknown after a cycle without a read. Every flop
@@ -264,6 +288,45 @@ apply only the reset.
    * - ``core_unload``
      - every column unloads with the model's decisions and the channel bits,
        without a parity fault, and the core is idle after the release
+   * - ``top_known_in_reset``, ``top_known_after_reset``
+     - every control output of ``crn_top`` is known during and after reset,
+       and the outputs that the reset rules name are low
+   * - ``top_reset_values``
+     - ID and CAPABILITY (one core, 32 lanes, every option) read their values
+   * - ``top_code_load``
+     - the entries of ``GLS_TOP_CODE`` are written through POOL_ADDR and
+       POOL_DATA, the code is committed as code 0 with result 0, and
+       CODE_VALID and CODE_INFO show it
+   * - ``top_tx_job``
+     - a TX descriptor on ring 1 sends the model's egress beats with TLAST on
+       the last, TUSER low and the descriptor's TDEST, and completes OK with
+       the code's generation
+   * - ``top_line_decode``
+     - a line frame on ring 0 with flipped and erased positions completes
+       with the model's status, iterations, unsatisfied and corrected counts,
+       erasures and byte count, and the output buffer holds the model's bits
+   * - ``top_control_known``
+     - no control output is unknown in any cycle after reset, and every AXI4
+       burst stays inside the memory window with full strobes and a correct
+       WLAST
+
+``dv/gls/gen_top_vector.py`` writes the subsystem test's vector from the
+reference model: the code entries, a line frame with two flipped and three
+erased positions, its expected completion and output, and a TX payload with
+its egress beats. The testbench holds a 32 KB AXI4 memory that answers every
+burst in order. It changes inputs on the falling clock edge and samples
+outputs in the low phase, so the zero-delay netlist never races it. With
+``GLS_TOP_RTL`` defined the same testbench runs on the RTL at the same
+parameters, which you can use to tell a netlist problem from a testbench
+problem::
+
+   verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style \
+     --timescale 1ns/1ps -DGLS_TOP_RTL --top-module tb_gls_top -Irtl -Idv/macros \
+     --Mdir build/gls_rtl/obj -o tb_gls_top -f dv/macros/macros.f -f rtl/crn_top.f \
+     dv/gls/tb_gls_top.sv
+   build/gls_rtl/obj/tb_gls_top +vector=build/gls/top_vector
+
+On the RTL of commit ``5f12a4e`` it passes all 7 checks in 1,004 cycles.
 
 Synthesis results
 -----------------
@@ -321,6 +384,266 @@ syn/run_synth.sh``. Slack is as synthesized and equal after
 Most of ``crn_enc_table`` is its slot RAMs, each at most 4,096 bits and so
 built from flops by the RAM wrapper.
 
+Shared unit timing
+------------------
+
+In the previous run of the full design (see Full design) several paths of the
+shared units had less than +300 ps at the slow corner before placement, through
+20 or more logic levels, and would fail once wires are added. The five below
+were restructured. Each unit was then synthesized on its own with
+``DESIGN=<module> syn/run_synth.sh``. Note that a unit synthesized on its own
+sees every input 500 ps (30 percent of the period) after the clock edge, so a
+path from an input that a neighbouring flop drives directly is timed about
+450 ps more pessimistically there than in ``crn_top``. The figures are the
+worst slack after ``repair_design``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - path
+     - ``crn_top`` before (ps)
+     - unit alone after (ps)
+     - change
+   * - ``u_ctrl.u_fault_log``
+     - time stamp counter
+     - +67.2, 25 levels
+     - +567.4 or more
+     - The 48-bit counter is two 24-bit halves. The high half steps when a
+       carry register, set one cycle before the low half wraps, is high, so
+       the stamp still counts every cycle from the end of reset.
+   * - ``u_code_table``
+     - job events to the table enables
+     - +139.0, 31 levels
+     - +285.6 or more
+     - Each job count picks its next value from sums of the count alone.
+       A validated code is installed in a cycle without a start or
+       completion of that code, judged from the count register, and the
+       table stays busy until then.
+   * - ``u_dma_wr``
+     - split address
+     - +180.1, 26 levels
+     - +680.6, 10 levels
+     - The length, last flag, next address and remaining beats of each
+       client's next burst are registered a cycle before its grant, and the
+       page number is incremented beside the length and selected by the page
+       carry.
+   * - ``u_dma_rd``
+     - split address
+     - +252.3, 25 levels
+     - +663.5, 11 levels
+     - As in ``u_dma_wr``.
+   * - ``u_ctrl.u_ring_mgr``
+     - ring state to fetch index
+     - +253.7, 28 levels
+     - +490.3 or more
+     - The fetch index plus one and plus two are formed from the index
+       register, and the grant only selects one of them.
+
+The job events of ``crn_code_table`` now reach the table with +285.6 ps or
+more (``rob_code_job_gen`` to a previous job count). The unit's worst path
+starts at ``regs_code_sel`` and runs through the invalidate check into the table
+enables (+220.2 ps, 19 levels). That input and ``rob_code_job_gen`` are
+registers of ``crn_regs`` and ``crn_rob``, which the unit run charges 500 ps,
+so both paths are expected to keep well over +300 ps in ``crn_top``. This was
+not measured, because the full design was not synthesized again (see Full
+design).
+
+In ``crn_ctrl`` on its own, the worst path ending in ``u_ring_mgr`` runs from
+the input ``desc_ring_pop`` to the offered descriptor (+490.3 ps), and no path
+into the fetch index is worse. The path of the full design starts at the ring
+state and may pass through a consumer of the ring, so its new slack in
+``crn_top`` is not known until the full design is synthesized again.
+
+The worst path ending in ``u_fault_log`` runs from an input to the overflow
+flag (+567.4 ps, 14 levels), so the stamp counter has at least that slack. The stamp was also proven to step by one
+every cycle, across the carry between the halves, with a SymbiYosys PDR run of
+``crn_fault_log`` that is not part of the repository, and the fault log checker
+asserts it in every simulation. The worst path of ``crn_dma_wr`` now runs from
+``axi_awready`` to the staged beat count (+550.7 ps), and that of
+``crn_dma_rd`` from ``log_dma_ready`` to the output ``dma_log_lost``
+(+386.1 ps). Planning a burst ahead means that a client's first
+burst can be granted two cycles after its request is taken and a client is
+granted at most every second cycle.
+
+Three paths of the shared units with less than +300 ps in the previous run of
+the full design were not changed, for lack of time. In ``u_ctrl.u_regs`` the
+register address reaches the ring descriptor base with +258.6 ps (27 levels),
+and in ``u_ctrl.u_cq`` the completion ring reaches the completion write request
+with +293.9 ps (26 levels). In ``crn_ctrl`` on its own the completion queue's
+write index is the unit's worst path (+229.9 ps, and +271.1 ps in an earlier
+run of the same completion queue RTL), from ``rob_cq_ring``, a register of
+``crn_rob``. The path into ``g_stats.u_stats`` (+205.5 ps) is the end of the
+dispatcher's watchdog path, whose fault flag enters the statistics counters
+without a register.
+
+The unit figures were taken on the following RTL and runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - commit
+     - cells
+     - worst slack of the unit (ps)
+     - worst path of the unit
+   * - ``crn_ctrl``
+     - ``b8e2937``
+     - 53,697
+     - +229.9
+     - ``rob_cq_ring`` to the completion queue write index, 17 levels
+   * - ``crn_code_table``
+     - ``7124bb3`` (before)
+     - 37,651
+     - +130.6
+     - ``enc_code_job_gen`` to the previous generation's region end, 22 levels
+   * - ``crn_code_table``
+     - ``af36d9f``
+     - 37,728
+     - +220.2
+     - ``regs_code_sel`` to the previous generation, 19 levels
+   * - ``crn_dma_wr``
+     - ``a2df4f4``
+     - 17,871
+     - +592.0
+     - ``log_dma_ready`` to ``dma_log_lost``, 2 levels
+   * - ``crn_dma_rd``
+     - ``a2df4f4``
+     - 43,981
+     - +461.7
+     - ``log_dma_ready`` to ``dma_log_lost``, 5 levels
+   * - ``crn_dma_wr``
+     - ``3adc165``
+     - 15,490
+     - +550.7
+     - ``axi_awready`` to the staged beat count, 14 levels
+   * - ``crn_dma_rd``
+     - ``b2f9fc7``
+     - 34,599
+     - +386.1
+     - ``log_dma_ready`` to ``dma_log_lost``, 7 levels
+
+Shared unit area
+----------------
+
+The table divides the cells of the unit netlists above among their units with
+``syn/unit_cells.py``, which takes the flat netlist written by synthesis
+(``1_2_yosys.v``) and the LEF folders of the platform. Flops and macros are
+counted by their instance names, and each logic cell is given to the unit of
+most of its loads, so logic shared by two units counts once. The cells listed
+for a module itself are its own registers and logic, including the logic that
+drives its outputs.
+
+For example, you divide the netlist of a ``crn_ctrl`` run with::
+
+   syn/unit_cells.py build/synth/results/asap7/crn_ctrl_lanes256/base/1_2_yosys.v \
+       $FLOW_HOME/platforms/asap7/lef
+
+and add the ``models`` folder of the run for a netlist of ``crn_top``, whose
+cores are block instances. The units of the full design were not divided,
+because the run on the present RTL did not reach the top level (see Full
+design).
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - flops
+     - macros
+     - what fills it
+   * - ``crn_ctrl``: ``u_ring_mgr``
+     - 19,070
+     - 4,717
+     - 0
+     - two held descriptors of 256 bits for each of the 8 rings (4,096
+       flops), offered to the consumers in parallel
+   * - ``crn_ctrl``: ``u_regs``
+     - 13,428
+     - 1,707
+     - 0
+     - ring, code and pool registers and the read multiplexer
+   * - ``crn_ctrl``: ``u_cq``
+     - 7,494
+     - 1,196
+     - 0
+     - completion queue indexes of 8 rings and the three-stage write path
+   * - ``crn_ctrl``: ``u_fault_log``
+     - 5,548
+     - 1,574
+     - 0
+     - 16 records of a 48-bit stamp and a fault event
+   * - ``crn_ctrl`` itself
+     - 5,069
+     - 0
+     - 0
+     - logic that drives the outputs of ``crn_ctrl``
+   * - ``crn_ctrl``: ``u_irq``
+     - 3,088
+     - 277
+     - 0
+     - coalescing counters and timers of 8 rings
+   * - ``crn_code_table`` itself
+     - 27,162
+     - 4,555
+     - 0
+     - parameters of 16 codes (2,192 flops), two registered lookups, job
+       counts of two generations and the 33 published regions
+   * - ``crn_code_table``: ``u_check``
+     - 10,566
+     - 1,450
+     - 0
+     - validator
+   * - ``crn_dma_rd`` itself
+     - 32,545
+     - 4,613
+     - 0
+     - four output queues of 3 beats of 258 bits (3,096 flops), a SECDED
+       decoder for every slice of every client, and the split and return
+       bookkeeping
+   * - ``crn_dma_rd``: return buffers
+     - 2,054
+     - 1,157
+     - 25
+     - four ``crn_ram_1r1w`` of 288-bit words
+   * - ``crn_dma_wr`` itself
+     - 13,577
+     - 1,943
+     - 0
+     - the W output queue of 3 beats (771 flops), two input beat
+       registers, the decoders, and the split and response bookkeeping
+   * - ``crn_dma_wr``: staging buffers
+     - 1,913
+     - 578
+     - 10
+     - two ``crn_ram_1r1w`` of 288-bit words
+
+The ``crn_ctrl`` figures are those of commit ``b8e2937`` (53,697 cells,
+7,513 um2), and the DMA figures those of commits ``b2f9fc7`` (read) and
+``3adc165`` (write). Until then a corrected beat passed a 256-bit register
+before it entered a 4-beat output queue. It now enters the queue from the RAM
+output cycle, so a beat holds its entry for three cycles and a 3-beat queue
+keeps one beat a cycle going. This saves a beat register and a queue entry for
+every read client and for the write engine. ``crn_dma_rd`` went from 43,981
+cells, 7,842 flops and 12,686 um2 to 34,599 cells, 5,770 flops and 11,353 um2,
+and its corrected beats reach the queue with +676.2 ps (16 levels).
+``crn_dma_wr`` went from 17,871 cells, 3,037 flops and 4,898 um2 to 15,490
+cells, 2,521 flops and 4,556 um2.
+
+What is still larger than its job needs:
+
+- The descriptor buffer of ``u_ring_mgr`` is 4,096 flops, and each of the four
+  consumers (dispatcher admission, ingress, encoder input and transmit
+  reject) selects its ring's descriptor with its own 8-to-1 multiplexer of
+  the whole job. A RAM with one read port shared by the consumers would
+  replace both, but needs a read request between the units. Note that at
+  exactly 4,096 bits the array would stay flops even behind
+  ``crn_ram_1r1w``.
+
+The rest is what the units must hold: the registers of the register map, the
+code parameters that the dispatcher and the encoder look up every cycle, the
+fault records, and the DMA staging, which is already in macros.
+
 Decoder core timing
 -------------------
 
@@ -350,12 +673,37 @@ same figures.
      - -528.6
      - 40
      - +480.8
-   * - commit ``5bbe4e3`` and this release
+   * - commit ``5bbe4e3``
      - 359,900
      - 95,173
      - +46.5
      - 0
      - +480.8
+   * - commit ``c5811ff``
+     - 334,422
+     - 90,149
+     - -578.6
+     - 10
+     - +440.6
+
+The run of commit ``c5811ff`` (``DESIGN=crn_dec_core LANES=256
+syn/run_synth.sh``) took about 75 minutes on a loaded machine and has 35,049 flops.
+It misses the +480.8 ps kept by commit ``5bbe4e3``. Its ten failing
+endpoints as synthesized, and its worst paths after ``repair_design``
+(+440.6 ps and +470.4 ps, 18 and 19 levels), run from the second phase's
+stage-3 iteration (``ctl_q3.iter``, now a reset flop with a weak output)
+through the commit compare, the advance and the read decision into the ready
+count, whose decrement by the read decision was a borrow chain after the
+decision. The next path is the known ``load_core_valid`` path at +480.8 ps.
+Commit ``57689b5`` forms both next counts ahead of the decision and selects
+one. At 32 lanes that took the ready count out of the second phase's worst
+paths (+642.0 ps before, +680.9 ps for the phase after). At 64 lanes
+(``DESIGN=crn_dec_core LANES=64 syn/run_synth.sh``) commit ``57689b5`` is
+87,336 cells, with +449.0 ps as synthesized, still on the ready count from
+``ctl_q3.iter`` (15 levels), and +627.7 ps after ``repair_design``. No
+64-lane run of the earlier RTL was made to compare with. Its 256-lane run was
+not made before this release, so the core's slack at 256 lanes after that
+change is not measured.
 
 In commit ``e29e8d7`` the worst paths ran from the first phase's end-of-layer
 stage (``ctl_p5``) through the second phase's ready count, two adders and a
@@ -552,20 +900,59 @@ The two rotators (144,000 cells, 40 percent) and the lane arithmetic of the
 two phases (164,000 cells with their pipeline registers) scale with the 256
 lanes, and the architecture's estimate is below what these alone need. The
 rotators must stay two barrels wide, one for the shift down by s and one for
-the shift up by z - s, because Z need not be a power of two. What is larger
-than its job needs:
+the shift up by z - s, because Z need not be a power of two.
 
-- The RAM wrappers keep a copy of the last word read (``ram_rdata_hold_q``),
-  7,314 flops and as many multiplexers in the core. The copy of the message
-  RAM (2,081 flops) serves no reader, because the first phase and the parity
-  sweep both take the word in the cycle after the read. The channel and
-  accumulator copies are used by the unload while its output waits, and the
-  layer buffer copy by the second phase while it stalls. Removing the message
-  RAM's copy needs an option of the shared wrapper and was not made.
-- Each rotator registers both barrels after their low levels (2 x 2,048 flops
-  in the forward rotator, 2 x 1,536 in the inverse one) and then the selected
-  result again. A single register after the select would save 3,584 flops but
-  changes the pipeline's latency, and was not made.
+Two reductions followed the count in the table. Each rotator now registers
+only its selected result (2,048 flops in the forward rotator, 1,536 in the
+inverse one), where it registered both barrels after their low levels, their
+amounts and lane masks, and then the result again. This also takes one
+pipeline stage out of each phase. The message RAM is built with
+``HOLD_RDATA = 0``, because its first-phase and sweep readers take the word
+in the cycle after the read, which removes its 2,081-flop copy. At 256
+lanes the core of commit ``c5811ff`` is 334,422 cells and 90,149 um2 with
+35,049 flops, against 359,900 cells, 95,173 um2 and the 45,915 flops of the
+table (see Decoder core timing for its run). The rotators hold 2,048 and
+1,536 flops, against 6,664 and 5,128.
+
+The 32-lane core was synthesized for each step by the synthesis step of
+``make gls`` (``DESIGN=crn_dec_core LANES=32 HIER_BLOCKS= PATH_COUNT=1
+syn/run_synth.sh``) on a loaded machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RTL
+     - cells
+     - area (um2)
+     - flops
+     - worst slack after ``repair_design`` (ps)
+   * - commit ``5f12a4e``
+     - 52,768
+     - 14,347
+     - 8,024
+     - +640.4
+   * - commit ``5270bbb`` (stage controls reset)
+     - 53,275
+     - 14,414
+     - 8,017
+     - +603.0
+   * - commit ``c5811ff`` (one-stage rotators, no message RAM copy)
+     - 49,313
+     - 13,676
+     - 6,598
+     - +627.7
+   * - commit ``57689b5`` (ready count selected)
+     - 49,322
+     - 13,672
+     - 6,598
+     - +657.5
+
+What is larger than its job needs:
+
+- The other RAM wrappers keep a copy of the last word read
+  (``ram_rdata_hold_q``), 5,233 flops and as many multiplexers in the core.
+  The channel and accumulator copies are used by the unload while its output
+  waits, and the layer buffer copy by the second phase while it stalls.
 - The row-state queue of the second phase (4 layers of 768 bits) and the
   message write queue (2 words of 2,048 bits) are flops. With the macro
   shapes of the platform each would take more area as macros, so they stay.
@@ -608,7 +995,18 @@ path from it cannot be timed meaningfully at synthesis. ``repair_design`` does n
 tree. The synthesis timing run disables recovery and removal for the same
 reason, but a data path from the reset is timed like any other. Either the
 buffer table stops using the reset as data or the path needs a timing
-exception with that reason, and neither was made.
+exception with that reason.
+
+Commit ``4485955`` resets the buffer record status, so the reset no longer
+enters it as data. ``make synth`` of the default build was run again on commit
+``7124bb3`` (``nice -n 5 syn/run_synth.sh``), on a machine shared with three
+layouts and the builds of the other units. Its synthesis of the decoder core
+block took 5,997 s and gave 360,184 cells and 95,275 um2, with a worst slack of
++47.0 ps as synthesized and +480.8 ps after ``repair_design``, as before. When
+these figures were written the run was synthesizing the encoder core block and
+had not reached the top level, so the full design has not been timed or
+counted since, and the figures of this section are those of commit
+``5bbe4e3``.
 
 The worst path ending in each unit, after ``repair_design``
 (``summary_crn_top_lanes256.txt``, 20,000 worst endpoints):
@@ -757,117 +1155,280 @@ The level counts after ``repair_design`` include the buffers it inserts.
 Layout results
 --------------
 
-``make pnr`` was run on ``crn_arq_combine`` and ``crn_rob`` to the end, and on
-``crn_dma_rd`` and ``crn_dma_wr`` into clock tree synthesis and global
-routing, two blocks at a time on 2 threads each (``FLOW_CORES=2``) beside the
-other builds of the machine. Both routed blocks were laid out with an earlier
-form of the port clock hook that gave ``clk_io`` a separate setup latency, and
-each failed hold at the fast corner on its outputs, because a hold check takes
-the capture clock's late latency (``crn_arq_combine`` -24.4 ps, TNS
--7,922.8 ps; ``crn_rob`` -36.9 ps, TNS -8,590.0 ps). The table gives their
-routed layouts timed again by ``syn/pnr_timing.tcl`` with the single latency of
-the present hook (155.6 ps and 218.3 ps), which is the constraint the present
-flow repairs against. Their timing repair was done against the earlier
-constraint, so ``crn_rob`` keeps outputs (``rob_filler_ready``,
-``rob_ring_empty``, ``rob_ring_count``) with hold slack down to -4.9 ps at the
-fast corner (TNS -33.5 ps).
+The layouts of this release were run as separate invocations of
+``syn/run_pnr.sh``, one block per build folder
+(``PNR_BLOCKS=<block> FLOW_CORES=2 syn/run_pnr.sh build/pnr_<block>`` at
+``nice`` 5), beside the other builds of the shared machine. Its load average
+stayed between 35 and 52 on 8 cores, so every step ran at about a third of a
+core per thread. ``crn_rob``, ``crn_dma_rd`` and ``crn_dma_wr`` were laid out
+from commit ``5f12a4e``, and the other blocks from the same RTL with the
+scripts of this release. No block reached its timing summary before these
+figures were written, so ``syn/pnr_table.sh`` gives no row with timing yet
+and no block of this release is judged passing.
 
 .. list-table::
    :header-rows: 1
 
    * - block
-     - cells
-     - area (um2)
-     - util.
-     - WNS WC (ps)
-     - TNS WC (ps)
-     - WNS BC (ps)
-     - TNS BC (ps)
-     - hold WC (ps)
-     - hold BC (ps)
-     - DRC
-     - verdict
-   * - ``crn_arq_combine``
-     - 10,785
-     - 1,446
-     - 45.7 %
-     - +361.0
-     - 0
-     - +583.9
-     - 0
-     - +39.2
-     - +8.7
-     - 0
-     - PASS, re-timed
+     - cells after synthesis
+     - last step reached
+     - state
    * - ``crn_rob``
-     - 11,668
-     - 4,215
-     - 42.6 %
-     - +163.8
-     - 0
-     - +485.3
-     - 0
-     - +51.5
-     - -4.9
-     - 0
-     - FAIL, hold BC, re-timed
+     - 9,296
+     - detailed routing
+     - ``FAIL``, the router was killed by the out-of-memory handler
+   * - ``crn_arq_combine``
+     - 9,000
+     - detailed routing
+     - running
+   * - ``crn_dma_wr``
+     - 16,850
+     - detailed routing
+     - running
+   * - ``crn_irq`` (unit of ``crn_ctrl``)
+     - 3,486
+     - detailed routing
+     - running
+   * - ``crn_cq`` (unit of ``crn_ctrl``)
+     - 7,957
+     - global routing
+     - running
+   * - ``crn_enc_out``
+     - 15,626
+     - global routing
+     - running
+   * - ``crn_dma_rd``
+     - 43,290
+     - global routing
+     - running
+   * - ``crn_stats``
+     - 31,938
+     - clock tree synthesis
+     - running
+   * - ``crn_code_store``
+     - 24,094
+     - global placement
+     - running
+   * - ``crn_unload``
+     - 72,178
+     - floorplan
+     - stopped, over 40,000 cells
+   * - ``crn_dec_core:32``
+     - not reached
+     - synthesis
+     - stopped after 25 minutes for memory
+   * - ``crn_regs``, ``crn_ring_mgr``, ``crn_fault_log``, ``crn_code_table``,
+       ``crn_ingress``, ``crn_dispatch``, ``crn_enc_in``, ``crn_enc_core:32``
+     - not run
+     - none
+     - not started, no time left on the machine
+   * - ``crn_enc_table``
+     - 82,219 (flop RAMs)
+     - none
+     - waits for its slot RAMs to move onto macros
 
-Both blocks have no unrouted net. Area is that of the standard cells and
-macros, and utilization is that area over the core area. The clock tree of
-``crn_arq_combine`` spans 172 to 205 ps at the slow corner and 106 to 130 ps at
-the fast one, and that of ``crn_rob`` 206 to 295 ps and 142 to 200 ps.
+The clock tree step of every block that passed it, from its log
+(``4_1_cts.log``):
 
-The other blocks of the default list were not laid out: ``crn_ctrl`` (53,346
-cells), ``crn_stats`` (31,938), ``crn_dispatch``, ``crn_unload``,
-``crn_code_store``, ``crn_code_table``, ``crn_ingress``, ``crn_enc_in``
-(30,424), ``crn_enc_table`` (82,219), ``crn_enc_out``, and the encoder and
-decoder cores at 32 lanes. Blocks over about 30,000 cells need the machine's
-memory to themselves, and the machine was shared with the full-design
-synthesis and other builds.
+.. list-table::
+   :header-rows: 1
 
-The 32-lane decoder core (53,216 cells after synthesis) stopped in detailed
-routing at the 4-hour limit in an earlier run whose reports were not kept, and
-it was not laid out again, so the cause is not established from the flow's
-reports. Its floorplan holds 23 RAM macros for about 53,000 cells: four 128x64
-register files for the accumulators, eight 256x34 RAMs for the messages, five
-64x64 register files for the layer buffer and six 128x64 RAMs for the three
-channel buffers, each buffer's 65-bit word taking two macros of which the
-second holds one bit. The wide buses into these macros (260 message bits,
-288 layer buffer bits and 195 accumulator bits a cycle) meet at their pin
-edges. These are the first things to check in the global routing congestion
-report of the next run.
+   * - block
+     - tree WC (ps)
+     - tree BC (ps)
+     - port clock latency (ps)
+     - hold endpoints repaired
+     - hold buffers
+   * - ``crn_irq``
+     - 130.2 to 151.0
+     - 71.5 to 84.8
+     - 111.3
+     - 8
+     - 1
+   * - ``crn_cq``
+     - 140.3 to 174.6
+     - 85.6 to 114.2
+     - 130.1
+     - 0
+     - 0
+   * - ``crn_arq_combine``
+     - 172.0 to 205.3
+     - 105.9 to 129.8
+     - 155.6
+     - 39
+     - 1
+   * - ``crn_enc_out``
+     - 170.7 to 208.4
+     - 104.2 to 131.3
+     - 156.3
+     - 23
+     - 1
+   * - ``crn_rob``
+     - 227.2 to 317.4
+     - 160.9 to 249.1
+     - 239.2
+     - 384
+     - 372
+   * - ``crn_dma_wr``
+     - 265.3 to 333.6
+     - 187.4 to 227.8
+     - 260.5
+     - 343
+     - 345
+   * - ``crn_dma_rd``
+     - 382.8 to 521.2
+     - 282.9 to 410.3
+     - 402.0
+     - 568
+     - 783
+
+Only ``crn_rob`` had a setup violation after the tree (one endpoint, repaired
+with one buffer). The hold buffers grow with
+the spread of the tree, because one port latency has to serve flops at both
+ends of it.
+
+What the flow's reports of these runs show:
+
+- ``crn_rob``: the clock tree spans 227.2 to 317.4 ps at the slow corner and
+  160.9 to 249.1 ps at the fast one, so the port clock takes 239.2 ps. The
+  repair after the tree inserted 372 hold buffers, and the repair after
+  global routing found 328 endpoints with hold violations (worst -26.7 ps, on
+  ``rob_tail_slot`` and ``rob_cq_rec`` outputs) and fixed them with 602 hold
+  buffers, ending at +0.036 ps. Global routing has no overflow on any layer,
+  the busiest being M3 at 21.3 percent. Setup needed 4 resized cells
+  (``rob_log_lost``, +7.3 ps after repair at the global routing estimate).
+  Detailed routing reached 40 percent of its first iteration with 590
+  violations, using 4.3 GB, when the kernel's out-of-memory handler killed
+  it while a CI run and other builds filled the machine. ``make pnr`` reports
+  ``FAIL pnr crn_rob: flow stopped with status 2``. This is a failure of the
+  machine, not of the block, and the block must be run again.
+- Global routing is not where the time goes. The router's pin access, which
+  the flow runs before global routing, took most of the global routing step
+  in every block, and no block had overflow on any layer:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - block
+       - pin access (s)
+       - global routing (s)
+       - usage of all layers
+       - hold repair after global routing
+     * - ``crn_rob``
+       - 1,687
+       - 47
+       - 13.5 %
+       - 328 endpoints, 602 buffers, +0.036 ps
+     * - ``crn_arq_combine``
+       - 3,195
+       - 34
+       - 12.8 %
+       - none needed
+     * - ``crn_dma_wr``
+       - 3,360
+       - 44
+       - 11.6 %
+       - 113 endpoints, 202 buffers, +0.076 ps
+     * - ``crn_irq``
+       - 518
+       - under 5
+       - 9.0 %
+       - none needed
+
+  An earlier run of ``crn_dma_rd`` and ``crn_dma_wr`` that stopped in global
+  routing was therefore most likely still in pin access, not in congestion.
+  In this release ``crn_dma_wr`` passed global routing, and ``crn_dma_rd``
+  was still in it when these figures were written.
+- ``crn_unload`` synthesizes to 72,178 cells at its default of four cores,
+  over the 40,000 cells that a block may have whole. It must be laid out at
+  ``NUM_CORES`` 1 or unit by unit, and neither was run.
+- ``crn_dma_rd`` synthesizes to 43,290 cells and 25 macros (6,554 um2 of
+  macros, 6,207 um2 of standard cells), just over 40,000 cells. It has no
+  units below it, so it can only be reduced through its buffer parameters.
+- The 32-lane decoder core was started once and stopped during synthesis,
+  when the memory left on the machine fell to 6 GB beside the full-size
+  synthesis. The cause of the earlier detailed routing stop is therefore
+  still not established from the flow's reports. Its floorplan holds 23 RAM
+  macros (about 7,500 um2) for about 53,000 cells: four 128x64 register files
+  for the accumulators, eight 256x34 RAMs for the messages, five 64x64
+  register files for the layer buffer and six 128x64 RAMs for the three
+  channel buffers. The wide buses into these macros (260 message bits, 288
+  layer buffer bits and 195 accumulator bits a cycle) meet at their pin
+  edges, and the 128x64 register file has 212 pins on an 8.4 um edge. The
+  global routing congestion report and the detailed routing violation count
+  per iteration are the first things to read in its next run.
+
+An earlier run of ``crn_arq_combine`` and ``crn_rob``, with a form of the port
+clock hook that gave ``clk_io`` a separate setup latency, routed both blocks
+with no unrouted net and no DRC violation. Timed again with the present
+single latency, ``crn_arq_combine`` (10,785 cells) had +361.0 and +583.9 ps
+setup and +39.2 and +8.7 ps hold at the slow and fast corners, and
+``crn_rob`` (11,668 cells) missed hold at the fast corner by 4.9 ps. Its
+timing repair had been done against the earlier constraint. Those layouts are
+not counted as results of this release.
 
 Gate-level results
 ------------------
 
 ``make gls`` (``GLS_LANES=32``, ``GLS_CASE=z16_clean``, 1 iteration at Z = 16)
-ran on the netlists of ``crn_ctrl`` (53,346 cells) and of the decoder core at
-32 lanes (53,216 cells): 7 passed, 2 failed.
+last ran in full on the netlists of ``crn_ctrl`` (53,346 cells) and of the
+decoder core at 32 lanes (53,216 cells), with 7 passed and 2 failed. Every
+``ctrl_*`` test passed, and the core's decode went to X. The core steps of
+``syn/run_gls.sh`` were then run alone (the same synthesis, macro models and
+testbench) on the corrected RTL, and the ``crn_ctrl`` steps were not run again.
 
 .. list-table::
    :header-rows: 1
 
-   * - test
-     - result
-   * - ``ctrl_known_in_reset``, ``ctrl_known_after_reset``
+   * - core netlist
+     - cells
+     - ``core_known_in_reset``, ``core_known_after_reset``
+     - ``core_decode``
+     - ``core_unload``
+   * - commit ``5f12a4e``
+     - 52,768
      - pass
-   * - ``ctrl_reset_values``, ``ctrl_ring_enable``, ``ctrl_descriptor_fetch``
+     - fail, no end of decode within 20,000 cycles
+     - fail
+   * - commit ``5270bbb``
+     - 53,275
      - pass
-   * - ``core_known_in_reset``, ``core_known_after_reset``
      - pass
-   * - ``core_decode``
-     - fail: no end of decode within 20,000 cycles, and every control output
-       of the core is unknown after the decode starts
-   * - ``core_unload``
-     - fail, as a consequence
+     - pass
+   * - commit ``c5811ff``
+     - 49,313
+     - pass
+     - pass
+     - pass
+   * - commit ``57689b5``
+     - 49,322
+     - pass
+     - pass
+     - pass
 
-So both netlists leave reset with every control output known. The core's
-control outputs become unknown once it decodes. The cause was not found. The
-macro models return unknown words for addresses never written, and the RTL
-masks such words (accumulator words of fresh columns, message words of the
-first iteration) with flags, so an unknown that passes such a mask in the
-synthesized logic is the first thing to check. The RTL simulations start the
-RAM models from random contents and never see it.
+The second phase's ready count became unknown in the first cycle after the
+reset, before any RAM was read, and the decode could not start. The
+first-phase stage controls (``ctl_p2`` to ``ctl_p6``) had no reset, and the
+second phase adds the end-of-layer stage's place to its ready count under
+that stage's valid. The RTL gives zero while the valid is low, but the
+synthesized adder and its multiplexer reconverge on the unknown place bits,
+so the count became unknown and with it the layer buffer read and every
+control flop behind it. The macro models were not at fault. The stage
+controls of both phases, the issue register, the row-state iterations, the
+layer buffer addresses and the job register are now reset. The accumulator
+word of a fresh column and the message word of the first iteration, which may
+come from unwritten RAM words, are gated with their flags (an AND) rather
+than selected, so no unwritten contents reach the parity checks or the lane
+arithmetic. On the netlist of commit ``5270bbb``, a monitor of every reset flop
+outside the rotators, added to the testbench for that run only, found none
+that became unknown after the decode started.
+
+The subsystem test ``tb_gls_top`` has not run on a netlist yet. The flat
+synthesis of ``crn_top`` at ``NUM_CORES`` 1 and ``LANES`` 32 (``GLS_BENCHES=top
+make gls``) was still in technology mapping after 100 minutes on the loaded
+machine, so no netlist was written. On the RTL the test passes all 7 checks
+(see Gate-level runs), so a failure on the netlist can be traced to the
+synthesized logic or to the macro models.
 
 Builds
 ------
@@ -886,19 +1447,25 @@ Builds
    * - ``no_encoder``, ``no_arq``, ``no_stats``
      - not measured
      - not measured
-     - ``make synth``, still in synthesis of the first of them when these
-       figures were written
+     - ``make synth``, not reached by the run on commit ``7124bb3``
 
 Open items
 ----------
 
-- ``make synth`` fails on the 8 reset data paths of the dispatcher's buffer
-  table (see Full design). Every other endpoint of the full design has
-  +67.2 ps or more at the slow corner.
-- ``make pnr`` passed for ``crn_arq_combine`` only, after re-timing with the
-  present port clock constraint. ``crn_rob`` fails hold at the fast corner by
-  4.9 ps, and every other block was not laid out or did not finish.
-- ``make gls`` fails the core's decode with unknown control outputs.
+- The last complete ``make synth`` of the full design failed on the 8 reset
+  data paths of the dispatcher's buffer table, which are now removed. The run
+  on the present RTL did not finish (see Full design), so the full design and
+  the builds without the encoder, the combiner or the statistics are not
+  measured, and the margins of the shared units were measured on each unit
+  alone (see Shared unit timing).
+- ``make pnr`` has no passing block in this release. The layouts that were
+  started had not reached their timing summary (see Layout results), and
+  eight blocks of the default list were not started.
+- ``crn_unload`` (72,178 cells) and ``crn_dma_rd`` (43,290 cells) are over
+  the 40,000 cells of a whole block and have no reduced size or unit list in
+  ``syn/run_pnr.sh`` yet.
+- ``make gls`` passes the core's reset, decode and unload checks, but the
+  subsystem test has not run on a netlist.
 - The port clock latency is a single value per block. A block whose tree
   spreads more than the input and output paths can absorb at both corners
   needs hold buffers on its ports.

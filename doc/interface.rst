@@ -1105,8 +1105,10 @@ the table under Meeting requests.
 An abort of a TX ring reaches the ring's jobs in the order they reach the
 egress, and each of them is judged when the egress comes to it:
 
-* a job whose last beat was queued before the abort completes OK with its
-  whole frame;
+* a job whose last beat was queued, or offered on the egress, before the
+  abort completes OK with its whole frame. This holds while ``tx_tready``
+  still keeps that beat waiting, and also when the job's record has not yet
+  entered the reorder buffer;
 * the job on the egress that has not queued its last beat is cut and
   completes ABORTED. If it has sent at least one beat, its discard beat
   follows at once;

@@ -45,23 +45,29 @@ Unit ownership
 Shared wrappers
 ---------------
 
-``crn_ram_1p #(DEPTH, WIDTH)`` is a one-port RAM with ports ``ram_en``,
-``ram_we``, ``ram_addr``, ``ram_wdata`` and ``ram_rdata``. Read data appears
-one cycle after an enabled read and holds until the next enabled access.
+``crn_ram_1p #(DEPTH, WIDTH, HOLD_RDATA)`` is a one-port RAM with ports
+``ram_en``, ``ram_we``, ``ram_addr``, ``ram_wdata`` and ``ram_rdata``. Read
+data appears one cycle after an enabled read and holds until the next enabled
+access. With ``HOLD_RDATA`` set to 0 a macro-built array is valid only in the
+cycle after the read.
 ``crn_ram_1r1w #(DEPTH, WIDTH)`` has a read port (``ram_rd_en``,
 ``ram_rd_addr``, ``ram_rdata``, one cycle latency) and a write port
-(``ram_wr_en``, ``ram_wr_addr``, ``ram_wdata``). A read and a write of the same
-address in one cycle return the old data. Arrays of at most 4,096 bits are
-built from flops. Larger arrays are tiled from the ASAP7 macros
-(``fakeram7_*`` for one port, ``fakeregfile_*`` for 1R1W), which have no write
-mask. Neither wrapper resets its contents.
+(``ram_wr_en``, ``ram_wr_addr``, ``ram_wdata``, and ``ram_wr_mask``, which
+defaults to all ones and selects the bits written). A read and a write of the
+same address in one cycle return the old data. Arrays of at most 4,096 bits
+are built from flops. Larger arrays are tiled from the ASAP7 macros
+(``fakeram7_*`` for one port, which have no write mask, and
+``fakeregfile_*`` for 1R1W, which take ``ram_wr_mask``). Neither wrapper
+resets its contents.
 
 ``crn_rst_sync`` takes the asynchronous ``rst_n`` and produces ``sync_rst_n``,
 which asserts at once and deasserts two clock edges after ``rst_n`` rises.
 
 The macro wrappers keep a hold register as wide as the word, because a macro's
-read data is not valid in a cycle without chip enable. A 1R1W read and write
-of the same address return the old data. Simulations that include the macro
+read data is not valid in a cycle without chip enable. A user that takes
+every word in the cycle after its read turns the one-port wrapper's register
+off with ``HOLD_RDATA = 0``, as the decoder core's message RAM does. A 1R1W
+read and write of the same address return the old data. Simulations that include the macro
 models need a timescale (``--timescale 1ns/1ps``).
 
 ``crn_secded_enc #(DATA_W)`` and ``crn_secded_dec #(DATA_W)`` are a
@@ -227,6 +233,19 @@ leave from the next stage's registers, one cycle after the issue. The unload
 reads leave from registers too, and a sweep read is enabled by a compare of
 the sweep's own address register.
 
+Both rotators are ``crn_shift`` instances with ``STAGES = 1``. The down and
+up barrels and the lane select take one cycle, and only the selected result
+is registered. The forward rotation takes the checked column word of stage 3
+to stage 4, where the lane arithmetic starts, and the row totals and the
+layer buffer write follow in stage 5. The inverse rotation takes the new sums
+from stage 3 of the second phase to stage 4, which writes the accumulators.
+
+The stage controls of both phases are reset, and the accumulator word of a
+fresh column is zeroed as it is registered. This keeps unknown values out of
+the counters and flags of a netlist started from X. The RTL masks a stage
+register that was never loaded with its valid, but the synthesized adder of
+the second phase's ready count does not.
+
 Without other stalls, a column at place a of one layer and place b of the
 next costs no stall when b >= a + 10. This is the architecture's
 column-order rule with T = 10, so a code ordered by the reference model's
@@ -322,7 +341,10 @@ starts nothing in the cycle it reaches its fault limit or is removed by
 CORE_CMD. Its faulted decode ends in the cycle the core turns idle, so without
 this hold the frame in its other buffer would start on the leaving core. The
 watchdog of each core (``crn_watchdog``) counts from the start, and on expiry
-the core is killed and the job faults. A decode that ends with a parity fault,
+the core is killed and the job faults. It decides the expiry one cycle ahead
+into a register, so that the compare with WATCHDOG stays off the paths to the
+core kill and the core start. A write to WATCHDOG therefore reaches a running
+decode one cycle later than the register itself. A decode that ends with a parity fault,
 or a watchdog kill, puts the buffer in ``BUF_COPY_WAIT`` for its first fault
 and in ``BUF_DONE`` with REPEAT_FAULT for its second.
 
@@ -337,14 +359,25 @@ buffer is ``BUF_LOADED`` one cycle later. While any buffer waits for a copy,
 admission places no new frame.
 
 An unload that reports a parity fault, or whose ring aborts, is ended with a
-one-cycle ``disp_unld_kill``. The core reports a parity fault of the unload
-with its done pulse at the end of a pass, in the output pass or in the save
-pass, and the unload waits for that pulse in both passes, so the kill always
-comes before the record. The unload answers with ``unld_disp_killed`` once the
-job has ended without a record, and the dispatcher then puts the buffer in
+kill. Each core has its own kill entry (``KILL_IDLE``, ``KILL_ASK``,
+``KILL_SENT``), which records the buffer and whether the kill is for a fault.
+The dispatcher offers the lowest asking core on ``disp_unld_kill`` with
+``disp_unld_kill_core`` and ``disp_unld_kill_buffer``, and holds the offer
+until ``unld_disp_kill_ready``. A kill asked for in the cycle of a fault pulse
+is offered in that cycle. The core reports a parity fault of the unload with
+its done pulse at the end of a pass, in the output pass or in the save pass,
+and the unload waits for that pulse in both passes, so the kill always comes
+before the record. A second kill that meets one in flight waits in its own
+core's entry and is offered next.
+
+The unload answers with ``unld_disp_killed``, naming the core and buffer of the
+job that ended without a record. The dispatcher then puts the buffer in
 ``BUF_COPY_WAIT`` for a first fault, or in ``BUF_DONE`` with REPEAT_FAULT or
 ABORTED. A parity fault found together with an abort still counts against the
-core.
+core. A sent entry returns to ``KILL_IDLE`` on that answer, or when its buffer
+leaves ``BUF_UNLOADING`` because the unload had already handed over the job's
+record. A buffer stays in ``BUF_UNLOADING`` until its record is filled into the
+reorder buffer, so an abort in that time asks for a kill that the unload drops.
 
 DMA clients
 -----------
@@ -357,6 +390,12 @@ most 16 beats that never cross 4 KB and issues a burst only when that client's
 return buffer has room for every beat, so ``RREADY`` stays high. Data returns
 to the client in order as ``dma_rd_data_t`` with ``last`` on the request's
 last beat and ``error`` on every beat of a burst that had SLVERR or DECERR.
+
+The length, last flag and next address of each client's next burst are
+registered a cycle before the burst can be granted, in both engines. A
+client's first burst can therefore be granted two cycles after its request is
+taken, and a client is granted at most every second cycle. Bursts of 16 beats
+hold the data channel far longer than that.
 
 Each client has its own return buffer, a ``crn_ram_1r1w`` of one 288-bit
 word per beat (256 data bits and eight SECDED check bits per 64-bit slice).
@@ -462,16 +501,28 @@ aborted or when the core reports a parity fault of the unload.
      - meaning
    * - ``disp_unld_kill``
      - in
-     - pulse, end the job being unloaded
+     - kill offered, held until taken
+   * - ``disp_unld_kill_core``, ``disp_unld_kill_buffer``
+     - in
+     - core and channel buffer of the job to end
+   * - ``unld_disp_kill_ready``
+     - out
+     - high out of reset, every kill is taken in the cycle it is offered
    * - ``unld_disp_killed``
      - out
      - pulse, the killed job has ended and the unit is idle
+   * - ``unld_disp_killed_core``, ``unld_disp_killed_buffer``
+     - out
+     - core and channel buffer of the killed job
 
-A kill takes effect from the cycle the job is accepted until the cycle before
-its record is taken. A kill in the cycle the record is taken, or while the
-unit is idle, is ignored, and the job ends with ``unld_disp_done`` as usual.
-In the kill cycle ``unld_core_ready`` is low, and no further column enters the
-packing pipeline. Columns already in the pipeline drain into the output queue.
+The unload job (``unld_job_t``) carries the channel buffer of the job beside
+its core. A kill ends the current job only if it names that core and buffer,
+from the cycle the job is accepted until the cycle before its record is taken.
+Any other kill is taken and dropped, and so is a kill in the cycle the record
+is taken or while the unit is idle, and the job ends with ``unld_disp_done``
+as usual. In the cycle of a kill that ends the job ``unld_core_ready`` is low,
+and no further column enters the packing pipeline. Columns already in the
+pipeline drain into the output queue.
 The core holds an offered column until it is taken and ends its pass only
 after its last column, so from the next cycle the unit takes the rest of the
 pass and drops it, and waits for the core's done pulse.
@@ -624,16 +675,16 @@ clients that meet a logged one, and the DMA write engine reports a staging
 error that meets a pending one.
 
 The core leaves the ring and descriptor index of its events at zero. The top
-fills them in the cycle that the event leaves the core, from the dispatcher's
-buffer table (``disp_log_ring``, ``disp_log_desc_index``) at the buffer named
-in the event's address. A decode or unload event leaves while its buffer still
-holds the job, because a stopped decode sends no further event and the buffer
-of a job that has reached its unload is freed only after the job's record is
-written. A copy event leaves the core on an output of its own two cycles
-after its read, and is named the same way from the source buffer in its
-address. The event of a copy's last column leaves two cycles after the copy
-ends, so a new frame placed in the source buffer within those two cycles
-would be named in its place. No test reaches that case.
+fills them in the cycle that the event leaves the core. A decode or unload
+event takes them from the dispatcher's buffer table (``disp_log_ring``,
+``disp_log_desc_index``) at the buffer named in the event's address. It leaves
+while its buffer still holds the job, because a stopped decode sends no
+further event and the buffer of a job that has reached its unload is freed
+only after the job's record is written. A copy event leaves the core on an
+output of its own two cycles after its read, and takes the name that the
+dispatcher keeps from the start of the copy (``disp_log_copy_ring``,
+``disp_log_copy_desc_index``), since one copy runs at a time. The name does
+not depend on when the source buffer takes a new frame after the copy ends.
 
 ARQ combiner
 ------------
@@ -798,14 +849,21 @@ stays idle.
      - job queue of four, payload beats with CRC-32 (``crn_crc32``) and
        shortened zeros, and Z-bit information columns for the core
    * - ``crn_enc_table``
-     - column-ordered copies of two codes, eight 256-entry slot RAMs
-       (``crn_ram_1r1w``, one 128-entry bank per code) and a fill count per
-       bank and column
+     - column-ordered copies of four codes in eight 128-word slot RAMs
+       (``crn_ram_1r1w``, one word per column with a 13-bit field per
+       bank), a fill count per bank and column, and the build from the code
+       pool
    * - ``crn_enc_core``
-     - row sums, eight rotators and the parity chain
+     - row sums, eight rotators, a parity set with its own rotator for
+       P^x p_0, the parity chain, and the choice of the columns that are sent
    * - ``crn_enc_out``
-     - job queue of four, rate matcher, 64-bit gearbox, egress queue, abort
-       and error cuts, and a completion queue of two records
+     - job queue of four, 64-bit gearbox, egress queue, abort and error
+       cuts, and a completion queue of two records
+
+Besides its ring, reorder buffer, code table, pool, payload and egress ports,
+``crn_encoder`` takes the register side's commit and invalidate pulses
+(``regs_code_commit``, ``regs_code_invalidate`` and ``regs_code_sel``), which
+it uses only to drop its tables of that code.
 
 .. list-table:: ``crn_enc_core`` ports
    :header-rows: 1
@@ -822,7 +880,9 @@ stays idle.
    * - ``in_core_geom``
      - in
      - ``enc_geom_t``
-     - Z, k_b, m_b, r and x of the job, held for every column of the job
+     - Z, k_b, m_b, r and x of the job, the sent limits of its information
+       and parity parts, and whether any parity position is sent, held for
+       every column of the job
    * - ``in_core_col``, ``in_core_error``
      - in
      - ``[LANES-1:0]``, logic
@@ -839,32 +899,52 @@ stays idle.
    * - ``core_out_valid``, ``out_core_ready``
      - out, in
      - logic
-     - one codeword column per transfer, n_b columns per job
-   * - ``core_out_col``, ``core_out_last``, ``core_out_error``
+     - one sent codeword column per transfer, in codeword order
+   * - ``core_out_col``, ``core_out_keep``
      - out
-     - ``[LANES-1:0]``, logic, logic
-     - the column, last column of the job, and the error flag, which is set
-       from the first column with ``in_core_error`` to the end of the job
+     - ``[LANES-1:0]``, ``[Z_W-1:0]``
+     - the column and the number of its leading lanes that are sent, never 0
+   * - ``core_out_last``, ``core_out_error``
+     - out
+     - logic, logic
+     - last sent column of the job, and the error flag, which is set from
+       the first column with ``in_core_error`` to the end of the job
 
-Information columns go to the output queue as they are accepted. In the same
-cycle the table read is issued, and one cycle later the column enters rotator
-k for each valid slot k with that slot's shift. The rotators are ``crn_shift``
-instances with two register stages. Their outputs are added into the 32 row
-sums and into a running sum of all rows, which is p_0. The row sums are flops
-because up to eight of them change in one cycle. The first column of a job
-replaces the sums instead of adding to them.
+Information columns are accepted one per cycle. In the same cycle the table
+read is issued, and one cycle later the column enters rotator k for each valid
+slot k with that slot's shift. The rotators are ``crn_shift`` instances with
+two register stages. Their outputs are added into the 32 row sums and into a
+running sum of all rows, which is p_0. The row sums are flops because up to
+eight of them change in one cycle. The first column of a job replaces the sums
+instead of adding to them.
 
-Four cycles after the last information column is taken, p_0 is queued and sent
-through rotator 0 with shift x. Two cycles later P^x p_0 is known and the
-chain queues p_1 = lambda_0 + P^x p_0 and then p_(i+1) = lambda_i + p_i, plus
-p_0 when i = r, one column per cycle. The bound checker asserts that the last
-row closes, lambda_(m_b-1) + P^x p_0 + p_(m_b-1) = 0, on every job, and that
-parity lanes at or above Z are zero. The output queue holds four columns, and
-a column is accepted or a parity column produced only when the queue has room,
-so the pipeline itself never stalls. A job costs k_b + m_b + 5 core cycles,
-and the next job's first column is accepted after the last parity column is
-queued. At Z = 256 the egress needs four cycles per column, so the output
-queue of four columns hides those five cycles.
+When the last information column of a job leaves the rotators, the row sums
+and p_0 are copied into a parity set, so the next job's first column can be
+accepted in the next cycle. The parity set has its own ``crn_shift`` for
+P^x p_0, which is known three cycles after the copy. The chain then produces
+p_0, p_1 = lambda_0 + P^x p_0 and p_(i+1) = lambda_i + p_i, plus p_0 when
+i = r, one column per cycle. The bound checker asserts that the last row
+closes, lambda_(m_b-1) + P^x p_0 + p_(m_b-1) = 0, on every job, and that
+parity lanes at or above Z are zero. The last information column of a job is
+accepted only while the parity set is free, so one job's parity is worked out
+while the next job's information columns are summed.
+
+The core sends only columns that keep at least one lane. It tracks the codeword
+position of each column and keeps the first min(K - S, N - P) positions of the
+information part and the first N - P positions of the whole codeword, as a kept
+prefix of each column, so shortened and punctured columns cost no output cycle.
+Punctured parity rows are still walked, one per cycle, so that the last row is
+checked. The last sent column carries ``core_out_last``.
+
+Sent information columns wait in a queue of eight in front of a two-column
+output queue. The parity of a job follows its own information columns and
+precedes those of the next job, which is decided by a job bit that alternates
+between jobs and is stored with each queued column. The first parity column
+is ready seven cycles after the last information column is accepted. At
+Z = 64 a column is one egress beat, so a job leaves without a gap when the
+queue holds at least seven of its columns at that point, as it does behind a
+longer frame. A job that starts on an empty pipeline, such as the first one
+after the egress has run dry, has a gap of a few cycles before its parity.
 
 Jobs flow through the encoder in the order they were taken, and each unit
 starts its part of the next job as soon as it has finished its part of the
@@ -873,21 +953,40 @@ ready, so while the egress sends frame n, job n + 1 can be in the core, job
 n + 2 in its payload read and job n + 3 in the intake. The egress queue of
 four jobs and the packer's queue of four bound how far the intake runs ahead.
 
-The table keeps two banks, each tagged by the intake with a code id and
+The table keeps four banks, each tagged by the intake with a code id and
 generation, and each with a count of the jobs that use it. A job holds its
 bank from the lookup until its last information column has been read by the
-core. When neither tag matches, the intake waits for a bank with no user,
-preferring the one used less recently, clears its tag and starts the build.
-The build clears that bank's fill counts, requests the code's pool words
-through the encoder port of the code store, keeping at most two words
-requested or queued, and places one entry per cycle. An entry of layer l in
-column j below k_b is written into slot RAM fill(j) at address (bank, j) as
-(l, s), and fill(j) is incremented. A build takes one cycle per entry plus the
-pool latency and runs while the core reads the other bank, so a code change
-costs egress time only when the build is longer than the frames ahead of it.
-An uncorrectable entry completes the job CODE_ECC_ERROR and leaves the bank
-untagged. The packer sends the bank of the job whose columns it cuts beside
-each column, and the core's table read uses it.
+core. When no tag matches, the intake waits for a bank with no user, takes the
+one used least recently, clears its tag and starts the build. A commit or
+invalidate pulse for a code id clears the tag of every bank that holds that
+id, because the 8-bit generation wraps and a table kept across 255 commits
+would otherwise match the new code. A build that sees such a pulse between its
+lookup and its end serves its own job but leaves its bank untagged.
+
+Four banks keep the tables of up to four codes in use, so codes that
+alternate or rotate find their tables built after their first job. The build
+places several entries per cycle, so that the first jobs of a rotation, which
+all build, have their tables while the first frame is sent. Keeping a table
+for each of the 16 resident codes, built at commit, would also remove the
+builds, but it needs four times this storage and a second build path beside
+the code table's validator.
+
+A build requests the code's pool words through the encoder port of the code
+store, keeping at most four words requested or queued, and places all the
+entries of one word per cycle where it can. The entry of layer l in column
+j below k_b goes into slot f of that column, where f counts the column's
+entries before it, and slot f of column j is the bank's field of word j in
+slot RAM (f + j) mod 8. This turn spreads the first circulants of neighbouring
+columns over different RAMs. An entry waits for the next cycle only when an
+earlier entry of the same word claims its RAM, and the fill counts are updated
+when the word leaves. A build writes only its bank's field, through the write
+mask of ``crn_ram_1r1w``, so each slot RAM is one 128 x 64 register file
+macro. The core's read picks the bank's field and turns the eight RAM outputs
+back into slot order. In the transmit path testbench, with a pool latency of
+two cycles, a code of 640 circulants (``mb32_e640``) builds in 193 cycles. An
+uncorrectable entry completes the job CODE_ECC_ERROR and leaves the bank
+untagged. The packer sends the bank of the job whose columns it cuts
+beside each column, and the core's table read uses it.
 
 The intake reads the whole payload with one ``RD_PAYLOAD`` request, and the
 DMA engine keeps bursts in flight as far as the client's 64-beat return
@@ -901,17 +1000,14 @@ the shortened zeros follow. Columns are cut from a window of two queued beats
 with a bit offset that advances by Z per column. The last column of a job
 takes every beat of the job, so the next job starts at offset 0.
 
-The egress stage keeps the first min(K - S, N - P) positions of the
-information columns and the first N - P of the parity columns, as a kept
-prefix of each column. It packs the kept lanes into a 320-bit buffer behind
-the bits it holds and sends a 64-bit beat whenever 64 bits are ready or the
-job's last bits are in. Columns that keep no lane pass at one per cycle. TLAST
-goes on beat ceil(E/64) - 1, counted from 0, and bits past E are zero because
-the buffer is zero past its fill. The last beat empties the buffer, and in
-the same cycle the next job's first column is taken, with the kept lanes of
-its first two columns worked out while the job waited in a staging register,
-so the next frame's first beat follows at once. Two beats are queued in front
-of the port, each with its TDEST, so ``tx_tready`` reaches only the queue.
+The egress stage packs the kept lanes of each column into a 320-bit buffer
+behind the bits it holds and sends a 64-bit beat whenever 64 bits are ready or
+the job's last bits are in. TLAST goes on beat ceil(E/64) - 1, counted from 0,
+and bits past E are zero because the buffer is zero past its fill. The last
+beat empties the buffer, and in the same cycle the next job's first column is
+taken from a staging register, so the next frame's first beat follows at once.
+Two beats are queued in front of the port, each with its TDEST, so
+``tx_tready`` reaches only the queue.
 
 An abort of the job's ring, or a column flagged with a read error, cuts the
 frame: held bits are dropped, the discard beat is queued if a beat was already

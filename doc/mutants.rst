@@ -110,20 +110,26 @@ because a targeted test ends by its own verdict or cycle watchdog in seconds,
 but the build of every row and baseline shares the machine with the tests.
 
 Most of the CPU time of a row goes into compiling its testbench, so with
-``--ci`` the runner compiles at ``-O0`` and passes every compile through
-``ccache`` (installed by ``.ci/run`` from the Debian package), with one cache
-under ``build/mutants/ccache``. Every baseline runs first and fills the
-cache. A row then recompiles only the generated C++ files that its one line
-changes, and takes the others from the cache. The runner prints the cache's
-hits and misses at the end. Without ``ccache`` it says so and compiles every
-file.
+``--ci`` the runner compiles the generated model and the Verilator runtime at
+``-O0`` and passes every compile through ``ccache`` (installed by ``.ci/run``
+from the Debian package), with one cache under ``build/mutants/ccache``. The
+first baseline of each test script runs ahead of that script's other
+baselines, and a row starts once its own baseline is done, so that a build
+finds the objects of the same testbench in the cache instead of compiling
+them side by side. A row then recompiles only the generated C++ files that
+its one line changes. The runner prints the cache's hits and misses, the CPU
+time of every row and baseline, and their sum. Without ``ccache`` it says so
+and compiles every file.
 
 A row whose command reads ``equiv MODULE FILELIST [OPTION...]`` is not
 simulated. The runner proves the module of the mutated copy equivalent to the
 product's (files from the list, read by slang with the options and flattened,
 and the register file macros of the RAM wrapper read from the ASAP7 Liberty
-files as black boxes) with Yosys's equivalence passes: ``equiv_make``, ``equiv_simple -seq 2``, ``equiv_induct -seq 2`` and
-``equiv_status -assert``. These are the SAT and induction proofs that ``eqy``
+files as black boxes) with Yosys's equivalence passes: ``equiv_make``,
+``equiv_simple -seq 2``, ``equiv_induct -seq 2`` and ``equiv_status
+-assert``. Each side is cleaned with ``opt_clean -purge`` before the pairing,
+so that a net that drives nothing (a tie-off reduction such as
+``unused_flip``) is not compared. These are the SAT and induction proofs that ``eqy``
 runs on each of its partitions. ``eqy`` itself splits a module into one
 partition per output and register bit, and on the gearbox it ran past the
 runner's limit, so the runner proves the whole module at once. A proof gives
@@ -165,7 +171,81 @@ Every row ends in one of the results below. The runner prints one ``PASS`` or
 
 The runner writes ``build/mutants/results.tsv`` and updates the committed
 record ``dv/mutants/results.tsv`` with the rows that ran. The record keeps
-the first failing check of each kill, so you can see what caught it.
+the first failing check of each kill, so you can see what caught it. A run
+with ``--ci`` leaves the record alone. The results of M58, M65 to M79, M85,
+M95, M124, M126, M134 and M143 to M173 in the record come from such runs in this release, and
+were copied from the runs' own ``results.tsv``.
+
+CPU time of the CI step
+-----------------------
+
+The mutant step of ``make ci`` used 68 CPU-minutes before this release. A
+row's CPU time goes almost entirely into its build, and very little into the
+test itself. The table gives the CPU time of rows and baselines run with
+``scripts/mutants.sh --ci`` in this release (``MUTANT_IDS`` set to the rows,
+two at a time, with the cache filled by each testbench's first baseline), and
+of the product's testbenches run a second time on their finished build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - CPU time (s)
+   * - one recovery row (M143 to M157), Verilator 3 to 4 s of it
+     - 18 to 40
+   * - one decoder core row (M158 to M160)
+     - 39 to 40
+   * - one transmit path row (M65 to M79)
+     - 16 to 42
+   * - one unload row (M162, M164)
+     - 8 to 9
+   * - one equivalence row (M161, M171, M172, M173)
+     - 2 to 26
+   * - the whole control suite on a finished build, against ``+test=ring_basic``
+     - 0.9 against 0.2
+   * - ``codes``, ``errors`` and ``abort`` of the transmit path on a finished
+       build, against ``codes`` alone
+     - 2.1 against 0.7
+   * - the whole DMA testbench on a finished build, against ``+phases=3``
+       and ``+phases=5``
+     - 4.0 against 1.5 and 0.3
+   * - the code memory testbench (``code``) on a finished build, against
+       ``code +test=generation_starts``
+     - 2.7 against 1.6
+   * - the statistics testbench on a finished build
+     - 3.7
+   * - the CRC testbench on a finished build, vector generation included
+     - 1.3
+
+Each transmit path row (M65 to M79) now runs only the test that kills it
+(``codes``, or ``errors`` for M65 and M75), and each was run again and killed
+with its new command. This saves about 1.4 seconds of CPU a row. M124 and
+M126 ran the whole DMA testbench (4.0 seconds of simulation CPU) and now run
+``+phases=5`` and ``+phases=3`` (0.3 and 1.5 seconds), and both were killed
+again with their new commands. The 13
+rows that run the whole control suite keep their commands, because a single
+test would save about 0.7 seconds a row, and the run that shows each new
+command killing its row costs far more than it saves. The code memory rows
+keep ``code`` for the same reason, because its validation cases run with any
+test. The statistics and CRC testbenches have no test selection, so their
+rows keep the whole testbench. No row has left CI.
+
+The runner itself now avoids compiling the same testbench twice. Before, all
+baselines started together, so two baselines of the same testbench
+compiled every file side by side, and every row waited for the slowest
+baseline. Now the first baseline of each test script runs alone, the other
+baselines of the script find its objects in the cache, and each row starts
+as soon as its own baseline is done. The Verilator runtime is also compiled
+at ``-O0``. Finer splitting of the generated C++ (``--output-split 3000
+--output-split-cfuncs 300``, so that a mutant recompiles smaller files) was
+tried on M143, M158, M67 and M162. It cut the recovery row from 20 to 15
+seconds of CPU and left the others within 2 seconds, so the runner does not
+use it.
+
+The whole step has not been run in one piece since these changes, so its
+CPU time after them is not measured. At the load of the shared machine
+during this release (a load average above 30 on 8 cores), the 156 rows would
+have taken more than two hours of wall-clock time at two at a time.
 
 Results
 -------
@@ -488,14 +568,80 @@ moved when the kill drain was added. The four baselines passed.
      - killed
      - ``+kill=3``, the case's cycle limit (neither killed nor done)
    * - M48
-     - the dispatcher takes the kill as finished while it is still running
+     - the dispatcher passes a killed pulse only for a buffer other than the
+       one its kill entry names
      - killed
-     - recovery ``abort_unload``, a record written while the job's unload runs
+     - recovery ``abort_unload``, cycle watchdog with both buffers left in
+       ``BUF_UNLOADING``
    * - M49
-     - a kill is requested for a core whose buffer is not in the unload
+     - a kill is asked for every buffer in the unload
      - killed
      - recovery ``abort_unload``, a kill of a job that is neither aborted nor
        faulted
+
+M48 and M49 were moved onto the kill entries when the unload kill became a
+held request that names its core and buffer, and their faults are the ones
+above. Rows M220 to M228 were drawn by ``scripts/mutants.py`` from the new
+lines: the kill entries, the offer and the killed pulse of
+``crn_disp_cores.sv`` (lines 214 to 295 at the draw), the kill take of
+``crn_unload.sv`` (lines 165 to 176) and ``crn_watchdog.sv``. M223 was first
+drawn on the take of a kill, which the unload takes in every cycle, so it was
+moved by hand to the offer in the cycle of a fault pulse. M225 (the buffer
+compare of the kill take) and M226 (the end of a sent kill entry) were added
+by hand with the first operator that fits. The rows of the kill were run with
+``MUTANT_IDS="M45 M48 M49 M220 M221 M222 M223 M224 M225 M226"
+scripts/mutants.sh --ci``, and the baselines passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - fault
+     - result
+     - first failing check
+   * - M220
+     - a kill is offered when no core asks
+     - killed
+     - recovery ``kill_meet``, a kill of a job that is neither aborted nor
+       faulted
+   * - M221
+     - the lowest asking core is offered only while an offer is held
+     - killed
+     - recovery ``kill_meet``, an unload fault without a kill
+   * - M222
+     - an offer is held only when it is taken
+     - killed
+     - assertion that an unload kill stays until taken, in ``kill_meet``
+   * - M223
+     - a kill is not offered in the cycle of the fault pulse
+     - killed
+     - recovery ``unload_fault``, an unload fault without a kill
+   * - M224
+     - a kill is taken only in the cycle the record is taken
+     - killed
+     - assertion ``no_record_after_kill`` in the unload checker, ``+kill=3``
+   * - M225
+     - a kill ends the job only if it names another buffer
+     - killed
+     - assertion ``no_column_on_kill`` in the unload checker, ``+kill=3``
+   * - M226
+     - a sent kill entry ends only when the killed pulse and the buffer's
+       leaving meet
+     - killed
+     - recovery ``kill_meet``, an unload fault without a kill in the third
+       part
+   * - M227
+     - the watchdog count runs down instead of up
+     - killed
+     - recovery ``watchdog``, a core killed 5 cycles after its start with
+       WATCHDOG 50
+   * - M228
+     - the watchdog expires only with WATCHDOG 0
+     - killed
+     - recovery ``watchdog``, jobs complete OK instead of REPEAT_FAULT
+
+M227 and M228 were run with ``MUTANT_IDS="M227 M228" scripts/mutants.sh
+--ci``, and the baseline passed.
 
 Rows M65 to M79 were drawn from the transmit path files around the encoder
 core, four from ``crn_enc_in.sv``, two from ``crn_enc_pack.sv``, four from
@@ -721,6 +867,243 @@ the result of each row with its last command.
      - survived the code testbench, then proved equivalent
    * - M82, M90, M92, M125
      - not built, leave the table
+
+Rows M143 to M173 give the units that had no rows of their own, or fewer
+than three, their share: the five dispatcher sub-units, the check pipeline,
+the core memories, the unload packer, the transmit rejection unit and the
+top level. They were drawn one unit at a time with ``--first 143 --count 3``
+on the unit's own file, for example:
+
+.. code-block:: bash
+
+   python3 scripts/mutants.py --first 143 --count 3 --unit crn_disp_copy \
+       --test dv/rx/run_recovery.sh rtl/rx/crn_disp_copy.sv
+
+``crn_core_mem`` has four candidate lines, the ``ram_flip_en`` tie-off of each
+RAM wrapper, and they are the same text. The script used to take a line by
+its text as well as by its number, so it gave the unit one row. It now takes
+a repeated text only once every copy of it has a row, and M171 and M172 were
+drawn with ``--count 2``. M163 does not build (the narrowed cast of
+``(WIDTH_W - 1)'(fill_q)`` is a ``-Wall`` width warning), so it is not
+counted, and M173 was drawn in its place.
+
+Some units stay below three rows, because the fixed operator list finds no
+further line in them. ``crn_ctrl`` and ``crn_encoder`` hold only instances,
+and ``crn_parity_gen`` holds only an XOR reduction, so they have no
+candidate line. ``crn_shift`` has three candidate lines, two of which (M90
+and M92) do not build, and ``crn_stats_counter`` and ``crn_popcount`` have
+one candidate line each, which M83 and M99 hold.
+
+The rows were run with ``scripts/mutants.sh --ci`` and ``MUTANT_IDS`` set to
+them, two at a time, seed 1. Every baseline passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - unit
+     - fault
+     - result
+     - command and first failing check
+   * - M143
+     - ``crn_disp_admit``
+     - a valid code is looked up as CODE_INVALID
+     - killed
+     - ``fault_first``, the job does not complete OK
+   * - M144
+     - ``crn_disp_admit``
+     - every nonzero iteration limit is a bad descriptor
+     - killed
+     - ``fault_first``, the job does not complete OK
+   * - M145
+     - ``crn_disp_admit``
+     - the memory ring pick ORs the rotation mask into the requests
+     - killed
+     - ``rx_path`` of ``dv/rx/run.sh``, the dispatcher pops a line ring
+   * - M146
+     - ``crn_disp_bufs``
+     - a decode end is taken in every buffer state but decoding
+     - killed
+     - ``fault_first``
+   * - M147
+     - ``crn_disp_bufs``
+     - an unload kill is matched against the other cores
+     - killed
+     - ``abort_unload``
+   * - M148
+     - ``crn_disp_bufs``
+     - a placement is matched against the other buffers of the core
+     - killed
+     - ``fault_first``, assertion: the spare buffer loads a new frame
+   * - M149
+     - ``crn_disp_cores``
+     - every core is killed unless a kill condition clears it
+     - killed
+     - ``fault_first``
+   * - M150
+     - ``crn_disp_cores``
+     - a core fault never raises its fault log event
+     - killed
+     - ``repeat_fault``, 0 fault events logged, 3 expected
+   * - M151
+     - ``crn_disp_cores``
+     - an unload is never killed
+     - killed
+     - ``abort_unload``
+   * - M152
+     - ``crn_disp_copy``
+     - copy words are taken from every core but the source
+     - killed
+     - ``fault_first``
+   * - M153
+     - ``crn_disp_copy``
+     - a waiting copy below the rotation pointer is never picked
+     - killed
+     - ``all_faulted``, assertion ``copy_progress``
+   * - M154
+     - ``crn_disp_copy``
+     - copy reads go to every core but the source
+     - killed
+     - ``fault_first``, assertion: the copy reads two cores
+   * - M155
+     - ``crn_disp_records``
+     - a buffer counts as waiting for the unload in every other state
+     - killed
+     - ``fault_first``
+   * - M156
+     - ``crn_disp_records``
+     - a core asks for an unload when none of its buffers waits
+     - killed
+     - ``fault_first``
+   * - M157
+     - ``crn_disp_records``
+     - after a wrap, the unload goes to the highest waiting core
+     - killed
+     - ``unload_rotation``, unload request out of rotation
+   * - M158
+     - ``crn_check_pipe``
+     - a row state is pushed on any valid or end-of-layer entry
+     - killed
+     - ``z16_mb3_et0:quick``, assertion of the check update checker
+   * - M159
+     - ``crn_check_pipe``
+     - the zero-message flag is inverted
+     - killed
+     - ``z16_mb3_et0:quick``, unsatisfied count differs from the model
+   * - M160
+     - ``crn_check_pipe``
+     - an erased decision is zeroed for nonzero sums instead of zero sums
+     - killed
+     - ``z16_mb3_et0:quick``, iteration count differs from the model
+   * - M161, M171, M172
+     - ``crn_core_mem``
+     - the fault injection enable of the layer buffer, message and channel
+       RAMs is tied high (one RAM kind a row)
+     - proved equivalent
+     - see below
+   * - M162
+     - ``crn_unload_pack``
+     - the save pass ORs the lane mask into the hard bits
+     - killed
+     - ``+only=1``, case 1 output differs from the model
+   * - M163
+     - ``crn_unload_pack``
+     - narrowed cast in the fill sum
+     - not built
+     - leaves the count
+   * - M164
+     - ``crn_unload_pack``
+     - the fill count also advances on cycles without a column
+     - killed
+     - ``+only=1``, case 1 output differs from the model
+   * - M165, M166, M167
+     - ``crn_tx_reject``
+     - reserved-field check inverted, ring mask ORed, ring type compare
+       inverted
+     - killed
+     - ``tx_unsupported``, wrong status or a ring manager or reorder buffer
+       assertion
+   * - M168, M169, M170
+     - ``crn_top``
+     - TX valid tied high without the encoder, CQ write error needs both
+       error and ECC flags, reorder buffer RX filler mask inverted
+     - not run (M168 not built for lack of memory)
+     - see below
+   * - M173
+     - ``crn_unload_pack``
+     - ``>`` turned into ``>=`` in the column clip
+     - proved equivalent
+     - see below
+
+M145, M150, M153, M157, M162 and M164 survived their first command. M150,
+M153, M162 and M164 are killed by another existing test or case. The recovery suite's
+``fault_first`` reads no fault log events, while ``repeat_fault`` counts
+them. A copy from a buffer below the rotation pointer happens only when
+several copies wait, as in ``all_faulted``. Unload case 3 (``+only=3``) has
+no save pass and starts from reset, while case 1 runs a whole-frame job whose
+fill count and padding expose both faults.
+
+M157 turns the fallback of the unload pick, taken when every waiting core
+lies at or below the last one unloaded, into a mask that selects several
+cores, and the highest waiting one wins. Every unload is still served, so
+no existing test saw it. The new recovery test ``unload_rotation`` makes
+cores 0 and 1 finish while core 2 waits behind the save pass of core 3, and
+a monitor checks every unload request against the rotation (the lowest
+waiting core above the last one, else the lowest waiting core) and requires
+at least one request that wraps with two cores waiting. It passes on the
+product and fails on M157.
+
+M145 ORs the rotation mask into the memory ring requests, so the first pick
+after reset takes ring 0 whenever any memory ring requests. In the receive
+path testbench ring 0 is a line ring that holds a valid descriptor at that
+moment, so the dispatcher consumed a line descriptor as a memory job, and
+every count and status still matched. The testbench now flags any
+dispatcher pop of a ring that is not a memory ring, and ``rx_path`` fails on
+M145 at 23 ns. The recovery test ``skip_removed`` was written first for
+M145, on the reading that its line was the core pick. It removes core 1,
+sends three long frames and checks that none runs on core 1. It passes on
+the product and does not reach M145's line, and it stays in the suite as a
+check of the placement rule.
+
+M161, M171 and M172 tie the ``ram_flip_en`` input of a RAM wrapper high
+while its flip mask stays zero. At every shipped size these RAMs are
+macros, whose wrapper sends the flip inputs only into an unused reduction,
+so the rows are equivalent. They are proved at 16 lanes (``equiv
+crn_core_mem dv/mutants/crn_core_mem.f -G LANES=16`` with the macro models
+read as black boxes through ``--blackboxed-module``), where each proof takes
+about 2 seconds of CPU. At 256 lanes the flattened module has 81,928 bit
+pairs, and the proof was stopped after 10 minutes. The proofs first failed
+on the wrapper's ``unused_flip`` net, which the mutant changes and which
+drives nothing, so the runner now cleans each side with ``opt_clean -purge``
+before the pairing. As a check of the flow, a copy with the read enable of
+the accumulator RAM inverted is still reported as not equivalent, and M58,
+M85, M95 and M134 are still proved equivalent with the cleaned sides.
+
+M173 turns ``distance > z`` into ``distance >= z`` in the unload clip. At
+``distance == z`` both arms return ``z``, so the row is equivalent, and it is
+proved at full size (``equiv crn_unload_pack dv/mutants/crn_unload_pack.f``,
+26 seconds of CPU).
+
+M165 to M170 run top-level tests through ``dv/mutants/run_top.sh``, which
+runs the named tests in the row's own build. M165 to M168 and M170 run
+``tx_unsupported`` and M169 runs ``cq_write_error``, both on the 64-lane
+``no_encoder`` build, because ``crn_tx_reject`` exists only without the
+encoder and that build compiles fastest. No earlier test answered a
+completion queue write with an error, so ``cq_write_error`` was written for
+M169 from the ring rules of the interface specification.
+
+The rows were run with ``MUTANT_IDS="M165 M166 M167 M168 M169 M170"
+MUTANT_JOBS=1 OMP_NUM_THREADS=2 MUTANT_TIMEOUT=3000 scripts/mutants.sh --ci
+build/mutants``, one build at a time with two compile jobs. The
+``tx_unsupported`` baseline passed after a full compile of 852 s (780 s of
+CPU). M165, M166 and M167 were killed in about 160 s of CPU each, most of it
+in Verilator's conversion, because ccache returned the unchanged objects.
+M168 is not counted, because the compiler was killed when the machine ran
+out of memory, and it must be run again. The first ``cq_write_error``
+baseline failed on a testbench check that read the backdoor-zeroed failed
+slot as written, and the check now reads the later slots. The run was
+stopped there, so M169 and M170 have not been run against the corrected test
+and keep no result.
 
 Survivors
 ---------

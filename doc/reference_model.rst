@@ -172,6 +172,12 @@ generator, then run it from the repository root:
      - 73
      - 64, 64, on
      - general code with CRC
+   * - ``z64_e512``
+     - 64
+     - 128 x 32
+     - 512
+     - 0, 0, on
+     - Z = 64 with a table build (512 entries) longer than a 128-beat frame
 
 Every code has its own pool region, so all of them can be resident at once,
 and ``mb32_e640`` ends exactly at the last pool entry. Every code has the
