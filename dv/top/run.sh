@@ -8,7 +8,7 @@
 #
 # Environment: CRN_JOBS (build jobs, 0 for all cores), CRN_TEST_JOBS (tests at
 # a time, default all cores), CRN_TOP_BUILD (build folder), CRN_TOP_TIME_LIMIT
-# (seconds per test), CRN_KNOWN_LIMIT (cycle watchdog of known failures),
+# (CPU seconds per test), CRN_KNOWN_LIMIT (cycle watchdog of known failures),
 # CRN_COVERAGE=1 (line and user coverage, build in build/top_cov by default,
 # and "all" also verilates the default build once without coverage),
 # CRN_COVERAGE_LANES (lanes of the coverage build, default 256)
@@ -29,7 +29,11 @@ else
   BUILD=${CRN_TOP_BUILD:-$ROOT/build/top}
   COVERAGE_FLAGS=""
 fi
+# The limit is CPU time, so that a test that waits for a shared core on a
+# two-core machine is not ended. Four times as much wall-clock time ends a
+# test that stops using CPU.
 TIME_LIMIT=${CRN_TOP_TIME_LIMIT:-3600}
+WALL_LIMIT=$((TIME_LIMIT * 4))
 KNOWN=$ROOT/dv/top/known_failures.txt
 
 # Test lines of dv/top/tests.txt: a name and an optional build, # comments skipped
@@ -80,6 +84,11 @@ design_files() {
   echo "-f dv/macros/macros.f -f rtl/crn_top.f"
 }
 
+# CPU seconds, user and system, of a time file
+cpu_of() {
+  awk '{ printf "%.0f", $2 + $3 }' "$1" 2>/dev/null
+}
+
 # Build once, again only when a source or the options changed
 build() {
   local name=${1:-default}
@@ -100,17 +109,17 @@ build() {
     return 0
   fi
   echo "run.sh: building $name into ${dir#"$ROOT"/}"
-  local start=$SECONDS
+  local start=$SECONDS TIMEFORMAT="%R %U %S"
   # UNUSEDSIGNAL is waived inside the testbench files only, with its reason there.
   # Every generated file is compiled on its own, not grouped, so that
   # dv/top/tb_build.mk can compile the test program at -O0.
   # shellcheck disable=SC2086
-  (cd "$ROOT" && verilator --binary --timing --assert -Wall -j "${CRN_JOBS:-0}" \
+  { time (cd "$ROOT" && verilator --binary --timing --assert -Wall -j "${CRN_JOBS:-0}" \
       --output-groups 0 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=$(build_opt "$name") -f $ROOT/dv/top/tb_build.mk" \
       --x-assign unique --x-initial unique --timescale 1ns/100ps \
       --top-module crn_tb_top -Idv/top -Idv/macros -Irtl $options \
       rtl/lint/waivers.vlt dv/top/waivers.vlt --Mdir "$dir/obj" -o crn_tb $design $TB_FILES) \
-      >"$dir/logs/build.log" 2>&1
+      >"$dir/logs/build.log" 2>&1; } 2>"$dir/logs/build.time"
   local status=$?
   if [ $status -ne 0 ] || [ ! -x "$bin" ]; then
     grep -E '%(Error|Warning)' "$dir/logs/build.log" | head -40
@@ -118,30 +127,30 @@ build() {
     return 1
   fi
   echo "$options" >"$stamp"
-  echo "run.sh: build $name done in $((SECONDS - start)) s ($(grep -o 'Walltime.*' "$dir/logs/build.log" | head -1))"
+  echo "run.sh: build $name done in $((SECONDS - start)) s, CPU $(cpu_of "$dir/logs/build.time") s"
 }
 
 # Verilate the default build without coverage and compile nothing. The
 # coverage build turns UNOPTFLAT off, and this run keeps that check on the
 # whole design. It runs at 64 lanes, as the builds with an option off do.
 plain_check() {
-  local dir=$BUILD/plain_check design start=$SECONDS
+  local dir=$BUILD/plain_check design start=$SECONDS TIMEFORMAT="%R %U %S"
   design=$(design_files) || return 1
   rm -rf "$dir"
   mkdir -p "$dir"
   # shellcheck disable=SC2086
-  if ! (cd "$ROOT" && verilator --cc --exe --main --timing --assert -Wall \
+  if ! { time (cd "$ROOT" && verilator --cc --exe --main --timing --assert -Wall \
       --x-assign unique --x-initial unique --timescale 1ns/100ps \
       --top-module crn_tb_top -Idv/top -Idv/macros -Irtl -GLANES=64 \
       rtl/lint/waivers.vlt dv/top/waivers.vlt --Mdir "$dir/obj" $design $TB_FILES) \
-      >"$dir/verilate.log" 2>&1; then
+      >"$dir/verilate.log" 2>&1; } 2>"$BUILD/logs/plain_check.time"; then
     grep -E '%(Error|Warning)' "$dir/verilate.log" | head -40
     echo "run.sh: plain verilation FAILED (see ${dir#"$ROOT"/}/verilate.log)"
     return 1
   fi
   rm -rf "$dir/obj"
   touch "$dir/passed"
-  echo "run.sh: plain verilation without coverage done in $((SECONDS - start)) s"
+  echo "run.sh: plain verilation without coverage done in $((SECONDS - start)) s, CPU $(cpu_of "$BUILD/logs/plain_check.time") s"
 }
 
 # Generate vectors and run one test; the result line decides
@@ -163,10 +172,10 @@ run_one() {
     return 1
   fi
   if [ -z "$quiet" ]; then
-    (cd "$BUILD" && timeout "$TIME_LIMIT" "$bin" +test="$test" +vec="$vec" \
+    (cd "$BUILD" && ulimit -t "$TIME_LIMIT" && timeout "$WALL_LIMIT" "$bin" +test="$test" +vec="$vec" \
         +verilator+rand+reset+2 +verilator+seed+"$seed" $extra) 2>&1 | tee -a "$log"
   else
-    (cd "$BUILD" && timeout "$TIME_LIMIT" "$bin" +test="$test" +vec="$vec" \
+    (cd "$BUILD" && ulimit -t "$TIME_LIMIT" && timeout "$WALL_LIMIT" "$bin" +test="$test" +vec="$vec" \
         +verilator+rand+reset+2 +verilator+seed+"$seed" $extra) >>"$log" 2>&1
   fi
   if grep -qx "$test: PASS" "$log"; then
@@ -185,11 +194,12 @@ known_reason() {
 
 # Run one test in the background and write its verdict file
 run_verdict() {
-  local test=$1 seed=$2 extra="" start=$SECONDS verdict reason
+  local test=$1 seed=$2 extra="" start=$SECONDS verdict reason TIMEFORMAT="%R %U %S"
+  local timing=$BUILD/results/$test.time
   # A test listed as a known failure runs with a shorter cycle watchdog to
   # keep the suite's run time down; its verdict does not depend on it
   [ -n "$(known_reason "$test")" ] && extra="+max_cycles=${CRN_KNOWN_LIMIT:-150000}"
-  if run_one "$test" "$seed" "$extra" quiet >/dev/null; then
+  if { time run_one "$test" "$seed" "$extra" quiet >/dev/null; } 2>"$timing"; then
     verdict="PASS $test"
   else
     reason=$(known_reason "$test")
@@ -200,7 +210,7 @@ run_verdict() {
     fi
   fi
   echo "$verdict" >"$BUILD/results/$test.txt"
-  echo "run.sh: ${verdict%% *} $test after $((SECONDS - start)) s"
+  echo "run.sh: ${verdict%% *} $test after $((SECONDS - start)) s, CPU $(cpu_of "$timing") s"
 }
 
 run_all() {
@@ -210,7 +220,7 @@ run_all() {
   local builds
   builds=$(for test in $TESTS; do test_build "$test"; done | sort -u)
   mkdir -p "$BUILD/results"
-  rm -f "$BUILD"/results/*.txt
+  rm -f "$BUILD"/results/*.txt "$BUILD"/results/*.time
 
   # Build every testbench at once: the Verilator front end runs on one core
   echo "run.sh: testbenches: $(echo $builds)"
@@ -266,6 +276,9 @@ run_all() {
     failed=$((failed + 1))
     failures="$failures plain_verilation"
   fi
+  echo "run.sh: CPU of the builds $(cat "$BUILD"/logs/*.time "$BUILD"/*/logs/build.time 2>/dev/null |
+    awk '{ total += $2 + $3 } END { printf "%.0f", total }') s, of the tests $(cat "$BUILD"/results/*.time 2>/dev/null |
+    awk '{ total += $2 + $3 } END { printf "%.0f", total }') s"
   [ -n "$failures" ] && echo "failed:$failures"
   echo "known issues: $known tests fail as listed in dv/top/known_failures.txt"
   echo "$passed passed, $failed failed"
