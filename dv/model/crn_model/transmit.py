@@ -48,6 +48,35 @@ def codeword_positions(code, beats):
     return bits, known
 
 
+# Parts of the H check that depend on the code only, built once per process
+_H_CHECKS = {}
+
+
+def _h_check(code):
+    """GF(2) field and the frame-independent parts of the H check of one code."""
+    key = (code.z, code.nb, code.mb, code.s, code.p,
+           tuple(tuple(tuple(entry) for entry in layer) for layer in code.layers))
+    if key in _H_CHECKS:
+        return _H_CHECKS[key]
+    import galois
+    gf2 = galois.GF(2)
+    known = transmitted_mask(code)
+    known[code.k - code.s:code.k] = True
+    check = {"gf2": gf2}
+    if code.n <= 4096:
+        h = gf2(code.parity_check_matrix())
+        check["h_known"] = h[:, known]
+        unknown = h[:, ~known]
+        # The unknown positions can match the syndrome exactly when it lies in
+        # their column space, so when every vector of their left null space
+        # is orthogonal to it. That is the rank test of the unknown columns
+        # with and without the syndrome, with the elimination done once.
+        if unknown.shape[1]:
+            check["null"] = unknown.left_null_space()
+    _H_CHECKS[key] = check
+    return check
+
+
 def galois_check(code, beats):
     """Check an egress frame against H over GF(2) with galois.
 
@@ -55,31 +84,27 @@ def galois_check(code, beats):
     agrees with every transmitted and shortened position, and crc_state is None
     when the code has no CRC or the CRC field is punctured.
     """
-    import galois
-    gf2 = galois.GF(2)
+    check = _h_check(code)
+    gf2 = check["gf2"]
     bits, known = codeword_positions(code, beats)
     if code.n <= 4096:
-        h = gf2(code.parity_check_matrix())
-        syndrome = h[:, known] @ gf2(bits[known])
-        unknown = h[:, ~known]
-        if unknown.shape[1] == 0:
+        syndrome = check["h_known"] @ gf2(bits[known])
+        if "null" not in check:
             consistent = not np.asarray(syndrome).any()
         else:
-            augmented = np.concatenate([unknown, syndrome.reshape(-1, 1)], axis=1)
-            consistent = (np.linalg.matrix_rank(unknown)
-                          == np.linalg.matrix_rank(augmented))
+            consistent = not np.asarray(check["null"] @ syndrome).any()
     else:
-        # Layer by layer to bound memory, every position known
+        # Layer by layer, each lane's check adds the Z-bit block of every
+        # column of the layer rotated by its shift
         if not known.all():
             raise ValueError("punctured codes above N = 4096 are not checked")
         consistent = True
-        lanes = np.arange(code.z)
-        word = gf2(bits)
+        blocks = gf2(bits).reshape(code.nb, code.z)
         for layer in code.layers:
-            rows = np.zeros((code.z, code.n), dtype=np.uint8)
+            lanes = gf2.Zeros(code.z)
             for column, shift in layer:
-                rows[lanes, column * code.z + (lanes + shift) % code.z] = 1
-            consistent &= not np.asarray(gf2(rows) @ word).any()
+                lanes += np.roll(blocks[column], -shift)
+            consistent &= not np.asarray(lanes).any()
 
     crc_state = None
     field = code.payload_bits
