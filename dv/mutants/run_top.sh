@@ -11,8 +11,13 @@ build=$(cd "$build" && pwd)
 passed=0
 failed=0
 
-# Run each test in the row's own top build and print its verdict
+# Run each test in the row's own top build and print its verdict. The first
+# failure is enough to kill the row's mutant, so the tests after it are left.
 for test in "$@"; do
+  if [ "$failed" -ne 0 ]; then
+    echo "top: $test not run after a failure"
+    continue
+  fi
   echo "top: running $test"
   CRN_TOP_BUILD=$build CRN_JOBS=${CRN_JOBS:-2} "$root/dv/top/run.sh" "$test" "$seed" >"$build/$test.out" 2>&1
   if grep -qx "$test: PASS" "$build/$test.out"; then
