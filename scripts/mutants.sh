@@ -5,7 +5,8 @@ set -u
 # With --ci, only rows with a targeted command run, each against that command,
 # and the committed record is left alone.
 # Environment: MUTANT_JOBS (default 4, with --ci the number of cores),
-# MUTANT_TIMEOUT in CPU seconds per process (default 2400, with --ci 1500),
+# MUTANT_TIMEOUT in CPU seconds per process (default 2400, with --ci 1500;
+# wall-clock backstop four times as long, with --ci eight times),
 # MUTANT_IDS (space-separated row ids, default every row), SEED (default 1)
 root=$(cd "$(dirname "$0")/.." && pwd)
 ci=0
@@ -25,8 +26,11 @@ else
 fi
 # The limit is CPU time of each process, so that a row that waits for a
 # shared core is not ended. Four times as much wall-clock time ends a row
-# that stops using CPU.
+# that stops using CPU. With --ci the rows run at a low priority beside the
+# tests, and on a two-core machine a top-level row can wait most of the run
+# for a core, so there the wall-clock backstop lies past CI's own limit.
 wall=$((limit * 4))
+[ $ci -eq 1 ] && wall=$((limit * 8))
 only=${MUTANT_IDS:-}
 seed=${SEED:-1}
 table=$root/dv/mutants/mutants.tsv
