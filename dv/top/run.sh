@@ -153,6 +153,16 @@ plain_check() {
   echo "run.sh: plain verilation without coverage done in $((SECONDS - start)) s, CPU $(cpu_of "$BUILD/logs/plain_check.time") s"
 }
 
+# Lower the CPU limit of this shell to the test's, unless a caller such as
+# the mutant runner has set a lower one
+limit_cpu() {
+  local hard
+  hard=$(ulimit -H -t)
+  if [ "$hard" = unlimited ] || [ "$hard" -gt "$TIME_LIMIT" ]; then
+    ulimit -t "$TIME_LIMIT"
+  fi
+}
+
 # Generate vectors and run one test; the result line decides
 run_one() {
   local test=$1 seed=$2 extra=${3:-} quiet=${4:-}
@@ -172,10 +182,10 @@ run_one() {
     return 1
   fi
   if [ -z "$quiet" ]; then
-    (cd "$BUILD" && ulimit -t "$TIME_LIMIT" && timeout "$WALL_LIMIT" "$bin" +test="$test" +vec="$vec" \
+    (cd "$BUILD" && limit_cpu && timeout "$WALL_LIMIT" "$bin" +test="$test" +vec="$vec" \
         +verilator+rand+reset+2 +verilator+seed+"$seed" $extra) 2>&1 | tee -a "$log"
   else
-    (cd "$BUILD" && ulimit -t "$TIME_LIMIT" && timeout "$WALL_LIMIT" "$bin" +test="$test" +vec="$vec" \
+    (cd "$BUILD" && limit_cpu && timeout "$WALL_LIMIT" "$bin" +test="$test" +vec="$vec" \
         +verilator+rand+reset+2 +verilator+seed+"$seed" $extra) >>"$log" 2>&1
   fi
   if grep -qx "$test: PASS" "$log"; then
