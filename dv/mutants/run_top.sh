@@ -13,13 +13,15 @@ failed=0
 
 # Run each test in the row's own top build and print its verdict. The first
 # failure is enough to kill the row's mutant, so the tests after it are left.
+# Every build compiles at -O0, because it costs far more than the few tests.
 for test in "$@"; do
   if [ "$failed" -ne 0 ]; then
     echo "top: $test not run after a failure"
     continue
   fi
   echo "top: running $test"
-  CRN_TOP_BUILD=$build CRN_JOBS=${CRN_JOBS:-2} "$root/dv/top/run.sh" "$test" "$seed" >"$build/$test.out" 2>&1
+  CRN_TOP_BUILD=$build CRN_JOBS=${CRN_JOBS:-2} CRN_TOP_OPT=${CRN_TOP_OPT:--O0} \
+    "$root/dv/top/run.sh" "$test" "$seed" >"$build/$test.out" 2>&1
   if grep -qx "$test: PASS" "$build/$test.out"; then
     echo "PASS $test"
     passed=$((passed + 1))

@@ -11,7 +11,9 @@
 # (CPU seconds per test), CRN_KNOWN_LIMIT (cycle watchdog of known failures),
 # CRN_COVERAGE=1 (line and user coverage, build in build/top_cov by default,
 # and "all" also verilates the default build once without coverage),
-# CRN_COVERAGE_LANES (lanes of the coverage build, default 256)
+# CRN_COVERAGE_LANES (lanes of the coverage build, default 256), CRN_TOP_OPT
+# (compiler optimisation of every build, default -O1 for the default build
+# and -O0 for the others)
 
 set -u
 
@@ -72,7 +74,13 @@ build_options() {
 # Compiler optimisation of one build. A build with an option off runs one
 # short test, so its compile time costs more than the simulation it saves.
 build_opt() {
-  if [ "$1" = default ]; then echo -O1; else echo -O0; fi
+  if [ -n "${CRN_TOP_OPT:-}" ]; then
+    echo "$CRN_TOP_OPT"
+  elif [ "$1" = default ]; then
+    echo -O1
+  else
+    echo -O0
+  fi
 }
 
 # Collect the design file list: macro models first, because the RAM wrappers use their package
@@ -103,7 +111,7 @@ build() {
   bin=$dir/obj/crn_tb
   stamp=$dir/obj/options.txt
   mkdir -p "$dir/logs" "$BUILD/logs" "$BUILD/vec"
-  if [ -x "$bin" ] && [ -f "$stamp" ] && [ "$(cat "$stamp")" = "$options" ] &&
+  if [ -x "$bin" ] && [ -f "$stamp" ] && [ "$(cat "$stamp")" = "$options $(build_opt "$name")" ] &&
       [ -z "$(cd "$ROOT" && find rtl dv/top dv/macros dv/chk -newer "$bin" \
       \( -name '*.sv' -o -name '*.svh' -o -name '*.v' -o -name '*.f' \) 2>/dev/null | head -1)" ]; then
     return 0
@@ -126,7 +134,7 @@ build() {
     echo "run.sh: build $name FAILED (see ${dir#"$ROOT"/}/logs/build.log)"
     return 1
   fi
-  echo "$options" >"$stamp"
+  echo "$options $(build_opt "$name")" >"$stamp"
   echo "run.sh: build $name done in $((SECONDS - start)) s, CPU $(cpu_of "$dir/logs/build.time") s"
 }
 
@@ -300,7 +308,7 @@ main() {
   local seed=${2:-1}
   case "$target" in
     "" | -h | --help)
-      sed -n 3,14p "$0"
+      sed -n 3,16p "$0"
       return 2
       ;;
     list)
