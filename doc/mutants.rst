@@ -1021,14 +1021,20 @@ them, two at a time, seed 1. Every baseline passed.
      - reserved-field check inverted, ring mask ORed, ring type compare
        inverted
      - killed
-     - ``tx_unsupported``, wrong status or a ring manager or reorder buffer
-       assertion
-   * - M168, M169, M170
+     - ``rx_path`` of the receive path testbench, in 16, 19 and 37 s of CPU
+   * - M168, M169
      - ``crn_top``
      - TX valid tied high without the encoder, CQ write error needs both
-       error and ECC flags, reorder buffer RX filler mask inverted
-     - not run (M168 not built for lack of memory)
-     - see below
+       error and ECC flags
+     - killed
+     - ``tx_unsupported`` (M168) and ``cq_write_error`` (M169) on the
+       ``no_encoder`` build
+   * - M170
+     - ``crn_top``
+     - reorder buffer RX filler mask inverted
+     - killed
+     - ``tx_read_errors`` on the default build, generation of a TX read
+       error completion differs
    * - M173
      - ``crn_unload_pack``
      - ``>`` turned into ``>=`` in the column clip
@@ -1084,26 +1090,33 @@ M173 turns ``distance > z`` into ``distance >= z`` in the unload clip. At
 proved at full size (``equiv crn_unload_pack dv/mutants/crn_unload_pack.f``,
 26 seconds of CPU).
 
-M165 to M170 run top-level tests through ``dv/mutants/run_top.sh``, which
-runs the named tests in the row's own build. M165 to M168 and M170 run
-``tx_unsupported`` and M169 runs ``cq_write_error``, both on the 64-lane
-``no_encoder`` build, because ``crn_tx_reject`` exists only without the
-encoder and that build compiles fastest. No earlier test answered a
-completion queue write with an error, so ``cq_write_error`` was written for
-M169 from the ring rules of the interface specification.
+M165, M166 and M167 change lines of ``crn_tx_reject``, which exists only
+in the build without the encoder. The receive path testbench builds that
+unit, and its ``rx_path`` test kills all three, so these rows need no
+top-level build.
 
-The rows were run with ``MUTANT_IDS="M165 M166 M167 M168 M169 M170"
-MUTANT_JOBS=1 OMP_NUM_THREADS=2 MUTANT_TIMEOUT=3000 scripts/mutants.sh --ci
-build/mutants``, one build at a time with two compile jobs. The
-``tx_unsupported`` baseline passed after a full compile of 852 s (780 s of
-CPU). M165, M166 and M167 were killed in about 160 s of CPU each, most of it
-in Verilator's conversion, because ccache returned the unchanged objects.
-M168 is not counted, because the compiler was killed when the machine ran
-out of memory, and it must be run again. The first ``cq_write_error``
-baseline failed on a testbench check that read the backdoor-zeroed failed
-slot as written, and the check now reads the later slots. The run was
-stopped there, so M169 and M170 have not been run against the corrected test
-and keep no result.
+M168 to M170 run top-level tests through ``dv/mutants/run_top.sh``, which
+runs the named tests in the row's own build at ``-O0`` and stops at the
+first failure. M168 and M169 share one command, ``tx_unsupported`` then
+``cq_write_error`` on the 64-lane ``no_encoder`` build, so they share one
+baseline. No earlier test answered a completion queue write with an error,
+so ``cq_write_error`` was written for M169 from the ring rules of the
+interface specification.
+
+M170 inverts the mask of the reorder buffer's RX filler, which clears the
+code generation of a TX completion that ends with a read error. Its first
+command, ``tx_unsupported``, and ``cq_write_error`` both pass on it, so the
+row was a survivor. ``tx_read_errors`` compares the generation of every
+completion with the model and kills it. That test needs the use case 1 code,
+so the row builds the default 256-lane testbench.
+
+The rows were run with ``OMP_NUM_THREADS=2 MUTANT_JOBS=1
+MUTANT_IDS="..." scripts/mutants.sh --ci build/mutants``. The shared
+``no_encoder`` baseline took 1,056 s of CPU with an empty compiler cache and
+175 s with a warm one. M168 was killed in 1,044 s, because tying an output
+to a constant changes the generated classes and only 4 of 306 objects came
+from the cache. M169 was killed in 253 s. The ``tx_read_errors`` baseline
+took 1,060 s and M170 was killed in 348 s.
 
 Survivors
 ---------
