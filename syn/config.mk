@@ -56,6 +56,13 @@ export PLACE_DENSITY    ?= 0.60
 export MACRO_PLACE_HALO  = 2 2
 export SKIP_LAST_GASP    = 1
 
+# Hold repair margin
+# The repairs after the tree and after global routing time hold against
+# estimated parasitics, and the extracted wires of detailed routing move the
+# fast corner's hold by a few picoseconds (crn_rob missed by 4.9 ps), so both
+# repairs fix hold to this margin instead of to zero.
+export HOLD_SLACK_MARGIN ?= 20
+
 # Clock tree
 # The port clock takes the built tree's insertion delay before timing repair,
 # so the flow's own repair after the tree is replaced by the hook's.
