@@ -62,6 +62,10 @@ export SKIP_LAST_GASP    = 1
 # fast corner's hold by a few picoseconds (crn_rob missed by 4.9 ps), so both
 # repairs fix hold to this margin instead of to zero.
 export HOLD_SLACK_MARGIN ?= 20
+# Setup is repaired to the same margin, for the same move of the routed wires
+# (crn_rob's port output rob_log_lost ended at -0.6 ps at the global routing
+# estimate with a margin of zero).
+export SETUP_SLACK_MARGIN ?= 20
 
 # Clock tree
 # The port clock takes the built tree's insertion delay before timing repair,
