@@ -160,6 +160,11 @@ Flow configuration
    * - ``MACRO_PLACE_HALO``
      - 2 by 2 um
      - keeps standard cells clear of macro pins
+   * - ``HOLD_SLACK_MARGIN``, ``SETUP_SLACK_MARGIN``
+     - 20 ps each
+     - the repairs after the tree and after global routing time against
+       estimated parasitics, and the extracted wires move the result by
+       several picoseconds (see Layout results)
    * - ``SKIP_CTS_REPAIR_TIMING``, ``POST_CTS_TCL``
      - 1, ``syn/cts_port_latency.tcl``
      - the port clock latency is set from the built tree before the timing
@@ -1155,80 +1160,87 @@ The level counts after ``repair_design`` include the buffers it inserts.
 Layout results
 --------------
 
-The layouts of this release were run as separate invocations of
-``syn/run_pnr.sh``, one block per build folder
-(``PNR_BLOCKS=<block> FLOW_CORES=2 syn/run_pnr.sh build/pnr_<block>`` at
-``nice`` 5), beside the other builds of the shared machine. Its load average
-stayed between 35 and 52 on 8 cores, so every step ran at about a third of a
-core per thread. ``crn_rob``, ``crn_dma_rd`` and ``crn_dma_wr`` were laid out
-from commit ``5f12a4e``, and the other blocks from the same RTL with the
-scripts of this release. No block reached its timing summary before these
-figures were written, so ``syn/pnr_table.sh`` gives no row with timing yet
-and no block of this release is judged passing.
+The layouts of this release were run from commit ``1222f36`` (``crn_irq``) and
+``f99729b`` (``crn_rob``, ``crn_arq_combine``, the same flow without the setup
+margin), one block per build folder, with
+
+.. code-block:: sh
+
+   PNR_BLOCKS=<block> FLOW_CORES=2 syn/run_pnr.sh build/pnr_<block>
+   syn/pnr_table.sh build/pnr_crn_rob build/pnr_crn_arq_combine build/pnr_crn_irq
+
+at most two at a time, beside a CI run, a full-design synthesis and the
+builds of six other engineers (load average 15 to 77 on 8 cores, 3 to 12 GB
+of memory available). The session had a time box of 2 h 10 min, after which
+no layout was left running. ``syn/pnr_table.sh`` gave:
+
+.. code-block:: text
+
+   block                     cells   area_um2   util    wns_wc      tns_wc    wns_bc      tns_bc  hold_wc  hold_bc    drc verdict  commit
+   crn_rob                no summary, running or stopped, latest log crn_grt_timing.log
+   crn_arq_combine        no summary, running or stopped, latest log 5_2_route.log
+   crn_irq                    3928        449  43.2%     548.0         0.0     833.8         0.0     28.7     11.5      0 PASS     1222f36
 
 .. list-table::
    :header-rows: 1
 
    * - block
-     - cells after synthesis
-     - last step reached
-     - state
-   * - ``crn_rob``
-     - 9,296
-     - detailed routing
-     - ``FAIL``, the router was killed by the out-of-memory handler
-   * - ``crn_arq_combine``
-     - 9,000
-     - detailed routing
-     - running
-   * - ``crn_dma_wr``
-     - 16,850
-     - detailed routing
-     - running
+     - verdict
+     - run time
+     - cells (layout)
+     - setup WC / BC (ps)
+     - hold WC / BC (ps)
+     - DRC
+     - stage reached
    * - ``crn_irq`` (unit of ``crn_ctrl``)
-     - 3,486
-     - detailed routing
-     - running
-   * - ``crn_cq`` (unit of ``crn_ctrl``)
-     - 7,957
-     - global routing
-     - running
-   * - ``crn_enc_out``
-     - 15,626
-     - global routing
-     - running
-   * - ``crn_dma_rd``
-     - 43,290
-     - global routing
-     - running
-   * - ``crn_stats``
-     - 31,938
-     - clock tree synthesis
-     - running
-   * - ``crn_code_store``
-     - 24,094
-     - global placement
-     - running
-   * - ``crn_unload``
-     - 72,178
-     - floorplan
-     - stopped, over 40,000 cells
-   * - ``crn_dec_core:32``
+     - ``PASS``
+     - 39 min (flow 2,342 s)
+     - 3,928
+     - +548.0 / +833.8
+     - +28.7 / +11.5
+     - 0
+     - timed with extracted parasitics, no unrouted net
+   * - ``crn_arq_combine``
+     - none, stopped
+     - 115 min when stopped
+     - 10,375
+     - +305.2 / +577.4 (global routing estimate)
+     - +28.2 / +20.2 (global routing estimate)
+     - 446 in iteration 1
+     - detailed routing, iteration 1 at 80 %
+   * - ``crn_rob``
+     - none, stopped
+     - 84 min when stopped
+     - 13,164
+     - -0.6 / +429.2 (global routing estimate)
+     - +55.1 / +20.0 (global routing estimate)
      - not reached
-     - synthesis
-     - stopped after 25 minutes for memory
-   * - ``crn_regs``, ``crn_ring_mgr``, ``crn_fault_log``, ``crn_code_table``,
-       ``crn_ingress``, ``crn_dispatch``, ``crn_enc_in``, ``crn_enc_core:32``
-     - not run
-     - none
-     - not started, no time left on the machine
-   * - ``crn_enc_table``
-     - 82,219 (flop RAMs)
-     - none
-     - waits for its slot RAMs to move onto macros
+     - detailed routing, pin access
+   * - every other block of the default list
+     - not started
+     - 
+     - 
+     - 
+     - 
+     - 
+     - no slot left within the time box
 
-The clock tree step of every block that passed it, from its log
-(``4_1_cts.log``):
+The figures at the global routing estimate come from ``syn/pnr_timing.tcl``
+run on ``5_1_grt.odb`` (``CRN_STAGE=5_1_grt``), not from extracted
+parasitics, and are no verdict.
+
+Flow settings of this release (``syn/config.mk``): the repairs after the
+clock tree (``syn/cts_port_latency.tcl``) and after global routing fix hold
+and setup to a margin of 20 ps (``HOLD_SLACK_MARGIN``,
+``SETUP_SLACK_MARGIN``). ``crn_rob`` had missed fast-corner hold by 4.9 ps
+after extraction with a margin of zero, and ``crn_irq`` shows the size of
+that move: repaired to +20 ps at the global routing estimate, it ends at
++11.5 ps with extracted parasitics at the fast corner. No block needed
+settings of its own (``block_settings`` is empty) and the unit list of
+``block_units`` is unchanged.
+
+Clock tree and hold repair of this release's runs (``4_1_cts.log``,
+``5_1_grt.log``):
 
 .. list-table::
    :header-rows: 1
@@ -1237,135 +1249,124 @@ The clock tree step of every block that passed it, from its log
      - tree WC (ps)
      - tree BC (ps)
      - port clock latency (ps)
-     - hold endpoints repaired
-     - hold buffers
+     - hold repair after the tree
+     - hold repair after global routing
    * - ``crn_irq``
      - 130.2 to 151.0
      - 71.5 to 84.8
      - 111.3
-     - 8
-     - 1
-   * - ``crn_cq``
-     - 140.3 to 174.6
-     - 85.6 to 114.2
-     - 130.1
-     - 0
-     - 0
+     - 56 endpoints, 9 buffers
+     - none needed
    * - ``crn_arq_combine``
      - 172.0 to 205.3
      - 105.9 to 129.8
      - 155.6
-     - 39
-     - 1
-   * - ``crn_enc_out``
-     - 170.7 to 208.4
-     - 104.2 to 131.3
-     - 156.3
-     - 23
-     - 1
+     - 176 endpoints, 98 buffers
+     - 28 endpoints, 28 buffers
    * - ``crn_rob``
-     - 227.2 to 317.4
-     - 160.9 to 249.1
-     - 239.2
-     - 384
-     - 372
-   * - ``crn_dma_wr``
-     - 265.3 to 333.6
-     - 187.4 to 227.8
-     - 260.5
-     - 343
-     - 345
-   * - ``crn_dma_rd``
-     - 382.8 to 521.2
-     - 282.9 to 410.3
-     - 402.0
-     - 568
-     - 783
+     - 238.8 to 288.8
+     - 159.4 to 201.6
+     - 224.1
+     - 593 endpoints, 585 buffers
+     - 389 endpoints, 641 buffers (348 s)
 
-Only ``crn_rob`` had a setup violation after the tree (one endpoint, repaired
-with one buffer). The hold buffers grow with
-the spread of the tree, because one port latency has to serve flops at both
-ends of it.
+What the flow's reports show:
 
-What the flow's reports of these runs show:
-
-- ``crn_rob``: the clock tree spans 227.2 to 317.4 ps at the slow corner and
-  160.9 to 249.1 ps at the fast one, so the port clock takes 239.2 ps. The
-  repair after the tree inserted 372 hold buffers, and the repair after
-  global routing found 328 endpoints with hold violations (worst -26.7 ps, on
-  ``rob_tail_slot`` and ``rob_cq_rec`` outputs) and fixed them with 602 hold
-  buffers, ending at +0.036 ps. Global routing has no overflow on any layer,
-  the busiest being M3 at 21.3 percent. Setup needed 4 resized cells
-  (``rob_log_lost``, +7.3 ps after repair at the global routing estimate).
-  Detailed routing reached 40 percent of its first iteration with 590
-  violations, using 4.3 GB, when the kernel's out-of-memory handler killed
-  it while a CI run and other builds filled the machine. ``make pnr`` reports
-  ``FAIL pnr crn_rob: flow stopped with status 2``. This is a failure of the
-  machine, not of the block, and the block must be run again.
-- Global routing is not where the time goes. The router's pin access, which
-  the flow runs before global routing, took most of the global routing step
-  in every block, and no block had overflow on any layer:
+- Where the time goes. The router's pin access runs twice, once before
+  global routing and again at the start of detailed routing, and on the
+  loaded machine it took a third of every run. No block had global routing
+  overflow on any layer.
 
   .. list-table::
      :header-rows: 1
 
      * - block
-       - pin access (s)
+       - pin access before global routing (s)
+       - pin access in detailed routing (s)
        - global routing (s)
-       - usage of all layers
-       - hold repair after global routing
-     * - ``crn_rob``
-       - 1,687
-       - 47
-       - 13.5 %
-       - 328 endpoints, 602 buffers, +0.036 ps
-     * - ``crn_arq_combine``
-       - 3,195
-       - 34
-       - 12.8 %
-       - none needed
-     * - ``crn_dma_wr``
-       - 3,360
-       - 44
-       - 11.6 %
-       - 113 endpoints, 202 buffers, +0.076 ps
+       - usage of all layers, busiest layer
+       - detailed routing
      * - ``crn_irq``
-       - 518
-       - under 5
+       - 287
+       - 179
+       - under 10
        - 9.0 %
-       - none needed
+       - 1,019, 61, 37, 4, 0 violations in iterations 0 to 4, 20 min
+     * - ``crn_arq_combine``
+       - 1,019
+       - 1,234
+       - 9
+       - 12.8 %, M2 at 29.4 %
+       - 1,835 violations after iteration 0 (36 min), 446 at 80 % of
+         iteration 1
+     * - ``crn_rob``
+       - 1,050
+       - not finished
+       - 26
+       - 11.0 %, M2 at 19.6 %
+       - not reached
 
-  An earlier run of ``crn_dma_rd`` and ``crn_dma_wr`` that stopped in global
-  routing was therefore most likely still in pin access, not in congestion.
-  In this release ``crn_dma_wr`` passed global routing, and ``crn_dma_rd``
-  was still in it when these figures were written.
-- ``crn_unload`` synthesizes to 72,178 cells at its default of four cores,
-  over the 40,000 cells that a block may have whole. It must be laid out at
-  ``NUM_CORES`` 1 or unit by unit, and neither was run.
-- ``crn_dma_rd`` synthesizes to 43,290 cells and 25 macros (6,554 um2 of
-  macros, 6,207 um2 of standard cells), just over 40,000 cells. It has no
-  units below it, so it can only be reduced through its buffer parameters.
-- The 32-lane decoder core was started once and stopped during synthesis,
-  when the memory left on the machine fell to 6 GB beside the full-size
-  synthesis. The cause of the earlier detailed routing stop is therefore
-  still not established from the flow's reports. Its floorplan holds 23 RAM
-  macros (about 7,500 um2) for about 53,000 cells: four 128x64 register files
-  for the accumulators, eight 256x34 RAMs for the messages, five 64x64
-  register files for the layer buffer and six 128x64 RAMs for the three
-  channel buffers. The wide buses into these macros (260 message bits, 288
-  layer buffer bits and 195 accumulator bits a cycle) meet at their pin
-  edges, and the 128x64 register file has 212 pins on an 8.4 um edge. The
-  global routing congestion report and the detailed routing violation count
-  per iteration are the first things to read in its next run.
+  The 1,835 violations of ``crn_arq_combine``'s first iteration are the
+  usual ASAP7 lower-layer kinds (750 ``eolKeepOut`` and 103 ``EOL`` on M2,
+  103 spacing on M1, 100 shorts on M2, 372 rechecks on M2), which the
+  following iterations clear: ``crn_irq`` went from 1,019 to 0 in five iterations.
+  Nothing in its reports points to the floorplan. It needs about
+  30 more minutes of detailed routing on this machine.
+- ``crn_rob``: the hold repair to 20 ps gave +20.0 ps at the fast corner at
+  the global routing estimate, the 4.9 ps miss of the earlier layout being
+  covered with room for the extraction move seen on ``crn_irq``. The macro
+  placer took 13 min (10 macros), global routing 30 min (1,050 s of it pin
+  access). The run was stopped at the start of detailed routing to free its
+  slot for ``crn_irq``, since it could not finish in the time box. At the
+  global routing estimate the slow corner misses setup by 0.6 ps on an
+  output port, an RTL path for the integrator:
 
-An earlier run of ``crn_arq_combine`` and ``crn_rob``, with a form of the port
-clock hook that gave ``clk_io`` a separate setup latency, routed both blocks
-with no unrouted net and no DRC violation. Timed again with the present
-single latency, ``crn_arq_combine`` (10,785 cells) had +361.0 and +583.9 ps
-setup and +39.2 and +8.7 ps hold at the slow and fast corners, and
-``crn_rob`` (11,668 cells) missed hold at the fast corner by 4.9 ps. Its
-timing repair had been done against the earlier constraint. Those layouts are
-not counted as results of this release.
+  .. list-table::
+     :header-rows: 1
+
+     * - start
+       - end
+       - slack WC (ps)
+       - levels
+     * - ``u_records.g_macros.read_fresh_q`` (record RAM read select)
+       - output ``rob_log_lost``
+       - -0.6 at the global routing estimate (+7.3 in the earlier layout)
+       - 17 cells: the read data select, the SECDED syndrome (5 XNOR
+         levels), the corrected or uncorrectable decision, the log event
+         valid and ``crn_log_hold``'s lost count, straight to the port with
+         its 500 ps output budget
+
+  The lost count of ``crn_log_hold`` is combinational from the RAM read
+  through the check, so the path carries the macro's read, the syndrome and
+  the port budget in one cycle. Registering the log event valid (or the
+  lost count) before the port would fix it. ``SETUP_SLACK_MARGIN`` (20 ps,
+  committed after this run) asks the repair for 20 ps more on this path; its
+  next layout shows whether resizing is enough.
+- ``crn_unload`` (72,178 cells) is over 40,000 cells, and neither a reduced
+  size nor its units fit. Its coarse elaboration (Yosys, no mapping) gives
+  5,245 flop bits and 480 32-bit adders in ``crn_unload_pack``, 624 flop
+  bits in ``crn_crc32``, and 1,171 flop bits plus the 16 by 256 output
+  buffer (4,096 bits, built from flops) in ``crn_unload`` itself. Laying out
+  ``crn_unload_pack`` and ``crn_crc32`` as units would leave the parent's
+  logic unlaid (unlike ``crn_ctrl``, whose level has no logic), and
+  ``NUM_CORES`` 1 removes only the four-to-one selection of the 768 core
+  bits. This is RTL memory organization: the output buffer onto a RAM macro
+  (through ``crn_ram_1r1w``) and the parent's control in a unit of its own
+  would make a unit list possible. It was not run.
+- ``crn_dma_rd`` (43,290 cells, 25 macros) has no units, and its per-client
+  logic (16 SECDED decoders, four 3-entry output queues of 258 bits) does
+  not shrink with its buffer parameters, whose buffers are macros. It can be
+  laid out whole when nothing else large runs (about 13 GB at the rate of
+  the 30,000-cell blocks), or at a reduced ``CLIENTS``, which was not tried.
+  The earlier stops of ``crn_dma_rd`` and ``crn_dma_wr`` in global routing
+  match the pin access times above, not congestion.
+- ``crn_enc_table`` (82,219 cells) is mostly slot RAMs built from flops by
+  the RAM wrapper (each at most 4,096 bits), RTL memory organization.
+- The 32-lane decoder core (about 53,000 cells, 23 macros) was not run: it
+  is over 40,000 cells and needs the machine alone. The cause of its earlier
+  stop in detailed routing is still not established; its global routing
+  congestion report and the violations per detailed routing iteration are
+  the first things to read in its next run.
 
 Gate-level results
 ------------------
@@ -1458,12 +1459,16 @@ Open items
   the builds without the encoder, the combiner or the statistics are not
   measured, and the margins of the shared units were measured on each unit
   alone (see Shared unit timing).
-- ``make pnr`` has no passing block in this release. The layouts that were
-  started had not reached their timing summary (see Layout results), and
-  eight blocks of the default list were not started.
+- ``make pnr`` passes one block of its default list, ``crn_irq`` (see
+  Layout results). ``crn_arq_combine`` and ``crn_rob`` were stopped in
+  detailed routing at the end of their time box, and the other blocks were
+  not started. ``crn_rob`` misses setup by 0.6 ps at the global routing
+  estimate on its ``rob_log_lost`` output, an RTL path.
 - ``crn_unload`` (72,178 cells) and ``crn_dma_rd`` (43,290 cells) are over
-  the 40,000 cells of a whole block and have no reduced size or unit list in
-  ``syn/run_pnr.sh`` yet.
+  the 40,000 cells of a whole block. ``crn_unload`` keeps logic and a
+  4,096-bit flop buffer at its own level, so no unit list covers it, and
+  ``crn_dma_rd`` has no units; ``syn/run_pnr.sh`` has no reduced size or unit
+  list for either.
 - ``make gls`` passes the core's reset, decode and unload checks, but the
   subsystem test has not run on a netlist.
 - The port clock latency is a single value per block. A block whose tree
