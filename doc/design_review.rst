@@ -290,9 +290,13 @@ known-issues list in the README repeats the rows that have no test.
        frame bursts on the read data channel, so the combiner runs dry and
        ``rx_tready`` falls in the middle of a combined frame.
      - medium
-     - None yet. The combiner needs its first-copy reads served ahead of
-       memory-frame reads, or a bound on the frame reads in flight while a
-       combined frame runs.
-     - Top-level test ``arq_shared_reads``.
-     - Known failure: 788 stall cycles after the first L + 16 cycles of six
-       combined frames (README known issues).
+     - The read engine serves first copies first: their bursts win the
+       address arbitration, 16 read slots are kept for them, and the frame
+       client has one burst in flight while a first copy is in flight
+       (microarchitecture, DMA clients).
+     - Top-level test ``arq_shared_reads``, DMA suite ``copy_priority``,
+       ``read_reserve``, ``copy_line_rate`` and ``frame_cap``.
+     - Known failure: 301 stall cycles after the first L + 16 cycles of six
+       combined frames, each frame's wait until its first beat is taken plus
+       2; after that beat every frame has L + 12 stall cycles and none later
+       (README known issues).

@@ -443,6 +443,41 @@ only while L stays below about 300 cycles. With 128 beats the frame client
 moves about half a beat a cycle at L = 200, and the four frame loads of one
 decode period take less than half of it.
 
+First copies (``RD_ARQ``) go ahead of the other reads. The combiner requests
+a whole first copy at the start of its frame (2 x n_b beats, 16 bursts at
+n_b = 128) and takes half a beat a cycle from the first beat on. The L + 16
+rule of the interface covers the latency L of the first burst only, so every
+later burst must follow within the 32 cycles the combiner needs for the 16
+beats before it: at most 16 beats of other clients fit between two
+first-copy bursts on the read data channel, in whatever order the memory
+serves the IDs. The engine keeps to that with these rules, checked by
+``crn_dma_rd_chk``:
+
+* A first-copy burst that is ready (credit and a burst entry there) wins the
+  address arbitration, and no frame burst is granted while one is ready. Its
+  addresses go out every second cycle, ahead of queued frame bursts, and
+  descriptor and payload bursts take the cycles between them.
+* ``PRIO_RESERVE`` read slots, as many as the ``RD_ARQ`` buffer holds whole
+  bursts (16 of the 32), are kept for first copies, and the other clients
+  share the rest. A first copy never waits for a slot, and at most 16
+  bursts of other clients (256 beats) can be ahead of it.
+* While a first copy is in flight, from its request until the last beat of
+  its last burst, the frame client may have one burst in flight
+  (``FRAME_CAP_PRIO``), so at most one 16-beat frame burst can come between
+  two first-copy bursts. Otherwise it may have ``FRAME_CAP`` = 8, what its
+  buffer holds in whole bursts.
+
+Descriptor reads (two beats) and payload reads are not capped. Frame bursts
+granted before a first copy fall due before its first burst, so a memory that
+serves due bursts in address order returns them first, inside L. The cost
+is the frame client's rate beside a first copy, one burst per round trip or
+16 / (L + 26) beats a cycle, about 0.07 at L = 200. With combined frames back
+to back the frame client still gets about 0.28 beats a cycle, because each
+first copy is in flight for only about 450 of every 730 cycles. In
+``arq_shared_reads`` the worst first-copy burst latency fell from 650 to 432
+cycles and the memory frames went from 13.25 to 12.31 Gb/s. When
+``ENABLE_ARQ`` is 0 the tied-off client's 64-beat buffer keeps 4 slots.
+
 .. list-table:: Read client ports (arrays indexed by client)
    :header-rows: 1
 

@@ -642,9 +642,10 @@ and TX checks above.
        the frame's first L + 16 cycles and after its first beat is taken,
        when no memory frame burst was issued while a combined frame was on
        the line, or when the memory frames complete out of descriptor order.
-       Prints the stalls of each frame, the worst first-beat latency of a
-       first-copy burst and the RX_MEM throughput in Gb/s at 600 MHz from the
-       PRODUCER write to the last completion.
+       Prints the stalls of each frame, also counted from its first beat
+       taken, the worst first-beat latency of a first-copy burst and the
+       RX_MEM throughput in Gb/s at 600 MHz from the PRODUCER write to the
+       last completion.
 
 Run one with ``dv/top/run.sh TEST``, for example ``dv/top/run.sh tx_b2b``.
 Each took 34 to 63 s of CPU on the release, most of it in vector generation
@@ -1052,8 +1053,17 @@ scripts/coverage.sh``, seed 1). The other rows are from the run above.
      - ``rx_mem``, ``uc1_mem_throughput``
    * - ``cg_port.cp_reads_in_flight.max``, ``crn_dma_rd_chk.c_reads_max``,
        ``cg_port.cp_writes_in_flight.max``, ``crn_dma_wr_chk.c_writes_max``
-     - 32 read and 16 write bursts in flight
-     - ``uc1_mem_throughput``, ``desc_wait``
+     - 32 read and 16 write bursts in flight. 32 reads need 16 first-copy
+       bursts beside 16 of the other clients, which share the slots that
+       first copies do not keep. The DMA suite (phases 2 and 6) reaches
+       them and no top-level test does (``dv/coverage/known_misses.txt``)
+     - ``uc1_mem_throughput``, ``desc_wait`` (writes), DMA suite (reads)
+   * - ``crn_dma_rd_chk.c_frame_beside_copy``,
+       ``crn_dma_rd_chk.c_copy_on_reserve``
+     - a frame burst granted while first-copy bursts are in flight, and a
+       first-copy burst granted while the other clients hold every read slot
+       they may take
+     - DMA suite (phases 6 and 7)
    * - ``crn_rob_chk.c_ring_full``
      - a ring with all 32 reorder entries taken
      - ``dr1_full_cq``

@@ -6,6 +6,10 @@ module crn_dma_rd_chk
     parameter int CLIENTS = RD_CLIENTS,
     parameter int OUTSTANDING = AXI_RD_OUTSTANDING,
     parameter int CREDIT_W = 9,
+    // Frame bursts in flight at most, and while a first copy is in flight; the
+    // defaults of crn_dma_rd, which every build uses
+    parameter int FRAME_CAP = 8,
+    parameter int FRAME_CAP_PRIO = 1,
     localparam int OUT_W = $clog2(OUTSTANDING + 1),
     localparam int BURST_BEATS_W = $clog2(AXI_BURST_MAX + 1)
 ) (
@@ -25,6 +29,7 @@ module crn_dma_rd_chk
     input logic         [  AXI_ID_W-1:0] axi_rid,
     input logic                          axi_rvalid,
     input logic                          axi_rready,
+    input logic                          axi_rlast,
     input logic                          dma_log_valid,
     input fault_event_t                  dma_log_event,
     input logic                          log_dma_ready,
@@ -32,7 +37,12 @@ module crn_dma_rd_chk
     input logic         [   CLIENTS-1:0] arb_grant,
     input logic         [   CLIENTS-1:0] buf_read,
     input logic         [   CLIENTS-1:0][BURST_BEATS_W-1:0] split_burst_beats,
-    input logic         [   CLIENTS-1:0][     CREDIT_W-1:0] buf_credit
+    input logic         [   CLIENTS-1:0][     CREDIT_W-1:0] buf_credit,
+    input logic         [   CLIENTS-1:0]                    split_busy,
+    input logic         [   CLIENTS-1:0]                    split_eligible,
+    input logic         [   CLIENTS-1:0]                    burst_fifo_full,
+    input logic                                             ar_free,
+    input logic         [     OUT_W-1:0]                    other_slots
 );
 
   localparam int PAGE_BYTES = 4096;
@@ -136,6 +146,81 @@ module crn_dma_rd_chk
     read_has_beat :
     assert property (@(posedge clk) disable iff (!rst_n) buf_read[c] |-> reserved_q != '0);
   end
+
+  // First-copy priority: RD_ARQ wins the address arbitration, keeps its
+  // reserved read slots, goes ahead of queued frame bursts, and frame bursts in
+  // flight are capped, harder while a first copy is in flight
+  localparam int PRIO = int'(RD_ARQ);
+  localparam int FRAME = int'(RD_FRAME);
+
+  logic             r_last;
+  logic [OUT_W-1:0] prio_flight_q;
+  logic [OUT_W-1:0] other_flight_q;
+  logic [OUT_W-1:0] frame_flight_q;
+  logic             copy_busy;
+  logic             copy_ready;
+
+  assign r_last = axi_rvalid && axi_rready && axi_rlast;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prio_flight_q  <= '0;
+      other_flight_q <= '0;
+      frame_flight_q <= '0;
+    end else begin
+      prio_flight_q <= prio_flight_q + OUT_W'(arb_grant[PRIO]) -
+          OUT_W'(r_last && 32'(axi_rid) == PRIO);
+      other_flight_q <= other_flight_q + OUT_W'(arb_grant != '0 && !arb_grant[PRIO]) -
+          OUT_W'(r_last && 32'(axi_rid) != PRIO);
+      frame_flight_q <= frame_flight_q + OUT_W'(arb_grant[FRAME]) -
+          OUT_W'(r_last && 32'(axi_rid) == FRAME);
+    end
+  end
+
+  assign copy_busy = split_busy[PRIO] || prio_flight_q != '0;
+  assign copy_ready = split_busy[PRIO] && !burst_fifo_full[PRIO] &&
+      buf_credit[PRIO] >= CREDIT_W'(split_burst_beats[PRIO]);
+
+  one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(arb_grant));
+
+  copy_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arb_grant != '0 && split_eligible[PRIO] |-> arb_grant[PRIO]);
+
+  // A first copy below its reserve is never held for a read slot
+  copy_slot_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    split_eligible[PRIO] && ar_free && prio_flight_q < OUT_W'(OUTSTANDING) - other_slots
+    |-> arb_grant[PRIO]);
+
+  others_below_reserve :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    other_flight_q <= other_slots && other_slots <= OUT_W'(OUTSTANDING));
+
+  other_grant_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arb_grant != '0 && !arb_grant[PRIO] |-> other_flight_q < other_slots);
+
+  frame_behind_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) arb_grant[FRAME] |-> !copy_ready);
+
+  frame_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arb_grant[FRAME] |-> frame_flight_q < OUT_W'(FRAME_CAP));
+
+  frame_cap_beside_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    arb_grant[FRAME] && copy_busy |-> frame_flight_q < OUT_W'(FRAME_CAP_PRIO));
+
+  // A frame burst beside a first copy in flight, and a first copy granted
+  // while the other clients hold every slot they may take
+  c_frame_beside_copy :
+  cover property (@(posedge clk) disable iff (!rst_n) arb_grant[FRAME] && prio_flight_q != '0);
+
+  c_copy_on_reserve :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    arb_grant[PRIO] && other_flight_q == other_slots);
 
   log_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -81,6 +81,9 @@ module crn_axi_mem_model
   int valid_percent = VALID_PERCENT;
   int latency_min = LATENCY_MIN;
   int latency_max = LATENCY_MAX;
+  // Finish every read burst before the next, as an interconnect that does not
+  // interleave; the pick among IDs with a burst due stays random
+  bit whole_bursts = 1'b0;
 
   // Results
   int protocol_errors = 0;
@@ -265,7 +268,9 @@ module crn_axi_mem_model
           pick = candidates[$urandom_range(candidates.size()-1)];
           // Mostly finish the burst in progress, sometimes switch ID mid-burst
           foreach (candidates[k]) begin
-            if (candidates[k] == r_current_id && $urandom_range(3) != 0) pick = r_current_id;
+            if (candidates[k] == r_current_id &&
+                (whole_bursts ? read_queue[r_current_id][0].sent != 0 : $urandom_range(3) != 0))
+              pick = r_current_id;
           end
           if (r_current_id >= 0 && pick != r_current_id && read_queue[r_current_id].size() > 0 &&
               read_queue[r_current_id][0].sent != 0)

@@ -8,6 +8,7 @@ module tb_crn_dma;
   localparam int TIMEOUT = 400000;
   localparam int WATCHDOG_CYCLES = 500_000;
   localparam int BURST_BEATS = AXI_BURST_MAX;
+  localparam int COPY_FRAMES = 8;
 
   // Address map of the test
   localparam logic [AXI_ADDR_W-1:0] RD_REGION = 48'h1234_0000_0000;
@@ -247,6 +248,174 @@ module tb_crn_dma;
   int passed = 0;
   int failed = 0;
 
+  // Read client modes: 0 random ready, 1 always ready, 2 the line model below
+  int ready_mode[RD_CLIENTS] = '{default: 0};
+  int beats_taken[RD_CLIENTS] = '{default: 0};
+
+  // Cycle count and bursts in flight of each ARID, from AR handshake to last R beat
+  longint cyc = 0;
+  int id_in_flight[RD_CLIENTS] = '{default: 0};
+  int others_max = 0;
+  int total_max = 0;
+  int frame_max = 0;
+  int frame_over_cap = 0;
+  int frame_ar_beside_copy = 0;
+  int frame_ar_in_split = 0;
+  int other_ar_in_split = 0;
+  bit split_watch = 0;
+  longint copy_ar_cycles[$];
+  longint copy_ar_open[$];
+  int copy_latency_worst = 0;
+  longint copy_first_ar = -1;
+  longint copy_first_r = -1;
+  bit copy_in_burst = 0;
+
+  always @(posedge clk) cyc <= cyc + 1;
+
+  // Watch the AXI read channel at the falling edge, where a handshake of the
+  // next rising edge is known
+  always @(negedge clk) begin
+    if (rst_n && traffic_on) begin
+      int others;
+      if (axi_arvalid && axi_arready && int'(axi_arid) < RD_CLIENTS) begin
+        if (int'(axi_arid) == int'(RD_FRAME)) begin
+          // A frame burst beside first-copy bursts in flight finds no other frame burst
+          if (id_in_flight[RD_ARQ] > 0) begin
+            frame_ar_beside_copy++;
+            if (id_in_flight[RD_FRAME] >= 1) frame_over_cap++;
+          end
+          if (split_watch) frame_ar_in_split++;
+        end
+        if (split_watch && (int'(axi_arid) == int'(RD_DESC) || int'(axi_arid) == int'(RD_PAYLOAD)))
+          other_ar_in_split++;
+        if (int'(axi_arid) == int'(RD_ARQ)) begin
+          copy_ar_cycles.push_back(cyc);
+          copy_ar_open.push_back(cyc);
+          if (copy_first_ar < 0) copy_first_ar = cyc;
+        end
+        id_in_flight[axi_arid]++;
+      end
+      if (axi_rvalid && axi_rready && int'(axi_rid) < RD_CLIENTS) begin
+        if (int'(axi_rid) == int'(RD_ARQ)) begin
+          if (copy_first_ar >= 0 && copy_first_r < 0) copy_first_r = cyc;
+          // The first beat of each burst closes its latency
+          if (!copy_in_burst && copy_ar_open.size() > 0) begin
+            longint opened;
+            opened = copy_ar_open.pop_front();
+            if (int'(cyc - opened) > copy_latency_worst) copy_latency_worst = int'(cyc - opened);
+          end
+          copy_in_burst = !axi_rlast;
+        end
+        if (axi_rlast) id_in_flight[axi_rid]--;
+      end
+      others = 0;
+      foreach (id_in_flight[c]) if (c != int'(RD_ARQ)) others += id_in_flight[c];
+      if (others > others_max) others_max = others;
+      if (others + id_in_flight[RD_ARQ] > total_max) total_max = others + id_in_flight[RD_ARQ];
+      if (id_in_flight[RD_FRAME] > frame_max) frame_max = id_in_flight[RD_FRAME];
+    end
+  end
+
+  // Line model of the combiner: a combined frame takes two first-copy beats a
+  // column and a column every four cycles from its request on. The frame may
+  // stall for the first copy's first latency L plus 16 cycles and until its
+  // first beat is taken, and any later stall is counted as late.
+  bit line_on = 0;
+  int line_cols = 0;
+  int line_col = 0;
+  int line_half = 0;
+  longint line_req = 0;
+  longint line_next = 0;
+  longint line_col_start = 0;
+  longint line_first_taken = -1;
+  int line_late = 0;
+  int line_early = 0;
+
+  function automatic logic line_want();
+    return line_on && cyc >= line_next;
+  endfunction
+
+  function automatic longint line_allowed();
+    longint allowed;
+    if (line_first_taken < 0 || copy_first_r < 0) return -1;
+    allowed = line_req + (copy_first_r - copy_first_ar) + 16;
+    if (allowed < line_first_taken) allowed = line_first_taken;
+    return allowed;
+  endfunction
+
+  function automatic void line_step(input logic valid);
+    longint allowed;
+    if (!line_want()) return;
+    if (valid) begin
+      if (line_first_taken < 0) line_first_taken = cyc;
+      if (line_half == 0) line_col_start = cyc;
+      line_half++;
+      if (line_half == 2) begin
+        line_half = 0;
+        line_col++;
+        line_next = line_col_start + 4;
+        if (line_col == line_cols) line_on = 0;
+      end
+    end else begin
+      allowed = line_allowed();
+      if (allowed >= 0 && cyc > allowed) line_late++;
+      else line_early++;
+    end
+  endfunction
+
+  // Post one read request and queue its expected beats
+  task automatic post_read(input int c, input logic [AXI_ADDR_W-1:0] addr, input int beats);
+    int bursts[$];
+    int beat;
+    split_request(addr, beats, bursts);
+    beat = 0;
+    foreach (bursts[b]) begin
+      for (int k = 0; k < bursts[b]; k++) begin
+        rd_expect_t entry;
+        entry.addr  = addr + AXI_ADDR_W'((beat + k) * BEAT_BYTES);
+        entry.last  = (beat + k == beats - 1);
+        entry.error = 1'b0;
+        rd_expect[c].push_back(entry);
+      end
+      beat += bursts[b];
+    end
+    cl_dma_rd_req_valid[c] = 1'b1;
+    cl_dma_rd_req[c].addr  = addr;
+    cl_dma_rd_req[c].beats = BEATS_W'(beats);
+    while (!dma_cl_rd_req_ready[c]) @(negedge clk);
+    @(negedge clk);
+    cl_dma_rd_req_valid[c] = 1'b0;
+  endtask
+
+  // Keep a client busy with requests of a given size until stop is set
+  bit stream_stop = 0;
+
+  task automatic stream_reads(input int c, input logic [AXI_ADDR_W-1:0] base, input int beats,
+                              input int gap);
+    int n = 0;
+    while (!stream_stop) begin
+      post_read(c, base + AXI_ADDR_W'((n % 64) * beats * BEAT_BYTES), beats);
+      n++;
+      if (gap > 0) repeat (gap) @(negedge clk);
+    end
+  endtask
+
+  // Wait until every read client has had every expected beat
+  task automatic drain_reads(input int limit, output bit ok);
+    int cycles = 0;
+    ok = 1'b0;
+    while (cycles < limit) begin
+      int left = 0;
+      foreach (rd_expect[c]) left += rd_expect[c].size();
+      if (left == 0 && cl_dma_rd_req_valid == '0) begin
+        ok = 1'b1;
+        return;
+      end
+      @(negedge clk);
+      cycles++;
+    end
+  endtask
+
   // Error address ranges
   function automatic logic [1:0] addr_resp(input logic [AXI_ADDR_W-1:0] addr);
     if (addr >= RD_SLVERR_BASE && addr < RD_SLVERR_BASE + ERR_SIZE) return AXI_RESP_SLVERR;
@@ -385,8 +554,16 @@ module tb_crn_dma;
   always @(negedge clk) begin
     if (rst_n && traffic_on) begin
       for (int c = 0; c < RD_CLIENTS; c++) begin
-        cl_dma_rd_ready[c] = !(hold_client0 && c == 0) && $urandom_range(4) != 0;
+        case (ready_mode[c])
+          1: cl_dma_rd_ready[c] = 1'b1;
+          2: begin
+            cl_dma_rd_ready[c] = line_want();
+            line_step(dma_cl_rd_valid[c]);
+          end
+          default: cl_dma_rd_ready[c] = !(hold_client0 && c == 0) && $urandom_range(4) != 0;
+        endcase
         if (dma_cl_rd_valid[c] && cl_dma_rd_ready[c]) begin
+          beats_taken[c]++;
           if (rd_expect[c].size() == 0) begin
             $display("ERROR client %0d got a beat nobody asked for", c);
             rd_data_errors++;
@@ -577,7 +754,7 @@ module tb_crn_dma;
   end
 
   // Phases picked with +phases=DIGITS, every phase by default
-  string phases = "2345";
+  string phases = "234567";
 
   function automatic bit run_phase(input int phase);
     for (int i = 0; i < phases.len(); i++) if (phases[i] == 8'("0" + phase)) return 1'b1;
@@ -776,6 +953,165 @@ module tb_crn_dma;
              wr_log_uncorr,
              wr_log_other,
              wr_ecc_responses
+             ));
+    end
+
+    // First-copy bursts go first and find their read slots kept for them.
+    // Round 0 at a short latency and with short reads, where the other
+    // clients keep having a burst ready beside the first copy's; round 1 at
+    // L = 200, where they hold every slot they may take when the first copy
+    // comes.
+    if (run_phase(6)) begin
+      bit ok;
+      longint req_cycle[2];
+      int first_ar[2];
+      int last_ar[2];
+      int widest_gap[2];
+      int ar_count[2];
+      int frame_between[2];
+      int others_between[2];
+      int round_others_max[2];
+      int round_total_max[2];
+      $display("Phase 6: first-copy priority and reserved read slots");
+      u_mem.ready_percent = 100;
+      u_mem.valid_percent = 100;
+      u_mem.whole_bursts = 1'b1;
+      foreach (ready_mode[c]) ready_mode[c] = 1;
+      for (int round = 0; round < 2; round++) begin
+        u_mem.latency_min = round == 0 ? 20 : 200;
+        u_mem.latency_max = u_mem.latency_min;
+        others_max = 0;
+        total_max = 0;
+        frame_ar_in_split = 0;
+        other_ar_in_split = 0;
+        copy_ar_cycles.delete();
+        stream_stop = 0;
+        fork
+          stream_reads(int'(RD_DESC), RD_REGION + 48'h6_0000, 1, 0);
+          stream_reads(int'(RD_FRAME), RD_REGION + 48'h8_0000, round == 0 ? 1 : 128, 0);
+          stream_reads(int'(RD_PAYLOAD), RD_REGION + 48'hA_0000, round == 0 ? 1 : 4, 0);
+          begin
+            repeat (150) @(negedge clk);
+            post_read(int'(RD_ARQ), RD_REGION + 48'hC_0000, 256);
+            req_cycle[round] = cyc;
+            @(negedge clk);
+            split_watch = 1'b1;
+            cycles = 0;
+            while (copy_ar_cycles.size() < 16 && cycles < 400) begin
+              @(negedge clk);
+              cycles++;
+            end
+            split_watch = 1'b0;
+            stream_stop = 1'b1;
+          end
+        join
+        drain_reads(20000, ok);
+        ar_count[round] = copy_ar_cycles.size();
+        first_ar[round] = ar_count[round] > 0 ? int'(copy_ar_cycles[0] - req_cycle[round]) : -1;
+        last_ar[round] = ar_count[round] > 0 ? int'(copy_ar_cycles[$] - req_cycle[round]) : -1;
+        widest_gap[round] = 0;
+        for (int k = 1; k < ar_count[round]; k++)
+          if (int'(copy_ar_cycles[k] - copy_ar_cycles[k-1]) > widest_gap[round])
+            widest_gap[round] = int'(copy_ar_cycles[k] - copy_ar_cycles[k-1]);
+        frame_between[round] = frame_ar_in_split;
+        others_between[round] = other_ar_in_split;
+        round_others_max[round] = others_max;
+        round_total_max[round] = total_max;
+        if (!ok) $display("ERROR round %0d of phase 6 did not drain", round);
+        rd_data_errors += ok ? 0 : 1;
+      end
+      report("copy_priority",
+             ar_count[0] == 16 && first_ar[0] <= 4 && widest_gap[0] == 2 &&
+             frame_between[0] == 0 && others_between[0] >= 8,
+             $sformatf(
+             "%0d first-copy bursts issued %0d to %0d cycles after the request, at most %0d cycles apart, with %0d descriptor and payload bursts and %0d frame bursts between them",
+             ar_count[0],
+             first_ar[0],
+             last_ar[0],
+             widest_gap[0],
+             others_between[0],
+             frame_between[0]
+             ));
+      report("read_reserve",
+             round_others_max[1] == AXI_RD_OUTSTANDING / 2 &&
+             round_total_max[1] == AXI_RD_OUTSTANDING && ar_count[1] == 16 && last_ar[1] <= 40 &&
+             frame_between[1] == 0,
+             $sformatf(
+             "at most %0d bursts of the other clients in flight (%0d slots kept for first copies), %0d in all; a first copy beside them issued its %0d bursts %0d to %0d cycles after its request",
+             round_others_max[1],
+             AXI_RD_OUTSTANDING - round_others_max[1],
+             round_total_max[1],
+             ar_count[1],
+             first_ar[1],
+             last_ar[1]
+             ));
+    end
+
+    // Combined frames at line rate while frame reads stream beside them
+    if (run_phase(7)) begin
+      bit ok;
+      longint start_cycle;
+      int frame_beats_before;
+      int frame_ar_before;
+      real frame_rate;
+      $display("Phase 7: first copies at line rate beside frame reads");
+      u_mem.latency_min = 200;
+      u_mem.latency_max = 200;
+      u_mem.ready_percent = 100;
+      u_mem.valid_percent = 100;
+      u_mem.whole_bursts = 1'b1;
+      foreach (ready_mode[c]) ready_mode[c] = 1;
+      ready_mode[RD_ARQ] = 2;
+      line_late = 0;
+      line_early = 0;
+      copy_latency_worst = 0;
+      frame_max = 0;
+      stream_stop = 0;
+      fork
+        stream_reads(int'(RD_FRAME), RD_REGION + 48'h8_0000, 256, 0);
+        stream_reads(int'(RD_DESC), RD_REGION + 48'h6_0000, 2, 150);
+        begin
+          repeat (400) @(negedge clk);
+          start_cycle = cyc;
+          frame_beats_before = beats_taken[RD_FRAME];
+          frame_ar_before = frame_ar_beside_copy;
+          for (int f = 0; f < COPY_FRAMES; f++) begin
+            // Back to back: the next frame starts when the line has taken the last column
+            while (line_on) @(negedge clk);
+            copy_first_ar = -1;
+            copy_first_r = -1;
+            line_first_taken = -1;
+            line_req = cyc;
+            line_next = cyc;
+            line_cols = 128;
+            line_col = 0;
+            line_half = 0;
+            line_on = 1'b1;
+            // Every other first copy starts inside a page, so that it splits into 17 bursts
+            post_read(int'(RD_ARQ), RD_REGION + 48'hC_0000 + AXI_ADDR_W'(f * 48'h4000) +
+                      AXI_ADDR_W'((f % 2) * 48'h100), 256);
+          end
+          while (line_on) @(negedge clk);
+          stream_stop = 1'b1;
+        end
+      join
+      frame_rate = real'(beats_taken[RD_FRAME] - frame_beats_before) / real'(cyc - start_cycle);
+      drain_reads(20000, ok);
+      report("copy_line_rate", ok && line_late == 0, $sformatf(
+             "%0d combined frames, %0d stall cycles after the first L + 16 (target none), %0d before, worst first-copy burst latency %0d cycles, frame reads %0.2f beats a cycle beside them",
+             COPY_FRAMES,
+             line_late,
+             line_early,
+             copy_latency_worst,
+             frame_rate
+             ));
+      report("frame_cap",
+             frame_over_cap == 0 && frame_ar_beside_copy > frame_ar_before && frame_max == 8,
+             $sformatf(
+             "%0d frame bursts issued beside first copies in flight, %0d of them beside another frame burst, at most %0d frame bursts in flight",
+             frame_ar_beside_copy,
+             frame_over_cap,
+             frame_max
              ));
     end
 

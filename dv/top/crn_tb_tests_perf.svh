@@ -420,6 +420,8 @@ task automatic test_arq_shared_reads();
       int unsigned overlap = 0;
       logic [63:0] allowed;
       logic [63:0] first_late = '0;
+      int unsigned taken_stalls = 0;
+      logic [63:0] last_stall = '0;
       foreach (read_log[b]) begin
         if (read_log[b].addr >= lo && read_log[b].addr <= hi) begin
           if (first < 0) first = b;
@@ -443,6 +445,10 @@ task automatic test_arq_shared_reads();
       if (allowed < shared_first_taken[i]) allowed = shared_first_taken[i];
       foreach (shared_stall_frame[s]) begin
         if (shared_stall_frame[s] != i) continue;
+        if (shared_stall_cycle[s] > shared_first_taken[i]) begin
+          taken_stalls++;
+          last_stall = shared_stall_cycle[s];
+        end
         if (shared_stall_cycle[s] > allowed) begin
           late++;
           if (first_late == 0) first_late = shared_stall_cycle[s];
@@ -452,13 +458,14 @@ task automatic test_arq_shared_reads();
       late_total += late;
       early_total += early;
       shared_bursts += overlap;
-      $display("[%0d] %s: combined frame %0d (job %0d): presented at %0d, first beat taken %0d cycles later, first-copy AR %0d cycles after presented, L %0d, worst first-beat latency of its first copy %0d, %0d stall cycles in its start, %0d after it%s, %0d memory frame bursts issued while it was on the line",
+      $display("[%0d] %s: combined frame %0d (job %0d): presented at %0d, first beat taken %0d cycles later, first-copy AR %0d cycles after presented, L %0d, worst first-beat latency of its first copy %0d, %0d stall cycles in its start, %0d after it%s, %0d memory frame bursts issued while it was on the line; %0d stall cycles after its first beat was taken (L + %0d), the last %0d cycles after that beat",
                cycle, test_name, i, combined[i].id, shared_presented[i],
                shared_first_taken[i] - shared_presented[i],
                longint'(read_log[first].ar_cycle) - longint'(shared_presented[i]), latency, worst,
                early, late,
                first_late == 0 ? "" : $sformatf(" (first at %0d cycles)", first_late - shared_presented[i]),
-               overlap);
+               overlap, taken_stalls, int'(taken_stalls) - int'(latency),
+               last_stall == 0 ? 0 : last_stall - shared_first_taken[i]);
     end
   end
 

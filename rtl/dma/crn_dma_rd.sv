@@ -8,7 +8,14 @@ module crn_dma_rd
     parameter int FRAME_BUF_BEATS = 128,
     parameter int ARQ_BUF_BEATS = 256,
     parameter int CLIENT_BURSTS = 16,
-    parameter int OUTSTANDING = AXI_RD_OUTSTANDING
+    parameter int OUTSTANDING = AXI_RD_OUTSTANDING,
+    // Read slots kept for the first-copy client: as many as its buffer holds
+    // whole bursts, so that a first copy can have its whole buffer in flight
+    parameter int PRIO_RESERVE = (ARQ_BUF_BEATS / AXI_BURST_MAX < CLIENT_BURSTS) ?
+        ARQ_BUF_BEATS / AXI_BURST_MAX : CLIENT_BURSTS,
+    // Frame bursts in flight at most, and at most while a first copy is in flight
+    parameter int FRAME_CAP = 8,
+    parameter int FRAME_CAP_PRIO = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -113,6 +120,68 @@ module crn_dma_rd
   assign ar_free = !axi_arvalid || axi_arready;
   assign r_last_beat = axi_rvalid && axi_rready && axi_rlast;
 
+  // First-copy priority
+  // The combiner's first copies (RD_ARQ) must keep up with the line, so they
+  // go ahead of frame reads: their bursts win the address arbitration, they
+  // have PRIO_RESERVE read slots that no other client may take, a queued frame
+  // burst waits while a first-copy burst is ready to go, and frame bursts in
+  // flight are capped, to FRAME_CAP_PRIO while a first copy is in flight.
+  localparam int PRIO = int'(RD_ARQ);
+  localparam int FRAME = int'(RD_FRAME);
+
+  if (PRIO >= CLIENTS || FRAME >= CLIENTS || PRIO_RESERVE > OUTSTANDING || FRAME_CAP < 1)
+  begin : g_bad_params
+    $error("crn_dma_rd: first-copy reserve or frame cap out of range");
+  end
+
+  logic               [OUT_W-1:0] other_slots;
+  logic               [OUT_W-1:0] other_outstanding;
+  logic               [OUT_W-1:0] prio_outstanding;
+  logic               [OUT_W-1:0] frame_outstanding;
+  logic                           r_last_prio;
+  logic                           r_last_frame;
+  logic                           prio_ready;
+  logic                           prio_busy;
+  logic               [OUT_W-1:0] frame_cap;
+  logic                           other_room;
+  logic [CLIENTS-1:0]             slot_ok;
+
+  assign other_slots = OUT_W'(OUTSTANDING - PRIO_RESERVE);
+  assign r_last_prio = r_last_beat && CLIENT_W'(axi_rid) == CLIENT_W'(PRIO);
+  assign r_last_frame = r_last_beat && CLIENT_W'(axi_rid) == CLIENT_W'(FRAME);
+
+  // Bursts in flight from grant to last beat, of the first-copy client, of
+  // every other client together and of the frame client
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      prio_outstanding  <= '0;
+      other_outstanding <= '0;
+      frame_outstanding <= '0;
+    end else begin
+      if (arb_grant[PRIO] != r_last_prio)
+        prio_outstanding <= arb_grant[PRIO] ? prio_outstanding + 1'b1 : prio_outstanding - 1'b1;
+      if ((ar_load && !arb_grant[PRIO]) != (r_last_beat && !r_last_prio))
+        other_outstanding <= (ar_load && !arb_grant[PRIO]) ? other_outstanding + 1'b1 :
+            other_outstanding - 1'b1;
+      if (arb_grant[FRAME] != r_last_frame)
+        frame_outstanding <= arb_grant[FRAME] ? frame_outstanding + 1'b1 : frame_outstanding - 1'b1;
+    end
+  end
+
+  // A first-copy burst is ready when its credit and burst slot are there; the
+  // plan register only makes it wait a cycle between bursts
+  assign prio_ready = split_busy[PRIO] && !burst_fifo_full[PRIO] &&
+      (buf_credit[PRIO] >= CREDIT_W'(split_burst_beats[PRIO]));
+  assign prio_busy = split_busy[PRIO] || prio_outstanding != '0;
+  assign frame_cap = prio_busy ? OUT_W'(FRAME_CAP_PRIO) : OUT_W'(FRAME_CAP);
+  assign other_room = other_outstanding < other_slots;
+
+  always_comb begin
+    for (int c = 0; c < CLIENTS; c++) slot_ok[c] = other_room;
+    slot_ok[PRIO]  = 1'b1;
+    slot_ok[FRAME] = other_room && !prio_ready && frame_outstanding < frame_cap;
+  end
+
   for (genvar c = 0; c < CLIENTS; c++) begin : g_split
     localparam int DEPTH = client_buf_beats(c);
 
@@ -170,7 +239,7 @@ module crn_dma_rd
     assign split_burst_beats[c] = plan_beats_q;
     assign split_burst_last[c] = plan_last_q;
     assign dma_cl_rd_req_ready[c] = running_q && !split_busy[c];
-    assign split_eligible[c] = plan_valid_q && !burst_fifo_full[c] &&
+    assign split_eligible[c] = plan_valid_q && !burst_fifo_full[c] && slot_ok[c] &&
         (buf_credit[c] >= CREDIT_W'(plan_beats_q));
 
     always_ff @(posedge clk or negedge rst_n) begin
@@ -198,7 +267,7 @@ module crn_dma_rd
     end
   end
 
-  // Rotate the grant among eligible clients
+  // A ready first-copy burst wins; the grant rotates among the other clients
   logic [CLIENT_W-1:0] arb_next;
   logic [CLIENT_W-1:0] arb_winner;
   logic                arb_any;
@@ -215,8 +284,11 @@ module crn_dma_rd
         arb_winner = CLIENT_W'(candidate);
       end
     end
+    if (split_eligible[PRIO]) arb_winner = CLIENT_W'(PRIO);
   end
 
+  // The reserve keeps the other clients below the limit, so the limit only
+  // ever holds back a first-copy burst beyond the reserved slots
   assign ar_load = arb_any && ar_free && (rd_outstanding < OUT_W'(OUTSTANDING));
 
   always_comb begin
@@ -224,9 +296,11 @@ module crn_dma_rd
     if (ar_load) arb_grant[arb_winner] = 1'b1;
   end
 
+  // The rotation moves on only past a client it served
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) arb_next <= '0;
-    else if (ar_load) arb_next <= (int'(arb_winner) == CLIENTS - 1) ? '0 : arb_winner + 1'b1;
+    else if (ar_load && !arb_grant[PRIO])
+      arb_next <= (int'(arb_winner) == CLIENTS - 1) ? '0 : arb_winner + 1'b1;
   end
 
   // Address channel register

@@ -127,7 +127,7 @@ layout figures are in `doc/implementation.rst`.
 | figure | target | measured | target that measured it |
 |---|---|---|---|
 | use case 1: information throughput, rate-13/16 code, N = 32,768, Z = 256, 480 circulants, ten iterations, back-to-back line frames, four cores | at least 10 Gb/s | 12.75 Gb/s (12 frames, 319,488 bits in 15,039 cycles) | `make test`, top-level test `uc1_throughput` |
-| use case 1 from memory: the same frames as RX_MEM jobs, every read answered 200 cycles after its address | at least 10 Gb/s | 12.76 Gb/s (12 frames, 319,488 bits in 15,022 cycles) | `make test`, top-level test `uc1_mem_throughput` |
+| use case 1 from memory: the same frames as RX_MEM jobs, every read answered 200 cycles after its address | at least 10 Gb/s | 12.77 Gb/s (12 frames, 319,488 bits in 15,017 cycles) | `make test`, top-level test `uc1_mem_throughput` |
 | use case 2: last input beat to last output beat, ten iterations, idle core | at most 7,500 cycles | 4,989 cycles | `make test`, top-level test `uc2_latency` |
 | one decode of the use case 1 code, ten iterations, start to unload done | at most 6,389 cycles | 5,043 cycles (4,838 of them decoding), no stall of any cause | `make test`, decoder-core suite (`uc1_fixed10_0`) |
 | use case 3: 400 single-bit flips forced through the RAM wrappers during a back-to-back stream of 360 frames | no frame marked good with wrong data, every code flip corrected, every message or accumulator flip re-decoded once, every flip explained | 400 flips forced, 103 logged, 5 jobs re-decoded once, 19 repeat faults, 0 unexplained, 0 CORE_FAULT completions without a logged fault, 0 frames marked good with wrong data (seed 1; seeds 2 and 3 pass in `make soak`) | `make test`, top-level test `uc3_flips` |
@@ -137,7 +137,7 @@ layout figures are in `doc/implementation.rst`.
 | TX back-to-back frames alternating the use case 1 code and a Z = 64 code, same conditions | no idle egress cycle | 0 idle cycles (2,136 beats in 2,136 cycles) | `make test`, top-level test `tx_b2b_alternate` |
 | use case 1 TX frame, PRODUCER write to last egress beat, `tx_tready` always high | none given | 763 cycles (worst of three frames) | `make test`, top-level test `tx_uc1_cycles` |
 | combined line frame at Z = 256: extra `rx_tready` low cycles at the start, beyond the first read's latency L, and later in the frame | at most L + 16, then none, for L up to 200 | L + 12, then none, at L = 20, 100 and 200 | `dv/rx/run_arq.sh`, test `arq_rate` |
-| line frame's wait for its descriptor, the descriptor read queued behind 23 to 25 frame and first-copy bursts, at unloaded read latency L = 22, 102 and 202 cycles | at most 2L + 80 (124, 284 and 484 at the unloaded L) | 242, 240 and 250 cycles: over the bound at L = 22 with the unloaded L, and within 810, 960 and 1,174 with L measured under that load (365, 440 and 547) | `make test`, top-level test `desc_wait` |
+| line frame's wait for its descriptor, the descriptor read queued behind 22 to 25 frame and first-copy bursts, at unloaded read latency L = 22, 102 and 202 cycles | at most 2L + 80 (124, 284 and 484 at the unloaded L) | 242, 240 and 250 cycles: over the bound at L = 22 with the unloaded L, and within 770, 920 and 1,134 with L measured under that load (345, 420 and 527) | `make test`, top-level test `desc_wait` |
 | DMA bursts in flight | 32 reads, 16 writes | 32 reads, 16 writes | `make test`, DMA suite |
 | unload of 128 columns at Z = 256 | about 135 cycles | 136 cycles | `make test`, unload suite |
 | decoder core at 256 lanes, slow corner, ideal clock | no negative slack after `repair_design` | 334,422 cells, 90,149 µm², -578.6 ps as synthesized, +440.6 ps after `repair_design` (RTL before the last ready count change, which was timed at 32 and 64 lanes only) | `DESIGN=crn_dec_core LANES=256 make synth` |
@@ -188,12 +188,17 @@ as KNOWN by `make test`.
   stays a known failure.
 - Top-level test `arq_shared_reads` fails: with six combined use case 1 line
   frames and eight memory frames sharing the read channel, reads answered
-  after 200 cycles, `rx_tready` is low for 788 cycles after the first L + 16
-  cycles of the combined frames. First-copy bursts return up to 630 cycles
-  after their address because frame bursts fill the read data channel ahead
-  of them. The memory frames complete in order at 13.24 Gb/s. The combiner
-  needs priority on the read channel or a bound on the frame reads in
-  flight, and neither is built.
+  after 200 cycles, `rx_tready` is low for 301 cycles after the first L + 16
+  cycles of the combined frames. The read engine now serves first copies
+  ahead of frame reads (microarchitecture, DMA clients): the worst
+  first-copy burst latency fell from 650 to 432 cycles, and every combined
+  frame has L + 12 stall cycles after its first beat is taken and none later,
+  as `arq_rate` measures. The test starts its L + 16 at the first beat
+  presented, so each frame's wait until its first beat is taken (17 cycles
+  of admission and derate setup, which a frame without combine has too, and
+  164 and 57 cycles for two frames that waited longer) plus 2 counts as late.
+  No read engine change can remove that. The memory frames complete in order
+  at 12.31 Gb/s.
 - `desc_wait` meets 2L + 80 only with L measured under its own load. With L
   taken as the unloaded latency the wait at L = 22 is 242 cycles against a
   bound of 124. Its line frame is presented about 116 cycles after the
