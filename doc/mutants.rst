@@ -643,6 +643,38 @@ scripts/mutants.sh --ci``, and the baselines passed.
 M227 and M228 were run with ``MUTANT_IDS="M227 M228" scripts/mutants.sh
 --ci``, and the baseline passed.
 
+Rows M264 to M266 were added by hand on the first-copy priority of
+``crn_dma_rd.sv``, with the first operator that fits each line. They run the
+read phases of the DMA suite (``dv/dma/run.sh BUILD SEED +phases=67``), whose
+``copy_priority``, ``read_reserve`` and ``frame_cap`` checks and the read
+engine checker's priority assertions were written from the arbitration rule
+of the microarchitecture. The baseline passed, and the rows of the read engine
+that were drawn earlier (M16, M18, M55 to M57, M59 and M262) were run again
+against the moved lines and are still killed. M58 is still proved equivalent.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - fault
+     - result
+     - first failing check
+   * - M264
+     - a ready first-copy burst wins the address arbitration only when no
+       other client asks
+     - killed
+     - read engine checker, a frame burst granted while a first copy is ready
+   * - M265
+     - a first copy counts as in flight only while it both splits and has
+       bursts outstanding
+     - killed
+     - read engine checker, a second frame burst while a first copy is in
+       flight
+   * - M266
+     - every client may take one of the slots kept for first copies
+     - killed
+     - read engine checker, more than 16 bursts of the other clients
+
 Rows M65 to M79 were drawn from the transmit path files around the encoder
 core, four from ``crn_enc_in.sv``, two from ``crn_enc_pack.sv``, four from
 ``crn_enc_table.sv`` and five from ``crn_enc_out.sv``, eight on control lines
