@@ -648,7 +648,8 @@ Rows M264 to M266 were added by hand on the first-copy priority of
 read phases of the DMA suite (``dv/dma/run.sh BUILD SEED +phases=67``), whose
 ``copy_priority``, ``read_reserve`` and ``frame_cap`` checks and the read
 engine checker's priority assertions were written from the arbitration rule
-of the microarchitecture. The baseline passed, and the rows of the read engine
+of the microarchitecture. They were run with ``MUTANT_IDS="M264 M265 M266" scripts/mutants.sh --ci``
+(115 s of CPU with the baseline). The baseline passed, and the rows of the read engine
 that were drawn earlier (M16, M18, M55 to M57, M59 and M262) were run again
 against the moved lines and are still killed. M58 is still proved equivalent.
 
@@ -663,17 +664,16 @@ against the moved lines and are still killed. M58 is still proved equivalent.
      - a ready first-copy burst wins the address arbitration only when no
        other client asks
      - killed
-     - read engine checker, a frame burst granted while a first copy is ready
+     - read engine checker assertion ``copy_first``
    * - M265
      - a first copy counts as in flight only while it both splits and has
        bursts outstanding
      - killed
-     - read engine checker, a second frame burst while a first copy is in
-       flight
+     - read engine checker assertion ``frame_cap_beside_copy``
    * - M266
      - every client may take one of the slots kept for first copies
      - killed
-     - read engine checker, more than 16 bursts of the other clients
+     - read engine checker assertion ``other_grant_room``
 
 Rows M65 to M79 were drawn from the transmit path files around the encoder
 core, four from ``crn_enc_in.sv``, two from ``crn_enc_pack.sv``, four from
