@@ -289,6 +289,16 @@ RX_MEM frame, and ``txn.expected_encode`` gives the TDATA words of a TX job
 from the bytes of its payload buffer. The validator takes the build's
 ``LANES`` as an argument (256 by default) for reduced builds.
 
+``txn.unload_slice_counts`` gives the corrected and erased counts of a
+completion entry when the unload finds a channel store parity error
+(interface specification, Faults and recovery): the lanes of the slice count
+as erased positions, and no longer as corrected bits, while the status and
+the output keep the decode's values. Lanes of positions that are not
+transmitted (shortened or punctured) change neither count. The expected
+completion keeps the decoded codeword in its ``bits`` field for this, and
+``txn.slice_lanes`` lists the lanes of a slice, 32 per slice as the
+``save_fault`` test takes them.
+
 ``admission.line_admission`` decides whether a line frame is accepted from
 the state of its ring when the first beat arrives: the ring type and state,
 PRODUCER and CONSUMER, the jobs in flight against the 32 reorder entries of
@@ -325,7 +335,8 @@ checks encoded codewords against H with galois and their CRC field with
 zlib, compares the decoder with an independent scalar implementation
 iteration by iteration (including a weight table that changes every
 iteration), decodes noisy frames, checks that all-erasure frames never
-converge, and round-trips the transaction functions and file formats.
+converge, checks the counts after a channel store parity error found by the
+unload, and round-trips the transaction functions and file formats.
 
 Monte Carlo
 -----------

@@ -295,6 +295,31 @@ def test_transactions():
           completion.status == "OK" and completion.corrected == 1 and completion.erased == 1,
           str(completion.corrected))
 
+    # Channel store parity error found by the unload: the slice's lanes count
+    # as erased positions, not as corrected bits (interface.rst, Faults and recovery)
+    wide = load("z64_crc")
+    wide_payload = rng.integers(0, 2, wide.payload_bits, dtype=np.uint8)
+    chan_hard = encode(wide, wide_payload).reshape(wide.nb, wide.z).copy()
+    erase_in = np.zeros_like(chan_hard)
+    chan_hard[3, 5] ^= 1
+    chan_hard[3, 40] ^= 1
+    erase_in[3, 7] = 1
+    decoded = txn.expected_decode(wide, chan_hard, erase_in, 10, True)
+    counts = {(column, index): txn.unload_slice_counts(wide, decoded, chan_hard, erase_in, column,
+                                                        txn.slice_lanes(wide, index))
+              for column, index in ((3, 0), (3, 1), (17, 0), (23, 1))}
+    check("unload parity error: decode before it",
+          decoded.status == "OK" and decoded.corrected == 2 and decoded.erased == 1,
+          f"{decoded.status} {decoded.corrected} {decoded.erased}")
+    check("unload parity error: slice lanes erased, their correction no longer counted",
+          counts[(3, 0)] == (1, 32) and counts[(3, 1)] == (1, 33), str(counts))
+    check("unload parity error: shortened and punctured lanes are not transmitted",
+          counts[(17, 0)] == (2, 1) and counts[(23, 1)] == (2, 1), str(counts))
+    check("unload parity error: slice lanes stop at Z",
+          txn.slice_lanes(wide, 1) == list(range(32, 64))
+          and txn.slice_lanes(load("z20_shift19"), 0) == list(range(20))
+          and txn.slice_lanes(load("z20_shift19"), 1) == [])
+
     # Byte layouts
     desc = txn.Descriptor(code_id=5, max_iter=200, et_en=True, whole=True, save=True,
                           combine=False, tdest=6, tag=0xDEADBEEF, addr_out=0x1234560,

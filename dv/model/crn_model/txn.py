@@ -134,6 +134,7 @@ class Completion:
     corrected: int
     output: bytes
     erased: int = 0
+    bits: object = dataclasses.field(default=None, compare=False, repr=False)
 
 
 @dataclasses.dataclass
@@ -247,7 +248,37 @@ def expected_decode(code, hard, erase, max_iter, et_en, whole=False):
                       unsatisfied=result.last_unsatisfied, crc_ok=crc_ok,
                       corrected=corrected_bits(code, result.final_bits, hard, erase),
                       output=pack_output(output_bits(code, result.final_bits, whole)),
-                      erased=erased_transmitted(code, erase))
+                      erased=erased_transmitted(code, erase), bits=result.final_bits)
+
+
+# Channel store parity error found by the unload
+#
+# interface.rst, Faults and recovery: the unload reads the channel store for
+# the counts of the completion entry. A parity error found there marks the
+# lanes of its 64-bit slice as erased; they count as erased positions, not
+# as corrected bits, and the status and output are unchanged. A slice holds
+# the hard bit and erasure flag of SLICE_LANES lanes of one column, as the
+# save_fault test of doc/verification.rst takes it.
+SLICE_LANES = 32
+
+
+def slice_lanes(code, index):
+    """Lanes below Z of channel store slice index of a column."""
+    return [lane for lane in range(index * SLICE_LANES, (index + 1) * SLICE_LANES)
+            if lane < code.z]
+
+
+def unload_slice_counts(code, completion, hard, erase, column, lanes):
+    """Corrected and erased counts once the unload has erased lanes of a column.
+
+    completion is the decode's Completion (its bits are the decoded codeword),
+    hard and erase the channel copy as loaded (n_b x Z). Returns the pair
+    (corrected, erased) of the completion entry.
+    """
+    after = np.array(erase, dtype=np.uint8).reshape(code.nb, code.z).copy()
+    after[column, [lane for lane in lanes if lane < code.z]] = 1
+    return (corrected_bits(code, completion.bits, hard, after),
+            erased_transmitted(code, after))
 
 
 def expected_line_decode(code, data_beats, user_beats, max_iter, et_en, whole=False,
