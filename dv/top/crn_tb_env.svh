@@ -245,6 +245,7 @@ task automatic load_vectors(input string path);
     end else begin
       bit handled;
       load_record_tx(key, fd, handled);
+      if (!handled) load_record_unload(key, fd, handled);
       if (!handled) begin
         fail($sformatf("%s: unknown record '%s'", path, key));
         break;

@@ -14,6 +14,40 @@ localparam int PROBE_WAIT_LIMIT = 100000;
 int          unload_test_go = 0;
 bit          unload_test_done = 1'b0;
 
+// Model counts of a job for each channel store slice of one column that the
+// unload finds corrupted ("uslice" records): corrected bits and erasures
+int          uslice_column[int];
+int unsigned uslice_corrected[int][$];
+int unsigned uslice_erased[int][$];
+
+task automatic load_record_unload(input string key, input int fd, output bit handled);
+  int got;
+  int job;
+  int column;
+  int count;
+  int unsigned corrected;
+  int unsigned erased;
+  int unsigned corrected_list[$];
+  int unsigned erased_list[$];
+  handled = 1'b1;
+  case (key)
+    "uslice": begin
+      // Read into locals, because associative array elements do not take
+      // $fscanf results
+      got = $fscanf(fd, "%d %d %d", job, column, count);
+      for (int i = 0; i < count; i++) begin
+        got = $fscanf(fd, "%d %d", corrected, erased);
+        corrected_list.push_back(corrected);
+        erased_list.push_back(erased);
+      end
+      uslice_column[job] = column;
+      uslice_corrected[job] = corrected_list;
+      uslice_erased[job] = erased_list;
+    end
+    default: handled = 1'b0;
+  endcase
+endtask
+
 // Line frame waits, from the first beat presented to the first beat taken
 bit          line_mid_frame = 1'b0;
 bit          line_waiting = 1'b0;
@@ -445,9 +479,38 @@ task automatic test_unload_fault(input bit save);
   expected[27:20] = job.generation;
   mask[31] = 1'b0;
   if (!save) begin
-    $display("[%0d] %s: corrected bits %0d (model %0d), erasures %0d (model %0d)", cycle,
-             test_name, job.entry_seen[159:128], expected[159:128], job.entry_seen[191:160],
-             expected[191:160]);
+    // The unload erases the lanes of the flipped slice for the counts
+    // (interface.rst, Faults and recovery): the entry must carry the model's
+    // corrected and erased counts of one slice of the flipped column. The
+    // slice that a bit of the wrapper word belongs to is not specified, so
+    // every slice of the column is a candidate.
+    int hits = 0;
+    string slices = "";
+    string model_pairs = "";
+    logic [31:0] corrected = job.entry_seen[159:128];
+    logic [31:0] erased = job.entry_seen[191:160];
+    $display("[%0d] %s: corrected bits %0d, erasures %0d; the model without the error gives %0d and %0d",
+             cycle, test_name, corrected, erased, expected[159:128], expected[191:160]);
+    if (!uslice_column.exists(job.id) || uslice_column[job.id] != codes[job.code_id].nb - 1) begin
+      fail($sformatf("job %0d: no model counts for the slices of column %0d in the vectors",
+                     job.id, codes[job.code_id].nb - 1));
+    end else begin
+      foreach (uslice_corrected[job.id][s]) begin
+        model_pairs = {model_pairs, $sformatf(" %0d:%0d/%0d", s, uslice_corrected[job.id][s],
+                                              uslice_erased[job.id][s])};
+        if (corrected == uslice_corrected[job.id][s] && erased == uslice_erased[job.id][s]) begin
+          hits++;
+          slices = {slices, $sformatf(" %0d", s)};
+        end
+      end
+      $display("[%0d] %s: model corrected/erased with slice S of column %0d erased by the unload (S:corrected/erased):%s; flipped bit %0d of the %0d-bit word; the entry matches slice%s",
+               cycle, test_name, uslice_column[job.id], model_pairs, record.bit_index,
+               crn_macro_pkg::wrappers[record.wrapper].width, hits == 0 ? "s: none" : slices);
+      if (hits == 0) begin
+        fail($sformatf("job %0d: channel parity error found by the unload, completion has corrected bits %0d and erasures %0d, the model gives one of (slice:corrected/erased)%s",
+                       job.id, corrected, erased, model_pairs));
+      end
+    end
     mask[191:128] = '0;
   end
   if (((job.entry_seen ^ expected) & mask) != 0) begin

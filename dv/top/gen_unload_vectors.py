@@ -60,11 +60,46 @@ def build_desc_wait(vec):
 def build_unload_fault(vec):
     """A clean frame, a use case 1 memory frame that decodes, then a clean frame after them.
 
-    The first frame gives the use case 1 job a nonzero descriptor index.
+    The first frame gives the use case 1 job a nonzero descriptor index. The
+    use case 1 job is followed by its model counts for each channel store
+    slice of its last column that the unload can find corrupted.
     """
     vec.mem_job("z16_mb3", 1, flip=0.01, group=0)
-    vec.mem_job("uc1", 1, flip=0.002, max_iter=10, et=False, group=0)
+    job, code, hard, erase, completion = mem_job_kept(vec, "uc1", 1, flip=0.002, max_iter=10,
+                                                      et=False, group=0)
+    unload_slices_line(vec, job, code, hard, erase, completion, code.nb - 1)
     vec.mem_job("z16_mb3", 1, flip=0.01, group=1)
+
+
+def mem_job_kept(vec, name, ring, **options):
+    """vec.mem_job that also returns the channel copy and the model's decode."""
+    kept = {}
+    original = vec.decode_expect
+
+    def keep(name, ring, hard, erase, *rest):
+        result = original(name, ring, hard, erase, *rest)
+        kept.update(hard=hard, erase=erase, completion=result[-1])
+        return result
+
+    vec.decode_expect = keep
+    try:
+        job = vec.mem_job(name, ring, **options)
+    finally:
+        vec.decode_expect = original
+    return job, vec.codes[name][1], kept["hard"], kept["erase"], kept["completion"]
+
+
+def unload_slices_line(vec, job, code, hard, erase, completion, column):
+    """Record "uslice JOB COLUMN COUNT" then corrected and erased counts per slice.
+
+    interface.rst, Faults and recovery: a channel store parity error found by
+    the unload erases the lanes of its slice for the counts of the entry.
+    """
+    pairs = [txn.unload_slice_counts(code, completion, hard, erase, column,
+                                     txn.slice_lanes(code, index))
+             for index in range(-(-code.z // txn.SLICE_LANES))]
+    vec.lines.append(f"uslice {job} {column} {len(pairs)} "
+                     + " ".join(f"{corrected} {erased}" for corrected, erased in pairs))
 
 
 def build_save_fault(vec):
