@@ -394,8 +394,19 @@ function automatic void check_faulted_job(input tb_job job, output int outcome);
     mask[31] = 1'b0;
     mask[84:83] = 2'b00;
     mask[191:160] = '0;
-    if (u_mem.written(job.out_addr)) fail($sformatf("job %0d: REPEAT_FAULT but output written",
-                                                    job.id));
+    if (u_mem.written(job.out_addr)) begin
+      fail($sformatf("job %0d: REPEAT_FAULT but output written", job.id));
+      // The records of the job and the output's first line, to tell a fault
+      // found by an unload (which may leave output) from one in a decode
+      $display("    job %0d ring %0d index %0d: output line 0 at 0x%012h written at cycle %0d, completion at %0d",
+               job.id, job.ring, job.desc_index, job.out_addr, u_mem.w_cycle(job.out_addr),
+               job.done_cycle);
+      foreach (log_records[i]) begin
+        if (log_records[i].ring == job.ring && log_records[i].index == job.desc_index)
+          $display("    record %0d: %s repeat %0d", i, log_text(log_records[i]),
+                   log_records[i].repeat_fault);
+      end
+    end
   end else begin
     outcome = faults;
     expected[85] = faults == 1;

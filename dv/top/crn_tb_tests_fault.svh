@@ -147,6 +147,117 @@ function automatic int record_of_flip(input flip_record_t flip, input longint re
   return -1;
 endfunction
 
+// Tie one log record to exactly one flipped word
+//
+// The record names a word by its fields and is stamped at or after the flip
+// (record_names_flip). Several flips of one word are one flipped word. When
+// the record names several words, the flip times, the first corrupted read of
+// each word and the record's stamp, all in testbench cycles, decide:
+//   1. the words read while corrupted at or before the stamp stay candidates;
+//      if one remains, it is the record's word;
+//   2. among several, the record takes the word with the earliest such read
+//      that no earlier record took, because the log takes events in order;
+//      when every one was taken already, the word with the latest read;
+//   3. when no word was read before the stamp, the word flipped last before
+//      it.
+// A tie at the deciding step leaves the record tied to more than one word.
+localparam int TIE_NONE = 0;
+localparam int TIE_ONE = 1;
+localparam int TIE_RESOLVED = 2;
+localparam int TIE_AMBIGUOUS = 3;
+
+function automatic string flip_word(input int f);
+  return $sformatf("%0d:%0d", flips[f].wrapper, flips[f].address);
+endfunction
+
+bit tie_claimed[string];
+
+function automatic int tie_record(input int index);
+  log_record_t r = log_records[index];
+  string words[$];
+  longint read_at[string];
+  longint flipped_at[string];
+  string pool[$];
+  string chosen = "";
+  longint best;
+  int ties = 0;
+  string text = "";
+  foreach (flips[f]) begin
+    if (!record_names_flip(r, flips[f])) continue;
+    begin
+      string word = flip_word(f);
+      longint read_cycle = -1;
+      if (flips[f].watch >= 0 && crn_macro_pkg::watches[flips[f].watch].state == FATE_READ)
+        read_cycle = crn_macro_pkg::watches[flips[f].watch].cycle;
+      if (!flipped_at.exists(word)) begin
+        words.push_back(word);
+        flipped_at[word] = longint'(flips[f].cycle);
+        read_at[word] = read_cycle;
+      end else begin
+        if (longint'(flips[f].cycle) > flipped_at[word]) flipped_at[word] = longint'(flips[f].cycle);
+        if (read_cycle >= 0 && (read_at[word] < 0 || read_cycle < read_at[word]))
+          read_at[word] = read_cycle;
+      end
+    end
+  end
+  if (words.size() == 0) return TIE_NONE;
+  if (words.size() == 1) begin
+    tie_claimed[words[0]] = 1'b1;
+    return TIE_ONE;
+  end
+
+  // Step 1: words read while corrupted at or before the stamp
+  foreach (words[w]) if (read_at[words[w]] >= 0 && read_at[words[w]] <= r.cycle)
+    pool.push_back(words[w]);
+  if (pool.size() == 1) begin
+    chosen = pool[0];
+  end else if (pool.size() > 1) begin
+    // Step 2: the earliest read no earlier record took, else the latest read
+    string open[$];
+    foreach (pool[w]) if (!tie_claimed.exists(pool[w])) open.push_back(pool[w]);
+    if (open.size() > 0) begin
+      best = -1;
+      foreach (open[w]) begin
+        if (best < 0 || read_at[open[w]] < best) begin
+          best = read_at[open[w]];
+          chosen = open[w];
+          ties = 0;
+        end else if (read_at[open[w]] == best) ties++;
+      end
+    end else begin
+      best = -1;
+      foreach (pool[w]) begin
+        if (read_at[pool[w]] > best) begin
+          best = read_at[pool[w]];
+          chosen = pool[w];
+          ties = 0;
+        end else if (read_at[pool[w]] == best) ties++;
+      end
+    end
+  end else begin
+    // Step 3: the word flipped last before the stamp
+    best = -1;
+    foreach (words[w]) begin
+      if (flipped_at[words[w]] > best) begin
+        best = flipped_at[words[w]];
+        chosen = words[w];
+        ties = 0;
+      end else if (flipped_at[words[w]] == best) ties++;
+    end
+  end
+  foreach (words[w]) begin
+    text = {text, $sformatf(" [wrapper:word %s %s, flipped last at %0d, first read %s]", words[w],
+                            ram_name(wrapper_ram[words[w].atoi()]), flipped_at[words[w]],
+                            read_at[words[w]] < 0 ? "never" : $sformatf("at %0d", read_at[words[w]]))};
+  end
+  $display("%s: log record %0d (%s) names %0d flipped words:%s -> %s", test_name, index,
+           log_text(r), words.size(), text,
+           ties == 0 ? $sformatf("tied to %s", chosen) : "not resolved");
+  if (ties != 0) return TIE_AMBIGUOUS;
+  tie_claimed[chosen] = 1'b1;
+  return TIE_RESOLVED;
+endfunction
+
 // Use case 3: single-bit flips across the RAMs under a back-to-back stream
 task automatic test_uc3_flips();
   tb_job job_list[$];
@@ -161,6 +272,9 @@ task automatic test_uc3_flips();
   int fault_without_record = 0;
   int weights[RAM_KINDS] = '{12, 24, 24, 10, 10, 8, 12, 0};
   int pool_words = 0;
+  int unnamed_records = 0;
+  int ambiguous_records = 0;
+  int resolved_records = 0;
   logic [31:0] status;
   if (!$value$plusargs("flips=%d", target)) target = 400;
   bring_up();
@@ -270,11 +384,24 @@ task automatic test_uc3_flips();
     end
   end
   foreach (log_records[i]) begin
-    bit named = 1'b0;
     if (log_records[i].kind == FK_WATCHDOG) continue;
-    foreach (flips[f]) if (record_names_flip(log_records[i], flips[f])) named = 1'b1;
-    if (!named) fail($sformatf("log record without a flipped word: %s", log_text(log_records[i])));
+    case (tie_record(i))
+      TIE_NONE: begin
+        unnamed_records++;
+        fail($sformatf("log record without a flipped word: %s", log_text(log_records[i])));
+      end
+      TIE_AMBIGUOUS: begin
+        ambiguous_records++;
+        fail($sformatf("log record tied to more than one flipped word: %s",
+                       log_text(log_records[i])));
+      end
+      TIE_RESOLVED: resolved_records++;
+      default: ;
+    endcase
   end
+  $display("%s: %0d log records tied to one flipped word each, %0d of them after resolving several words by time, %0d tied to none, %0d to more than one",
+           test_name, log_records.size() - unnamed_records - ambiguous_records, resolved_records,
+           unnamed_records, ambiguous_records);
   foreach (log_records[i]) begin
     if (log_records[i].kind == FK_CODE_UNCORR || log_records[i].kind == FK_RAM_UNCORR) begin
       fail($sformatf("uncorrectable error logged after single flips: %s",
