@@ -265,6 +265,23 @@ covergroup cg_write_response;
   x_client_resp: cross cp_client, cp_resp;
 endgroup
 
+// Write response delay by client, named by ID: cycles from the burst having
+// both its address and its last data beat accepted to its B handshake. The
+// design holds BREADY, so a late response is the memory's BVALID late.
+int cov_b_delay;
+
+covergroup cg_write_delay;
+  cp_client: coverpoint cov_id {
+    bins data = {WR_DATA};
+    bins completion = {WR_CPL};
+  }
+  cp_delay: coverpoint cov_b_delay {
+    bins prompt = {[0:15]};
+    bins late = {[64:$]};
+  }
+  x_client_delay: cross cp_client, cp_delay;
+endgroup
+
 // Bursts split at a 4 KB boundary
 covergroup cg_split;
   cp_split: coverpoint cov_split {
@@ -313,6 +330,7 @@ cg_reset cov_reset_group = new();
 cg_read_response cov_read_group = new();
 cg_write_response cov_write_group = new();
 cg_split cov_split_group = new();
+cg_write_delay cov_write_delay_group = new();
 cg_port cov_port_group = new();
 
 // Sample a committed code
@@ -598,4 +616,48 @@ always @(posedge clk) begin
     cov_write_end[axi_awid] = int'(axi_awlen) + 1 < AXI_BURST_MAX
         ? axi_awaddr + AXI_ADDR_W'(write_bytes) : '1;
   end
+end
+
+// Write bursts complete in AW order, W beats carry no ID: the n-th WLAST
+// belongs to the n-th AW. A burst is complete once both are accepted, and its
+// B response comes in order within its ID.
+logic [AXI_ID_W-1:0] cov_aw_id[$];
+logic [63:0]         cov_aw_cycle[$];
+logic [63:0]         cov_wlast_cycle[$];
+logic [63:0]         cov_b_ready_cycle[1 << AXI_ID_W][$];
+int unsigned         cov_b_late[1 << AXI_ID_W];
+int unsigned         cov_b_prompt[1 << AXI_ID_W];
+
+always @(posedge clk or negedge rst_n) begin
+  if (!rst_n) begin
+    cov_aw_id.delete();
+    cov_aw_cycle.delete();
+    cov_wlast_cycle.delete();
+    for (int id = 0; id < (1 << AXI_ID_W); id++) cov_b_ready_cycle[id].delete();
+  end else begin
+    if (axi_bvalid && axi_bready && cov_b_ready_cycle[axi_bid].size() > 0) begin
+      automatic logic [63:0] ready = cov_b_ready_cycle[axi_bid].pop_front();
+      cov_id = axi_bid;
+      cov_b_delay = int'(cycle - ready);
+      if (cov_b_delay >= 64) cov_b_late[axi_bid]++;
+      if (cov_b_delay <= 15) cov_b_prompt[axi_bid]++;
+      cov_write_delay_group.sample();
+    end
+    if (axi_awvalid && axi_awready) begin
+      cov_aw_id.push_back(axi_awid);
+      cov_aw_cycle.push_back(cycle);
+    end
+    if (axi_wvalid && axi_wready && axi_wlast) cov_wlast_cycle.push_back(cycle);
+    while (cov_aw_id.size() > 0 && cov_wlast_cycle.size() > 0) begin
+      automatic logic [63:0] aw = cov_aw_cycle.pop_front();
+      automatic logic [63:0] w = cov_wlast_cycle.pop_front();
+      cov_b_ready_cycle[cov_aw_id.pop_front()].push_back(aw > w ? aw : w);
+    end
+  end
+end
+
+final begin
+  $display("%s: cover: B responses of the data writes %0d prompt (15 cycles or less) and %0d late (64 or more), of the completion writes %0d prompt and %0d late",
+           test_name, cov_b_prompt[AXI_ID_W'(WR_DATA)], cov_b_late[AXI_ID_W'(WR_DATA)],
+           cov_b_prompt[AXI_ID_W'(WR_CPL)], cov_b_late[AXI_ID_W'(WR_CPL)]);
 end
