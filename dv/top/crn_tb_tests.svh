@@ -22,6 +22,7 @@ function automatic logic [63:0] default_cycle_limit(input string name);
       return perf_cycle_limit(name);
     "desc_wait": return 64'd300000;
     "unload_fault", "save_fault": return 64'd200000;
+    "tx_abort_held": return 64'd600000;
     default: return tx_cycle_limit(name);
   endcase
 endfunction
@@ -481,6 +482,7 @@ task automatic run_test(input string name);
       if (!found) run_test_tx(name, found);
       if (!found) run_test_perf(name, found);
       if (!found) run_test_unload(name, found);
+      if (!found) run_test_held(name, found);
       if (!found) fail($sformatf("unknown test %s", name));
     end
   endcase
