@@ -123,6 +123,10 @@ bit           log_loop_running = 1'b0;
 int unsigned  log_overflows = 0;
 int           flip_address_limit = 0;
 int           job_span = 20000;
+
+// Cycles after a core fault is logged in which the rest of an output write
+// already issued by the stopped unload may still land
+localparam int REPEAT_WRITE_SLACK = 200;
 int           acc_watch_flips[$];
 
 // Cycle stamp of watch events
@@ -382,7 +386,7 @@ function automatic void check_faulted_job(input tb_job job, output int outcome);
   if (job.use_gen) expected[27:20] = job.generation;
   mask[31] = 1'b0;
   if (faults >= 2) begin
-    // Second fault: REPEAT_FAULT, nothing decoded, nothing written
+    // Second fault: REPEAT_FAULT, nothing decoded, output only from a stopped unload
     outcome = 2;
     expected = '0;
     expected[7:0] = ST_REPEAT_FAULT;
@@ -395,9 +399,39 @@ function automatic void check_faulted_job(input tb_job job, output int outcome);
     mask[84:83] = 2'b00;
     mask[191:160] = '0;
     if (u_mem.written(job.out_addr)) begin
-      fail($sformatf("job %0d: REPEAT_FAULT but output written", job.id));
-      // The records of the job and the output's first line, to tell a fault
-      // found by an unload (which may leave output) from one in a decode
+      // A fault found by an unload stops it, and the output lines it had
+      // written stay, the rest of a write already issued filled with zero
+      // bytes (interface.rst, Faults and recovery). So a REPEAT_FAULT job may
+      // leave output, but every line must have been written no later than
+      // REPEAT_WRITE_SLACK cycles after the last core fault logged for the
+      // job, and have its B response before the completion.
+      longint last_fault = -1;
+      int lines = 0;
+      int late = 0;
+      foreach (log_records[i]) begin
+        if ((log_records[i].kind == FK_PARITY || log_records[i].kind == FK_WATCHDOG)
+            && log_records[i].ring == job.ring && log_records[i].index == job.desc_index
+            && log_records[i].cycle > last_fault)
+          last_fault = log_records[i].cycle;
+      end
+      foreach (job.out_data[w]) begin
+        logic [47:0] line = job.out_addr + 48'(w * 32);
+        if (!u_mem.written(line)) continue;
+        lines++;
+        if (last_fault < 0
+            || longint'(u_mem.w_cycle(line)) > last_fault + longint'(REPEAT_WRITE_SLACK)
+            || !u_mem.has_b(line) || u_mem.b_cycle(line) >= job.done_cycle) begin
+          late++;
+        end
+      end
+      if (late > 0) begin
+        fail($sformatf("job %0d: REPEAT_FAULT with %0d of %0d output lines written later than %0d cycles after its last core fault or without a B response before the completion",
+                       job.id, late, lines, REPEAT_WRITE_SLACK));
+      end else begin
+        $display("[%0d] %s: job %0d REPEAT_FAULT with %0d output lines left by an unload that a fault stopped",
+                 cycle, test_name, job.id, lines);
+      end
+      // The records of the job and the output's first line
       $display("    job %0d ring %0d index %0d: output line 0 at 0x%012h written at cycle %0d, completion at %0d",
                job.id, job.ring, job.desc_index, job.out_addr, u_mem.w_cycle(job.out_addr),
                job.done_cycle);
