@@ -43,6 +43,9 @@ tasks and classes, built with Verilator.
      - vector generator, imports the reference model
    * - ``crn_tb_tests_tx.svh``, ``gen_tx_vectors.py``
      - transmit, ARQ, statistics and code reload tests and their vectors
+   * - ``crn_tb_tests_held.svh``, ``gen_held_vectors.py``
+     - the TX abort test with a held last beat (``tx_abort_held``) and its
+       vectors
    * - ``check_tx_frames.py``
      - galois and zlib check of the egress frames a test recorded
    * - ``run.sh``
@@ -322,13 +325,27 @@ Tests
        unexplained. A record matches a flip only if it is stamped at or after
        the flip. Log stamps count from the end of reset, so the test adds the
        cycle at which its own reset released the block before it compares a
-       stamp with a testbench cycle. The test prints the table and a figure
-       line, and it fails
+       stamp with a testbench cycle. Every log record other than a watchdog
+       expiry must be tied to exactly one flipped word (several flips of one
+       word are one word). When its fields match several words, the flip
+       times, each word's first read while corrupted and the record's stamp
+       decide: the words read at or before the stamp stay candidates, among
+       several the record takes the one read first that no earlier record
+       took (the one read last when all were taken), and when none was read
+       before the stamp, the one flipped last. A tie leaves the record tied
+       to more than one word. The test prints every record that names
+       several words with its resolution, the table and a figure line, and
+       it fails on a record tied to no flipped word or to more than one,
        on any unexplained flip, an uncorrectable record, a CORE_FAULT
        completion without a core fault logged for its job, a frame marked
        good with output that differs from the model, or a completion that
        differs from the model as corrected by the log (retried bit after one
-       core fault, REPEAT_FAULT after two).
+       core fault, REPEAT_FAULT after two). A REPEAT_FAULT job may leave
+       output only from an unload that a fault stopped (interface
+       specification, Faults and recovery): every output line it left must
+       have been written no later than 200 cycles after the job's last
+       logged core fault and have its B response before the completion.
+       The same rule holds in every test that checks faulted jobs this way.
      -
    * - ``repeat_fault``
      - cores 2 and 3 out of service, a long decode faulted on its core and
@@ -402,10 +419,16 @@ Tests
    * - ``unload_fault``
      - a use case 1 memory frame, and one bit of its last column word in the
        channel store flipped after the decode has ended, so that only the
-       unload reads it. The completion must match the model except for the
-       corrected and erased counts, which are printed, the output must be the
-       model's, the fault log must hold one channel parity record for the job
-       and no core fault, and CORE_FAULTS must stay 0.
+       unload reads it. The corrected and erased counts must equal the
+       model's counts with the lanes of one 32-lane slice of that column
+       erased (``txn.unload_slice_counts``): the slice's lanes count as
+       erased positions and not as corrected bits. The slice of a bit of the
+       wrapper word is not specified, so the vectors give the model's counts
+       for every slice of the column (``uslice`` record) and the entry must
+       match one of them, which the test prints. Every other field must
+       match the model, the output must be the model's, the fault log must
+       hold one channel parity record for the job and no core fault, and
+       CORE_FAULTS must stay 0.
      -
    * - ``save_fault``
      - a failing use case 1 memory frame with save, and one bit of its last
@@ -485,6 +508,32 @@ original payload.
        and its completion must follow the beat. The restarted ring then runs
        eight more jobs.
      - DR-4
+   * - ``tx_abort_held``
+     - 16 rounds of job A and job B on TX ring 4 and job C on TX ring 5,
+       each ring on its own TDEST. The sink holds A's last beat, or the
+       beat before it, with ``tx_tready`` low until B's payload read is on
+       the bus, so that B is taken by the encoder behind A (in odd variants
+       3,000 cycles more, so that B's read and encode are done). Then C is
+       posted behind B and ring 4 is aborted, by mode (round mod 4): while
+       A's last beat waits; while the beat before it waits; or with the
+       abort write on the APB bus while the beat before A's last is let go
+       0, 2, 4 or 6 cycles after the write began (around A's last beat being
+       queued and offered), or while A's last beat is let go 1, 3, 5 or 7
+       cycles after it (around that beat being taken), by variant (round
+       div 4). The abort cycle is taken from the APB port and compared with
+       the cycles of the beats. A must complete OK with
+       its whole frame when its last beat was offered at or before the
+       abort, and otherwise OK whole or ABORTED with a cut frame ended by a
+       zero discard beat. B must send no beat at all (no data beat and no
+       discard beat) unless its first beat was already offered at the
+       abort, and complete ABORTED with the generation of its code and every
+       other field 0, after its payload was read in full. C must complete
+       OK with its whole frame as the last frame of the round. Prints one
+       line per round and a figure line. The cycle watchdog is 600,000
+       cycles. On this release B sends one data beat and a discard beat
+       whenever the abort finds A's last beat offered or just taken, which
+       ``dv/top/known_failures.txt`` lists.
+     -
    * - ``tx_read_errors``
      - SLVERR and DECERR on the first payload burst (no beat sent) and on the
        last bursts of a use case 1 payload answered 3,000 cycles late (frame
@@ -1061,9 +1110,21 @@ scripts/coverage.sh``, seed 1). The other rows are from the run above.
        ``cp_aw_stall``, ``cp_w_stall``
      - backpressure on the line ingress, the egress and the AXI address and
        write channels. R has no bin because the read engine issues a burst
-       only when its return buffer has room, so ``RREADY`` stays high. B has
-       no bin yet.
+       only when its return buffer has room, so ``RREADY`` stays high. The
+       design drives ``BREADY``, so B has no stall bin here; the memory's
+       late B responses are counted by ``cg_write_delay``.
      - every test with traffic
+   * - ``cg_write_delay.x_client_delay``: ``data`` and ``completion``, each
+       with ``prompt`` and ``late``
+     - the cycles from a write burst having both its address and its last
+       data beat accepted (the n-th ``WLAST`` belongs to the n-th AW) to its
+       B handshake, per write client by BID: ``prompt`` is 15 cycles or
+       less, ``late`` 64 or more, which is the memory model holding
+       ``BVALID`` back. Every test prints its counts per client at its end.
+     - ``tx_rx_rate`` (harsh memory timing) hits all four, seed 1: 7 prompt
+       and 35 late data responses, 4 prompt and 90 late completion
+       responses. ``unload_fault`` hits both ``prompt`` bins and
+       ``tx_abort_held`` the completion ``prompt`` bin.
    * - ``crn_layer_seq_chk.c_wrap``
      - the entry stream of a decode wraps to its first entry
      - core suite
