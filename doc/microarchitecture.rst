@@ -977,15 +977,21 @@ entries of one word per cycle where it can. The entry of layer l in column
 j below k_b goes into slot f of that column, where f counts the column's
 entries before it, and slot f of column j is the bank's field of word j in
 slot RAM (f + j) mod 8. This turn spreads the first circulants of neighbouring
-columns over different RAMs. An entry waits for the next cycle only when an
-earlier entry of the same word claims its RAM, and the fill counts are updated
-when the word leaves. A build writes only its bank's field, through the write
-mask of ``crn_ram_1r1w``, so each slot RAM is one 128 x 64 register file
-macro. The core's read picks the bank's field and turns the eight RAM outputs
-back into slot order. In the transmit path testbench, with a pool latency of
-two cycles, a code of 640 circulants (``mb32_e640``) builds in 193 cycles. An
-uncorrectable entry completes the job CODE_ECC_ERROR and leaves the bank
-untagged. The packer sends the bank of the job whose columns it cuts
+columns over different RAMs. The build has two stages. The first works out
+the layer, slot and RAM of every entry of the head word and moves the fill
+counts on as the word leaves it. The second holds the resolved word and
+writes its entries, and an entry waits for the next cycle only when an
+earlier entry of the same word claims its RAM. The first stage resolves the
+next word while the second places the current one, so the fill count lookup
+and the RAM choice of one word are not in the same cycle as the write of
+another: as one path they took 29 logic levels. A build writes only its
+bank's field, through the write mask of ``crn_ram_1r1w``, so each slot RAM is
+one 128 x 64 register file macro. The bank's fill counts are copied once the
+last word is placed. The core's read picks the bank's field and turns the
+eight RAM outputs back into slot order. In the transmit path testbench, with
+a pool latency of two cycles, a code of 640 circulants (``mb32_e640``) builds
+in 194 cycles. An uncorrectable entry completes the job CODE_ECC_ERROR and
+leaves the bank untagged. The packer sends the bank of the job whose columns it cuts
 beside each column, and the core's table read uses it.
 
 The intake reads the whole payload with one ``RD_PAYLOAD`` request, and the
@@ -1006,8 +1012,19 @@ the job's last bits are in. TLAST goes on beat ceil(E/64) - 1, counted from 0,
 and bits past E are zero because the buffer is zero past its fill. The last
 beat empties the buffer, and in the same cycle the next job's first column is
 taken from a staging register, so the next frame's first beat follows at once.
-Two beats are queued in front of the port, each with its TDEST, so
-``tx_tready`` reaches only the queue.
+Beats are queued in front of the port, each with its TDEST, so
+``tx_tready`` reaches only the queue. The queue takes a beat while it holds
+fewer than two, or fewer than eight when the port took a beat in the cycle
+before. When the gearbox holds two beats or more of a frame it queues two in
+one cycle, which happens only with columns wider than a beat, so a frame of Z
+above 64 runs up to seven beats ahead of the port, and a frame of Z = 64
+keeps that lead, one column a cycle against one beat a cycle. The lead covers
+the start of a frame of narrow columns: the core sends one column a cycle, so
+a frame of Z = 16 needs four cycles for its first beat, and with a queue of
+two the egress idled three cycles before each such frame in the rotation of
+the use case 1 code, a code of Z = 64 and one of Z = 16. Under back pressure
+the queue grows past two beats only by those double beats, so an abort
+still finds at most two queued beats of a frame of Z = 64 or below.
 
 An abort of the job's ring, or a column flagged with a read error, cuts the
 frame: held bits are dropped, the discard beat is queued if a beat was already

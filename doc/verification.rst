@@ -726,6 +726,13 @@ a cut frame is a prefix of the expected one followed by the discard beat.
      - two codes alternating, and one code back to back, with the egress
        always ready and a read latency of 200 cycles. Each reports its idle
        egress cycles between frames
+   * - ``uc1_rotate``
+     - not in the default list, because it needs the testbench built at 256
+       lanes (``CRN_ENC_LANES=256``): the nine jobs of the top-level test
+       ``tx_b2b_rotate`` (``uc1``, ``z64_e512`` and ``z16_mb3`` in turn) with
+       the egress always ready and a read latency of 200 cycles. Prints each
+       frame with the idle cycles before it, and fails on an idle cycle
+       between frames or inside a frame of Z 64 or more after the first
 
 A cycle watchdog ends every test after 40,000 cycles, about ten times the
 longest test, and the test fails if a record is missing then.

@@ -5,9 +5,10 @@ module crn_enc_out_chk
   import crn_enc_pkg::*;
 #(
     parameter int LANES = LANES_MAX,
+    parameter int TX_DEPTH = 8,
     localparam int BUF_W = LANES + STREAM_W,
     localparam int FILL_W = $clog2(BUF_W + 1),
-    localparam int TX_COUNT_W = 2,
+    localparam int TX_COUNT_W = $clog2(TX_DEPTH + 1),
     localparam int TX_BEATS_W = LEN_W - $clog2(STREAM_W) + 1
 ) (
     input logic                      clk,
@@ -26,6 +27,9 @@ module crn_enc_out_chk
     input logic     [    FILL_W-1:0] fill_q,
     input logic                      emit,
     input logic                      emit_last,
+    input logic                      emit_two,
+    input logic                      emit_last_two,
+    input logic                      tx_flow_q,
     input logic     [     BUF_W-1:0] buf_q,
     input logic     [TX_BEATS_W-1:0] beats_sent_q,
     input logic     [TX_BEATS_W-1:0] beats_total,
@@ -71,18 +75,31 @@ module crn_enc_out_chk
 
   // The last beat of a frame empties the gearbox, so the next frame starts aligned
   a_last_empties :
-  assert property (@(posedge clk) disable iff (!rst_n) emit && emit_last |-> fill_after == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      emit && (emit_last || (emit_two && emit_last_two)) |-> fill_after == '0);
+
+  // A second beat is queued only beside a first one of the same frame, and
+  // only while the gearbox holds more than one beat
+  a_two_after_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      emit_two |-> emit && !emit_last && fill_q > FILL_W'(STREAM_W));
 
 
   // Queues and gearbox
   a_tx_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) tx_count_q <= TX_COUNT_W'(2));
+  assert property (@(posedge clk) disable iff (!rst_n) tx_count_q <= TX_COUNT_W'(TX_DEPTH));
+
+  // Past two beats the queue grows only while the port took a beat in the cycle before
+  a_tx_queue_flow :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tx_count_q >= TX_COUNT_W'(2) && !tx_flow_q |=> tx_count_q <= $past(tx_count_q));
 
   a_fill_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fill_q < FILL_W'(BUF_W));
 
   a_beats_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) emit |-> beats_sent_q < beats_total);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      emit |-> beats_sent_q < beats_total && (!emit_two || beats_sent_q + 1'b1 < beats_total));
 
   // Bits past E are zero on the last beat
   always_comb begin
@@ -94,6 +111,13 @@ module crn_enc_out_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       emit && emit_last |-> (buf_q[STREAM_W-1:0] & tail_mask) == '0);
 
+  a_tail_zero_two :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      emit_two && emit_last_two |-> (buf_q[2*STREAM_W-1:STREAM_W] & tail_mask) == '0);
+
 endmodule
 
-bind crn_enc_out crn_enc_out_chk #(.LANES(LANES)) u_enc_out_chk (.*);
+bind crn_enc_out crn_enc_out_chk #(
+    .LANES(LANES),
+    .TX_DEPTH(TX_DEPTH)
+) u_enc_out_chk (.*);

@@ -16,6 +16,9 @@ module crn_enc_table_chk
     input logic [2:0] credit_used_q,
     input logic       rsp_pop,
     input logic       word_valid,
+    input logic       place_valid_q,
+    input logic       place_pop,
+    input logic       place_done,
     input logic [ENTRIES_PER_WORD-1:0] entry_grant
 );
 
@@ -39,9 +42,24 @@ module crn_enc_table_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       code_enc_rsp_valid |-> credit_used_q > rsp_count_q);
 
-  // A waiting word places an entry or leaves in every cycle
+  // A resolved word places an entry or leaves in every cycle, and the head
+  // word moves into the second stage whenever that stage is free
   a_word_progress :
-  assert property (@(posedge clk) disable iff (!rst_n) word_valid |-> entry_grant != '0 || rsp_pop);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      place_valid_q |-> entry_grant != '0 || place_pop);
+
+  a_word_moves :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      word_valid && (!place_valid_q || place_pop) |-> rsp_pop);
+
+  // Both stages hold words of the build in progress only, and the build ends
+  // with no word queued or requested
+  a_place_in_build :
+  assert property (@(posedge clk) disable iff (!rst_n) place_valid_q |-> busy_q);
+
+  a_done_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      place_done |-> rsp_count_q == 3'd0 && credit_used_q == 3'd0 && !word_valid);
 
 endmodule
 

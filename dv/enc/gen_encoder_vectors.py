@@ -46,6 +46,8 @@ TESTS = {
                                           "z16_mb3")],
     # The use case 1 code needs a testbench built with 256 lanes
     "uc1_alternate": [(4, "uc1" if i % 2 == 0 else "z64_crc", ST_OK) for i in range(8)],
+    # Three codes in turn, as the top-level tx_b2b_rotate test, also at 256 lanes
+    "uc1_rotate": [(4, ("uc1", "z64_e512", "z16_mb3")[i % 3], ST_OK) for i in range(9)],
     "partial": [(4, name, ST_OK) for name in ("z64_crc", "z20_shift19", "z24_adjacent",
                                               "z64_crc")],
     # Job 2 runs on code 0 after the testbench commits the second code there

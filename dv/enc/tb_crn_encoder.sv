@@ -368,6 +368,8 @@ module tb_crn_encoder
   int gap_worst = 0;
   int gap_total = 0;
   int idle_inside = 0;
+  int idle_wide = 0;
+  int ok_frames = 0;
   int frames_seen = 0;
   longint last_end = -1;
   bit held = 1'b0;
@@ -390,6 +392,10 @@ module tb_crn_encoder
         current.dest = int'(tx_tdest);
         current.data.push_back(tx_tdata);
         if (tx_tlast) begin
+          if (test_name == "uc1_rotate")
+            $display("[%0d] frame %0d: %0d beats in cycles %0d to %0d, %0d idle before it", cycle,
+                     frames_seen, current.data.size(), current.first_cycle, cycle,
+                     last_end < 0 ? 0 : int'(current.first_cycle - last_end) - 1);
           current.cut = tx_tuser;
           current.last_cycle = cycle;
           last_end = cycle;
@@ -452,6 +458,10 @@ module tb_crn_encoder
         fail($sformatf("job %0d: frame of %0d beats differs from the model's %0d", id,
                        frames[0].data.size(), job.beats.size()));
       if (frames[0].dest != job.dest) fail($sformatf("job %0d: TDEST %0d", id, frames[0].dest));
+      // Idle cycles inside frames of Z 64 and above after the first frame
+      if (ok_frames > 0 && int'(params[job.code_id].z) >= 64)
+        idle_wide += int'(frames[0].last_cycle - frames[0].first_cycle) + 1 - frames[0].data.size();
+      ok_frames++;
       if (frames[0].last_cycle >= cycle) fail($sformatf("job %0d: record before the last beat", id));
       void'(frames.pop_front());
       return;
@@ -591,6 +601,13 @@ module tb_crn_encoder
              build_worst_entries);
     $display("%s: %0d frames, idle egress cycles between frames after the first: worst %0d, total %0d, inside frames %0d",
              test_name, frames_seen, gap_worst, gap_total, idle_inside);
+    if (test_name == "uc1_rotate") begin
+      $display("%s: %0d idle cycles inside frames of Z 64 and above after the first", test_name,
+               idle_wide);
+      if (gap_total != 0 || idle_wide != 0)
+        fail($sformatf("egress idle for %0d cycles between frames and %0d inside frames of Z 64 and above, target none",
+                       gap_total, idle_wide));
+    end
     if (test_name == "abort" && (aborted == 0 || cut_frames == 0 || silent_ends == 0))
       fail("abort did not reach a frame on the egress and a job behind it");
     if (test_name == "errors" && (cut_frames == 0 || silent_ends == 0))

@@ -4,7 +4,8 @@ module crn_enc_out
   import crn_pkg::*;
   import crn_enc_pkg::*;
 #(
-    parameter int LANES = LANES_MAX
+    parameter int LANES = LANES_MAX,
+    parameter int TX_DEPTH = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -45,7 +46,7 @@ module crn_enc_out
   localparam int JOB_DEPTH = 4;
   localparam int JOB_PTR_W = $clog2(JOB_DEPTH);
   localparam int JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
-  localparam int TX_DEPTH = 2;
+  localparam int TX_LOW = 2;
   localparam int TX_PTR_W = $clog2(TX_DEPTH);
   localparam int TX_COUNT_W = $clog2(TX_DEPTH + 1);
   localparam int CPL_DEPTH = 2;
@@ -112,6 +113,8 @@ module crn_enc_out
   logic       [      BUF_W-1:0] col_placed;
   logic                         emit;
   logic                         emit_last;
+  logic                         emit_two;
+  logic                         emit_last_two;
   logic                         col_take;
   logic                         any_take;
   logic                         cut_now;
@@ -122,9 +125,12 @@ module crn_enc_out
   logic       [   TX_PTR_W-1:0] tx_wr_q;
   logic       [ TX_COUNT_W-1:0] tx_count_q;
   logic                         tx_room;
+  logic                         tx_room_two;
+  logic                         tx_flow_q;
   logic                         tx_push;
   logic                         tx_pop;
   tx_beat_t                     tx_in;
+  tx_beat_t                     tx_in_two;
 
   // Completion queue
   cpl_entry_t [  CPL_DEPTH-1:0] cpl_fifo_q;
@@ -174,12 +180,24 @@ module crn_enc_out
   assign aborting = ring_aborting[job_q.ring];
   assign beats_total = TX_BEATS_W'((job_q.length + LEN_W'(STREAM_W - 1)) >> BEAT_SHIFT);
   assign fill_after = !emit ? fill_q :
+      emit_two ? ((fill_q >= FILL_W'(2 * STREAM_W)) ? fill_q - FILL_W'(2 * STREAM_W) : '0) :
       (fill_q >= FILL_W'(STREAM_W)) ? fill_q - FILL_W'(STREAM_W) : '0;
-  assign tx_room = tx_count_q < TX_COUNT_W'(TX_DEPTH);
   assign cpl_room = cpl_count_q < CPL_COUNT_W'(CPL_DEPTH);
+
+  // The queue holds two beats, and up to TX_DEPTH while the port takes a beat
+  // every cycle. Two beats are queued in one cycle when the gearbox holds them,
+  // which happens only for columns wider than a beat, so a frame of Z above 64
+  // runs ahead of the port. The beats it queues ahead cover the cycles that the
+  // next frame needs to gather its first beat from narrow columns.
+  assign tx_room = tx_count_q < TX_COUNT_W'(TX_LOW) ||
+      (tx_flow_q && tx_count_q < TX_COUNT_W'(TX_DEPTH));
+  assign tx_room_two = tx_count_q <= TX_COUNT_W'(TX_DEPTH - 2);
   assign emit = state_q == OUT_RUN && !cut_now && tx_room &&
       (fill_q >= FILL_W'(STREAM_W) || (all_in_q && fill_q != '0));
   assign emit_last = beats_sent_q == beats_total - 1'b1;
+  assign emit_two = emit && !emit_last && tx_room_two &&
+      (fill_q >= FILL_W'(2 * STREAM_W) || (all_in_q && fill_q > FILL_W'(STREAM_W)));
+  assign emit_last_two = beats_sent_q + 1'b1 == beats_total - 1'b1;
   assign cut_now = state_q == OUT_RUN &&
       (aborting || (core_out_valid && core_out_error && !all_in_q));
 
@@ -188,7 +206,7 @@ module crn_enc_out
       fill_after < FILL_W'(STREAM_W);
 
   // Last beat of a frame queued, its record follows once its columns are all in
-  assign finish = emit && emit_last;
+  assign finish = emit && (emit_last || (emit_two && emit_last_two));
   assign frame_done = finish && (all_in_q || (col_take && core_out_last)) && cpl_room;
 
   // The next frame starts in the cycle after the last beat, and its first
@@ -236,7 +254,7 @@ module crn_enc_out
               last_seen_q <= 1'b1;
             end
             if (emit) begin
-              beats_sent_q <= beats_sent_q + 1'b1;
+              beats_sent_q <= beats_sent_q + (emit_two ? TX_BEATS_W'(2) : TX_BEATS_W'(1));
               if (frame_done) state_q <= OUT_IDLE;
               else if (finish) state_q <= OUT_DRAIN;
             end
@@ -283,7 +301,8 @@ module crn_enc_out
     end else if (state_q != OUT_RUN || cut_now) begin
       buf_q <= '0;
     end else if (emit || any_take) begin
-      buf_q <= (emit ? buf_q >> STREAM_W : buf_q) | (any_take ? col_placed : '0);
+      buf_q <= (emit_two ? buf_q >> (2 * STREAM_W) : emit ? buf_q >> STREAM_W : buf_q) |
+          (any_take ? col_placed : '0);
     end
   end
 
@@ -292,6 +311,10 @@ module crn_enc_out
     tx_push = 1'b0;
     tx_in = '0;
     tx_in.dest = job_q.dest;
+    tx_in_two = '0;
+    tx_in_two.dest = job_q.dest;
+    tx_in_two.data = buf_q[2*STREAM_W-1:STREAM_W];
+    tx_in_two.last = emit_last_two;
     if (emit) begin
       tx_push    = 1'b1;
       tx_in.data = buf_q[STREAM_W-1:0];
@@ -310,15 +333,19 @@ module crn_enc_out
       tx_rd_q    <= '0;
       tx_wr_q    <= '0;
       tx_count_q <= '0;
+      tx_flow_q  <= 1'b0;
     end else begin
-      if (tx_push) tx_wr_q <= tx_wr_q + 1'b1;
+      if (tx_push) tx_wr_q <= tx_wr_q + (emit_two ? TX_PTR_W'(2) : TX_PTR_W'(1));
       if (tx_pop) tx_rd_q <= tx_rd_q + 1'b1;
-      tx_count_q <= tx_count_q + TX_COUNT_W'(tx_push) - TX_COUNT_W'(tx_pop);
+      tx_count_q <= tx_count_q + TX_COUNT_W'(tx_push) + TX_COUNT_W'(emit_two) -
+          TX_COUNT_W'(tx_pop);
+      tx_flow_q <= tx_pop;
     end
   end
 
   always_ff @(posedge clk) begin
     if (tx_push) tx_fifo_q[tx_wr_q] <= tx_in;
+    if (emit_two) tx_fifo_q[tx_wr_q+1'b1] <= tx_in_two;
   end
 
   assign tx_tvalid = tx_count_q != '0;

@@ -57,7 +57,7 @@ module crn_enc_table
   logic      [     RSP_COUNT_W-1:0]                              rsp_count_q;
   logic                                                          rsp_pop;
 
-  // Entries of the head word
+  // Entries of the head word, resolved in the first stage
   code_rsp_t                                                     word;
   logic                                                          word_valid;
   logic                                                          word_last;
@@ -66,11 +66,21 @@ module crn_enc_table
   logic      [ENTRIES_PER_WORD-1:0][     FILL_W-1:0]             entry_fill;
   logic      [ENTRIES_PER_WORD-1:0][     SLOT_W-1:0]             entry_ram;
   logic      [ENTRIES_PER_WORD-1:0][    LAYER_W-1:0]             entry_layer;
+  logic                                                          word_bad;
+  logic      [         LAYER_W-1:0]                              word_layers;
+
+  // Resolved word in the second stage, whose entries wait for their RAMs
+  logic                                                          place_valid_q;
+  logic                                                          place_last_q;
+  logic      [ENTRIES_PER_WORD-1:0]                              place_q;
+  logic      [ENTRIES_PER_WORD-1:0][     SLOT_W-1:0]             place_ram_q;
+  logic      [ENTRIES_PER_WORD-1:0][      COL_W-1:0]             place_col_q;
+  logic      [ENTRIES_PER_WORD-1:0][SLOT_DATA_W-1:0]             place_data_q;
+  logic                                                          place_pop;
+  logic                                                          place_done;
   logic      [ENTRIES_PER_WORD-1:0]                              entry_grant;
   logic      [ENTRIES_PER_WORD-1:0]                              placed_q;
   logic      [ENTRIES_PER_WORD-1:0]                              placed_next;
-  logic                                                          word_bad;
-  logic      [         LAYER_W-1:0]                              word_layers;
 
   // Fill counts: one set under construction, one per bank for the core
   logic      [         COL_MAX-1:0][     FILL_W-1:0]             build_fill_q;
@@ -113,8 +123,8 @@ module crn_enc_table
         entries_left_q <= word_last ? '0 : entries_left_q - ENTRY_CNT_W'(ENTRIES_PER_WORD);
         layer_q        <= layer_q + word_layers;
         if (word_bad) ecc_q <= 1'b1;
-        if (word_last) busy_q <= 1'b0;
       end
+      if (place_done) busy_q <= 1'b0;
     end
   end
 
@@ -157,9 +167,11 @@ module crn_enc_table
     if (code_enc_rsp_valid) rsp_q[rsp_wr_q] <= code_enc_rsp;
   end
 
-  // Work out slot, layer and target RAM of every entry of the head word.
-  // Slot f of column j lives in RAM (f + j) mod 8, so that the first
-  // circulants of neighbouring columns land in different RAMs.
+  // First stage: work out slot, layer and target RAM of every entry of the
+  // head word. Slot f of column j lives in RAM (f + j) mod 8, so that the
+  // first circulants of neighbouring columns land in different RAMs. The
+  // fill counts move on as the word leaves this stage, so the next word is
+  // resolved while this one waits for its RAMs in the second stage.
   assign word_valid = busy_q && rsp_count_q != '0;
   assign word = rsp_q[rsp_rd_q];
   assign word_last = entries_left_q <= ENTRY_CNT_W'(ENTRIES_PER_WORD);
@@ -187,23 +199,51 @@ module crn_enc_table
     word_layers = layer - layer_q;
   end
 
-  // Place every waiting entry whose RAM no earlier waiting entry claims
+  // The head word moves on when the second stage is empty or empties now
+  assign rsp_pop = word_valid && (!place_valid_q || place_pop);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_valid_q <= 1'b0;
+      place_last_q  <= 1'b0;
+    end else if (rsp_pop) begin
+      place_valid_q <= 1'b1;
+      place_last_q  <= word_last;
+    end else if (place_pop) begin
+      place_valid_q <= 1'b0;
+      place_last_q  <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_pop) begin
+      place_q <= entry_place;
+      for (int j = 0; j < ENTRIES_PER_WORD; j++) begin
+        place_ram_q[j]  <= entry_ram[j];
+        place_col_q[j]  <= word.entry[j].col;
+        place_data_q[j] <= {entry_layer[j], word.entry[j].shift};
+      end
+    end
+  end
+
+  // Second stage: place every waiting entry whose RAM no earlier waiting entry claims
   always_comb begin
     for (int j = 0; j < ENTRIES_PER_WORD; j++) begin
-      entry_grant[j] = word_valid && entry_place[j] && !placed_q[j];
+      entry_grant[j] = place_valid_q && place_q[j] && !placed_q[j];
       for (int i = 0; i < j; i++) begin
-        if (entry_place[i] && !placed_q[i] && entry_ram[i] == entry_ram[j]) entry_grant[j] = 1'b0;
+        if (place_q[i] && !placed_q[i] && place_ram_q[i] == place_ram_q[j]) entry_grant[j] = 1'b0;
       end
     end
     placed_next = placed_q | entry_grant;
   end
 
-  assign rsp_pop = word_valid && (placed_next & entry_place) == entry_place;
+  assign place_pop = place_valid_q && (placed_next & place_q) == place_q;
+  assign place_done = place_pop && place_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) placed_q <= '0;
-    else if (rsp_pop) placed_q <= '0;
-    else if (word_valid) placed_q <= placed_next;
+    else if (place_pop) placed_q <= '0;
+    else if (place_valid_q) placed_q <= placed_next;
   end
 
   always_comb begin
@@ -212,14 +252,14 @@ module crn_enc_table
     ram_wdata  = '0;
     for (int j = 0; j < ENTRIES_PER_WORD; j++) begin
       if (entry_grant[j]) begin
-        ram_wr_en[entry_ram[j]]  = 1'b1;
-        ram_wr_col[entry_ram[j]] = word.entry[j].col;
-        ram_wdata[entry_ram[j]]  = {entry_layer[j], word.entry[j].shift};
+        ram_wr_en[place_ram_q[j]]  = 1'b1;
+        ram_wr_col[place_ram_q[j]] = place_col_q[j];
+        ram_wdata[place_ram_q[j]]  = place_data_q[j];
       end
     end
   end
 
-  // Count the circulants of each column once its word is done
+  // Count the circulants of each column as its word leaves the first stage
   always_comb begin
     build_fill_next = build_fill_q;
     for (int j = 0; j < ENTRIES_PER_WORD; j++) begin
@@ -233,9 +273,9 @@ module crn_enc_table
       fill_q       <= '0;
     end else if (in_tbl_build_valid && !busy_q) begin
       build_fill_q <= '0;
-    end else if (rsp_pop) begin
-      build_fill_q <= build_fill_next;
-      if (word_last) fill_q[bank_q] <= build_fill_next;
+    end else begin
+      if (rsp_pop) build_fill_q <= build_fill_next;
+      if (place_done) fill_q[bank_q] <= build_fill_q;
     end
   end
 
@@ -299,8 +339,8 @@ module crn_enc_table
       tbl_in_build_done <= 1'b0;
       tbl_in_build_ecc  <= 1'b0;
     end else begin
-      tbl_in_build_done <= rsp_pop && word_last;
-      tbl_in_build_ecc  <= rsp_pop && word_last && (ecc_q || word_bad);
+      tbl_in_build_done <= place_done;
+      tbl_in_build_ecc  <= place_done && ecc_q;
     end
   end
 
