@@ -279,11 +279,15 @@ known-issues list in the README repeats the rows that have no test.
        the next job's information columns enter while the parity drains, and
        only columns with transmitted lanes are sent. Four table banks are
        replaced least recently used first, and a build places a whole pool
-       word a cycle.
-     - Top-level tests ``tx_b2b_alternate`` and ``tx_b2b_rotate``.
+       word a cycle. The egress queue keeps a lead of up to seven beats,
+       built by wide frames while the port takes every beat, which covers
+       the four cycles a Z = 16 frame needs for its first beat.
+     - Top-level tests ``tx_b2b_alternate`` and ``tx_b2b_rotate``, and the
+       256-lane transmit path test ``uc1_rotate``.
      - ``tx_b2b_alternate``: see the README's measured results.
-       ``tx_b2b_rotate``: known failure, not yet run against the four-bank
-       table.
+       ``tx_b2b_rotate``: passes, 0 idle cycles between 9 frames. With four
+       banks and a queue of two beats it idled 3 cycles before each Z = 16
+       frame (``uc1_rotate``, 9 in all).
    * - LR-10
      - Combined line frames share the read channel with memory frames, and
        reads are answered after 200 cycles. First-copy bursts queue behind

@@ -1013,18 +1013,25 @@ and bits past E are zero because the buffer is zero past its fill. The last
 beat empties the buffer, and in the same cycle the next job's first column is
 taken from a staging register, so the next frame's first beat follows at once.
 Beats are queued in front of the port, each with its TDEST, so
-``tx_tready`` reaches only the queue. The queue takes a beat while it holds
-fewer than two, or fewer than eight when the port took a beat in the cycle
-before. When the gearbox holds two beats or more of a frame it queues two in
-one cycle, which happens only with columns wider than a beat, so a frame of Z
-above 64 runs up to seven beats ahead of the port, and a frame of Z = 64
-keeps that lead, one column a cycle against one beat a cycle. The lead covers
-the start of a frame of narrow columns: the core sends one column a cycle, so
-a frame of Z = 16 needs four cycles for its first beat, and with a queue of
-two the egress idled three cycles before each such frame in the rotation of
-the use case 1 code, a code of Z = 64 and one of Z = 16. Under back pressure
-the queue grows past two beats only by those double beats, so an abort
-still finds at most two queued beats of a frame of Z = 64 or below.
+``tx_tready`` reaches only the queue. The queue holds eight beats but takes
+one only while it holds fewer than two plus a lead. When the gearbox holds two
+beats or more of a frame it queues two in one cycle, which happens only with
+columns wider than a beat, and each such cycle adds one to the lead, up to
+six. A beat held waiting by the port drops the lead to 0. So while the port
+takes every beat, a frame of Z above 64 runs up to seven beats ahead of it,
+and a frame of Z = 64 keeps that lead, one column a cycle against one beat a
+cycle. The lead covers the start of a frame of narrow columns: the core sends
+one column a cycle, so a frame of Z = 16 needs four cycles for its first beat,
+and with a queue of two beats the egress idled three cycles before each such
+frame in the rotation of the use case 1 code, a code of Z = 64 and one of
+Z = 16 (``tx_b2b_rotate``). The table builds were no longer the cause there,
+because with four banks only the first job of each code builds, behind the
+first frame. Once the port holds a beat waiting, the queue takes a beat only while it
+holds fewer than two, as before, so under back pressure an abort cuts a frame
+as early as before.
+Sending narrow columns several at a time from the core would also close the
+gap, without the lead, but it needs a multi-entry read and shifters on the
+core's information queue.
 
 An abort of the job's ring, or a column flagged with a read error, cuts the
 frame: held bits are dropped, the discard beat is queued if a beat was already

@@ -607,8 +607,9 @@ and TX checks above.
        active code. Each gap is printed with the code it leads to.
    * - ``tx_b2b_rotate``
      - nine TX jobs that rotate the ``uc1`` code, ``z64_e512`` (Z = 64, 512
-       entries, 128 beats) and ``z16_mb3`` (Z = 16, 3 beats), so that every
-       job needs a table build. Prints each frame with the idle cycles before
+       entries, 128 beats) and ``z16_mb3`` (Z = 16, 3 beats). With two table
+       banks every job needed a build; with four only the first three do.
+       Prints each frame with the idle cycles before
        it and the cycle of its payload read. Fails when the egress is idle
        between frames or inside a frame of Z 64 or more, counted from the last
        beat of the first frame. Idle cycles inside the ``z16_mb3`` frames are

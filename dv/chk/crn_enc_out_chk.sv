@@ -9,6 +9,7 @@ module crn_enc_out_chk
     localparam int BUF_W = LANES + STREAM_W,
     localparam int FILL_W = $clog2(BUF_W + 1),
     localparam int TX_COUNT_W = $clog2(TX_DEPTH + 1),
+    localparam int LEAD_W = $clog2(TX_DEPTH - 1),
     localparam int TX_BEATS_W = LEN_W - $clog2(STREAM_W) + 1
 ) (
     input logic                      clk,
@@ -29,7 +30,8 @@ module crn_enc_out_chk
     input logic                      emit_last,
     input logic                      emit_two,
     input logic                      emit_last_two,
-    input logic                      tx_flow_q,
+    input logic     [    LEAD_W-1:0] lead_q,
+    input logic                      tx_push,
     input logic     [     BUF_W-1:0] buf_q,
     input logic     [TX_BEATS_W-1:0] beats_sent_q,
     input logic     [TX_BEATS_W-1:0] beats_total,
@@ -89,10 +91,14 @@ module crn_enc_out_chk
   a_tx_queue_bound :
   assert property (@(posedge clk) disable iff (!rst_n) tx_count_q <= TX_COUNT_W'(TX_DEPTH));
 
-  // Past two beats the queue grows only while the port took a beat in the cycle before
-  a_tx_queue_flow :
+  // Past two beats the queue grows only by the lead that double beats built
+  // while the port took every beat, and a beat held waiting drops the lead
+  a_tx_queue_lead :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tx_count_q >= TX_COUNT_W'(2) && !tx_flow_q |=> tx_count_q <= $past(tx_count_q));
+      tx_count_q >= TX_COUNT_W'(2) + TX_COUNT_W'(lead_q) |-> !tx_push);
+
+  a_lead_drop :
+  assert property (@(posedge clk) disable iff (!rst_n) tx_tvalid && !tx_tready |=> lead_q == '0);
 
   a_fill_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fill_q < FILL_W'(BUF_W));

@@ -47,6 +47,7 @@ module crn_enc_out
   localparam int JOB_PTR_W = $clog2(JOB_DEPTH);
   localparam int JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
   localparam int TX_LOW = 2;
+  localparam int LEAD_W = $clog2(TX_DEPTH - TX_LOW + 1);
   localparam int TX_PTR_W = $clog2(TX_DEPTH);
   localparam int TX_COUNT_W = $clog2(TX_DEPTH + 1);
   localparam int CPL_DEPTH = 2;
@@ -126,7 +127,7 @@ module crn_enc_out
   logic       [ TX_COUNT_W-1:0] tx_count_q;
   logic                         tx_room;
   logic                         tx_room_two;
-  logic                         tx_flow_q;
+  logic       [     LEAD_W-1:0] lead_q;
   logic                         tx_push;
   logic                         tx_pop;
   tx_beat_t                     tx_in;
@@ -184,13 +185,13 @@ module crn_enc_out
       (fill_q >= FILL_W'(STREAM_W)) ? fill_q - FILL_W'(STREAM_W) : '0;
   assign cpl_room = cpl_count_q < CPL_COUNT_W'(CPL_DEPTH);
 
-  // The queue holds two beats, and up to TX_DEPTH while the port takes a beat
-  // every cycle. Two beats are queued in one cycle when the gearbox holds them,
-  // which happens only for columns wider than a beat, so a frame of Z above 64
-  // runs ahead of the port. The beats it queues ahead cover the cycles that the
-  // next frame needs to gather its first beat from narrow columns.
-  assign tx_room = tx_count_q < TX_COUNT_W'(TX_LOW) ||
-      (tx_flow_q && tx_count_q < TX_COUNT_W'(TX_DEPTH));
+  // The queue holds two beats, plus one for each time two beats were queued
+  // in one cycle since the port last held a beat waiting. The gearbox queues
+  // two beats when it holds them, which happens only for columns wider than a
+  // beat, so a frame of Z above 64 runs ahead of the port while the port takes
+  // every beat. The beats queued ahead cover the cycles that a later frame
+  // needs to gather its first beat from narrow columns.
+  assign tx_room = tx_count_q < TX_COUNT_W'(TX_LOW) + TX_COUNT_W'(lead_q);
   assign tx_room_two = tx_count_q <= TX_COUNT_W'(TX_DEPTH - 2);
   assign emit = state_q == OUT_RUN && !cut_now && tx_room &&
       (fill_q >= FILL_W'(STREAM_W) || (all_in_q && fill_q != '0));
@@ -333,13 +334,14 @@ module crn_enc_out
       tx_rd_q    <= '0;
       tx_wr_q    <= '0;
       tx_count_q <= '0;
-      tx_flow_q  <= 1'b0;
+      lead_q     <= '0;
     end else begin
       if (tx_push) tx_wr_q <= tx_wr_q + (emit_two ? TX_PTR_W'(2) : TX_PTR_W'(1));
       if (tx_pop) tx_rd_q <= tx_rd_q + 1'b1;
       tx_count_q <= tx_count_q + TX_COUNT_W'(tx_push) + TX_COUNT_W'(emit_two) -
           TX_COUNT_W'(tx_pop);
-      tx_flow_q <= tx_pop;
+      if (tx_tvalid && !tx_tready) lead_q <= '0;
+      else if (emit_two && lead_q != LEAD_W'(TX_DEPTH - TX_LOW)) lead_q <= lead_q + 1'b1;
     end
   end
 

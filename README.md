@@ -68,7 +68,7 @@ one 600 MHz clock on ASAP7.
   64-bit egress with TLAST, TDEST and a discard beat on abort or read error.
   Jobs overlap: the descriptor, code lookup, table build and payload read of
   the next job run while the current one encodes and leaves, and the
-  column-ordered tables of two codes are kept in two banks.
+  column-ordered tables of four codes are kept in four banks.
 
 The interface specification is `doc/interface.rst`. The units and their
 interfaces are in `doc/microarchitecture.rst`, and the C register header is
@@ -135,6 +135,7 @@ layout figures are in `doc/implementation.rst`.
 | encoder core, use case 1 code (Z = 256), information columns without backpressure | one block column (256 bits) per cycle | 104 columns in 104 cycles, 256 bits per cycle | `make test`, encoder core suite |
 | TX back-to-back use case 1 frames, `tx_tready` always high, every read answered after 200 cycles | no idle egress cycle after the first frame | 0 idle cycles over 6 frames (3,072 beats in 3,072 cycles) | `make test`, top-level test `tx_b2b` |
 | TX back-to-back frames alternating the use case 1 code and a Z = 64 code, same conditions | no idle egress cycle | 0 idle cycles (2,136 beats in 2,136 cycles) | `make test`, top-level test `tx_b2b_alternate` |
+| TX back-to-back frames rotating the use case 1 code, a Z = 64 code of 512 circulants and a Z = 16 code, same conditions | no idle egress cycle after the first frame, except inside frames of Z below 64 | 0 idle cycles between 9 frames and inside the Z = 64 frames; 3 idle cycles inside the three Z = 16 frames, which the specification allows | `make test`, top-level test `tx_b2b_rotate` |
 | use case 1 TX frame, PRODUCER write to last egress beat, `tx_tready` always high | none given | 763 cycles (worst of three frames) | `make test`, top-level test `tx_uc1_cycles` |
 | combined line frame at Z = 256: extra `rx_tready` low cycles at the start, beyond the first read's latency L, and later in the frame | at most L + 16, then none, for L up to 200 | L + 12, then none, at L = 20, 100 and 200 | `dv/rx/run_arq.sh`, test `arq_rate` |
 | line frame's wait for its descriptor, the descriptor read queued behind 23 to 25 frame and first-copy bursts, at unloaded read latency L = 22, 102 and 202 cycles | at most 2L + 80 (124, 284 and 484 at the unloaded L) | 242, 240 and 250 cycles: over the bound at L = 22 with the unloaded L, and within 810, 960 and 1,174 with L measured under that load (365, 440 and 547) | `make test`, top-level test `desc_wait` |
@@ -143,7 +144,7 @@ layout figures are in `doc/implementation.rst`.
 | decoder core at 256 lanes, slow corner, ideal clock | no negative slack after `repair_design` | 334,422 cells, 90,149 µm², -578.6 ps as synthesized, +440.6 ps after `repair_design` (RTL before the last ready count change, which was timed at 32 and 64 lanes only) | `DESIGN=crn_dec_core LANES=256 make synth` |
 | full default `crn_top`, cores as timing models, slow corner, ideal clock | no negative slack | not measured on the present RTL (the run did not finish). The last complete run, before the buffer table's reset fix, failed on 8 endpoints at -43,407 ps, the reset used as data, with every other endpoint at +67.2 ps or better | `make synth` |
 | cells of the builds without the encoder, the combiner or the statistics | counted | not measured | `make synth` |
-| shared units on their own, slow corner, after `repair_design` | no negative slack | `crn_enc_table` 40,248 cells +2.4 ps, `crn_dma_rd` 34,599 cells +386.1 ps, `crn_dma_wr` 15,490 cells +550.7 ps, `crn_ctrl` 53,697 cells +229.9 ps, `crn_code_table` 37,728 cells +220.2 ps, `crn_dispatch` 61,895 cells -188.7 ps on its port paths | `DESIGN=<unit> make synth` |
+| shared units on their own, slow corner, after `repair_design` | no negative slack | `crn_enc_table` 39,235 cells +398.8 ps (+2.4 ps over 29 levels before its build was split into two stages), `crn_dma_rd` 34,599 cells +386.1 ps, `crn_dma_wr` 15,490 cells +550.7 ps, `crn_ctrl` 53,697 cells +229.9 ps, `crn_code_table` 37,728 cells +220.2 ps, `crn_dispatch` 61,895 cells -188.7 ps on its port paths | `DESIGN=<unit> make synth` |
 | layout of each block at both corners with extracted parasitics | every net routed, no DRC violation, no negative setup or hold slack | no verdict: `crn_rob` stopped by the out-of-memory handler in detailed routing, 8 blocks between placement and detailed routing when stopped, `crn_unload` (72,178 cells) and the 32-lane core stopped, 8 blocks not started; no global routing overflow in any started block | `make pnr` |
 | gate-level runs from X with only the reset applied | every control output known after reset, one decode and one top-level test pass | 32-lane decoder core 4 of 4 (reset, decode, unload); `crn_ctrl` 5 of 5 on the earlier RTL; the subsystem test not run on a netlist (7 of 7 on the RTL) | `make gls` |
 | statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 31,938 cells, worst slack +292.8 ps as synthesized | `DESIGN=crn_stats make synth` |
@@ -180,12 +181,6 @@ as KNOWN by `make test`.
   lanes the same RTL passes, and with the earlier write engine it fails the
   same way at 64 lanes. The cause is not found, so a hang under mixed traffic
   is open.
-- Top-level test `tx_b2b_rotate` (the use case 1 code, a Z = 64 code of 512
-  circulants and a Z = 16 code in rotation on TX rings, reads answered after
-  200 cycles) idled 1,365 egress cycles between 9 frames, 661 before each use
-  case 1 frame, with the one-bank table build. The four-bank table that
-  builds a pool word a cycle has not been run against it yet, so the test
-  stays a known failure.
 - Top-level test `arq_shared_reads` fails: with six combined use case 1 line
   frames and eight memory frames sharing the read channel, reads answered
   after 200 cycles, `rx_tready` is low for 788 cycles after the first L + 16
