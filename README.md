@@ -136,7 +136,7 @@ layout figures are in `doc/implementation.rst`.
 | TX back-to-back use case 1 frames, `tx_tready` always high, every read answered after 200 cycles | no idle egress cycle after the first frame | 0 idle cycles over 6 frames (3,072 beats in 3,072 cycles) | `make test`, top-level test `tx_b2b` |
 | TX back-to-back frames alternating the use case 1 code and a Z = 64 code, same conditions | no idle egress cycle | 0 idle cycles (2,136 beats in 2,136 cycles) | `make test`, top-level test `tx_b2b_alternate` |
 | TX back-to-back frames rotating the use case 1 code, a Z = 64 code of 512 circulants and a Z = 16 code, same conditions | no idle egress cycle after the first frame, except inside frames of Z below 64 | 0 idle cycles between 9 frames and inside the Z = 64 frames; 3 idle cycles inside the three Z = 16 frames, which the specification allows | `make test`, top-level test `tx_b2b_rotate` |
-| use case 1 TX frame, PRODUCER write to last egress beat, `tx_tready` always high | none given | 763 cycles (worst of three frames) | `make test`, top-level test `tx_uc1_cycles` |
+| use case 1 TX frame, PRODUCER write to last egress beat, `tx_tready` always high | none given | 754 cycles (worst of three frames) | `make test`, top-level test `tx_uc1_cycles` |
 | combined line frame at Z = 256: extra `rx_tready` low cycles at the start, beyond the first read's latency L, and later in the frame | at most L + 16, then none, for L up to 200 | L + 12, then none, at L = 20, 100 and 200 | `dv/rx/run_arq.sh`, test `arq_rate` |
 | line frame's wait for its descriptor, the descriptor read queued behind 23 to 25 frame and first-copy bursts, at unloaded read latency L = 22, 102 and 202 cycles | at most 2L + 80 (124, 284 and 484 at the unloaded L) | 242, 240 and 250 cycles: over the bound at L = 22 with the unloaded L, and within 810, 960 and 1,174 with L measured under that load (365, 440 and 547) | `make test`, top-level test `desc_wait` |
 | DMA bursts in flight | 32 reads, 16 writes | 32 reads, 16 writes | `make test`, DMA suite |
