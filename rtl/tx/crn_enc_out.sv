@@ -103,6 +103,8 @@ module crn_enc_out
   logic       [ TX_BEATS_W-1:0] beats_total;
   logic                         aborting;
   logic                         finish;
+  logic                         finish_ready;
+  logic                         frame_ready;
   logic                         frame_done;
   logic                         unused_fields;
 
@@ -112,10 +114,13 @@ module crn_enc_out
   logic       [     FILL_W-1:0] fill_after;
   logic       [      LANES-1:0] keep_mask;
   logic       [      BUF_W-1:0] col_placed;
+  logic                         emit_ready;
+  logic                         two_ready;
   logic                         emit;
   logic                         emit_last;
   logic                         emit_two;
   logic                         emit_last_two;
+  logic                         col_ready;
   logic                         col_take;
   logic                         any_take;
   logic                         cut_now;
@@ -180,8 +185,11 @@ module crn_enc_out
   // Frame control
   assign aborting = ring_aborting[job_q.ring];
   assign beats_total = TX_BEATS_W'((job_q.length + LEN_W'(STREAM_W - 1)) >> BEAT_SHIFT);
-  assign fill_after = !emit ? fill_q :
-      emit_two ? ((fill_q >= FILL_W'(2 * STREAM_W)) ? fill_q - FILL_W'(2 * STREAM_W) : '0) :
+  // The fill after this cycle's beats leave is used only in cycles without a
+  // cut, so it is worked out from the beats that leave when there is none, and
+  // the abort input reaches the column handshake through the cut alone
+  assign fill_after = !emit_ready ? fill_q :
+      two_ready ? ((fill_q >= FILL_W'(2 * STREAM_W)) ? fill_q - FILL_W'(2 * STREAM_W) : '0) :
       (fill_q >= FILL_W'(STREAM_W)) ? fill_q - FILL_W'(STREAM_W) : '0;
   assign cpl_room = cpl_count_q < CPL_COUNT_W'(CPL_DEPTH);
 
@@ -193,30 +201,38 @@ module crn_enc_out
   // needs to gather its first beat from narrow columns.
   assign tx_room = tx_count_q < TX_COUNT_W'(TX_LOW) + TX_COUNT_W'(lead_q);
   assign tx_room_two = tx_count_q <= TX_COUNT_W'(TX_DEPTH - 2);
-  assign emit = state_q == OUT_RUN && !cut_now && tx_room &&
+  assign emit_ready = state_q == OUT_RUN && tx_room &&
       (fill_q >= FILL_W'(STREAM_W) || (all_in_q && fill_q != '0));
   assign emit_last = beats_sent_q == beats_total - 1'b1;
-  assign emit_two = emit && !emit_last && tx_room_two &&
+  assign two_ready = emit_ready && !emit_last && tx_room_two &&
       (fill_q >= FILL_W'(2 * STREAM_W) || (all_in_q && fill_q > FILL_W'(STREAM_W)));
+  assign emit = emit_ready && !cut_now;
+  assign emit_two = two_ready && !cut_now;
   assign emit_last_two = beats_sent_q + 1'b1 == beats_total - 1'b1;
   assign cut_now = state_q == OUT_RUN &&
       (aborting || (core_out_valid && core_out_error && !all_in_q));
 
-  // The core sends only columns with kept lanes
-  assign col_take = state_q == OUT_RUN && !cut_now && core_out_valid && !all_in_q &&
+  // The core sends only columns with kept lanes. The cut is applied last, so
+  // that the abort inputs reach the column handshake through few gates.
+  assign col_ready = state_q == OUT_RUN && core_out_valid && !all_in_q &&
       fill_after < FILL_W'(STREAM_W);
+  assign col_take = col_ready && !cut_now;
 
   // Last beat of a frame queued, its record follows once its columns are all in
-  assign finish = emit && (emit_last || (emit_two && emit_last_two));
-  assign frame_done = finish && (all_in_q || (col_take && core_out_last)) && cpl_room;
+  assign finish_ready = emit_ready && (emit_last || (two_ready && emit_last_two));
+  assign frame_ready = finish_ready && (all_in_q || (col_ready && core_out_last)) && cpl_room;
+  assign finish = finish_ready && !cut_now;
+  assign frame_done = frame_ready && !cut_now;
 
   // The next frame starts in the cycle after the last beat, and its first
   // column is taken beside that beat, so the port never idles between frames.
   assign job_load = next_valid_q && next_q.encode && (state_q == OUT_IDLE || frame_done);
   assign job_skip = next_valid_q && !next_q.encode && state_q == OUT_IDLE && cpl_room;
   assign next_pop = job_load || job_skip;
-  assign chain_take = job_load && state_q == OUT_RUN && all_in_q && core_out_valid &&
-      !ring_aborting[next_q.ring];
+  // With every column in, only an abort cuts, so the chained take is the last
+  // beat's readiness and neither job's ring aborting
+  assign chain_take = next_valid_q && next_q.encode && frame_ready && state_q == OUT_RUN &&
+      all_in_q && core_out_valid && !aborting && !ring_aborting[next_q.ring];
   assign any_take = col_take || chain_take;
 
   always_comb begin
