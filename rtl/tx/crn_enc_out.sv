@@ -4,7 +4,8 @@ module crn_enc_out
   import crn_pkg::*;
   import crn_enc_pkg::*;
 #(
-    parameter int LANES = LANES_MAX
+    parameter int LANES = LANES_MAX,
+    parameter int TX_DEPTH = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -45,7 +46,8 @@ module crn_enc_out
   localparam int JOB_DEPTH = 4;
   localparam int JOB_PTR_W = $clog2(JOB_DEPTH);
   localparam int JOB_COUNT_W = $clog2(JOB_DEPTH + 1);
-  localparam int TX_DEPTH = 2;
+  localparam int TX_LOW = 2;
+  localparam int LEAD_W = $clog2(TX_DEPTH - TX_LOW + 1);
   localparam int TX_PTR_W = $clog2(TX_DEPTH);
   localparam int TX_COUNT_W = $clog2(TX_DEPTH + 1);
   localparam int CPL_DEPTH = 2;
@@ -101,6 +103,8 @@ module crn_enc_out
   logic       [ TX_BEATS_W-1:0] beats_total;
   logic                         aborting;
   logic                         finish;
+  logic                         finish_ready;
+  logic                         frame_ready;
   logic                         frame_done;
   logic                         unused_fields;
 
@@ -110,8 +114,13 @@ module crn_enc_out
   logic       [     FILL_W-1:0] fill_after;
   logic       [      LANES-1:0] keep_mask;
   logic       [      BUF_W-1:0] col_placed;
+  logic                         emit_ready;
+  logic                         two_ready;
   logic                         emit;
   logic                         emit_last;
+  logic                         emit_two;
+  logic                         emit_last_two;
+  logic                         col_ready;
   logic                         col_take;
   logic                         any_take;
   logic                         cut_now;
@@ -122,9 +131,12 @@ module crn_enc_out
   logic       [   TX_PTR_W-1:0] tx_wr_q;
   logic       [ TX_COUNT_W-1:0] tx_count_q;
   logic                         tx_room;
+  logic                         tx_room_two;
+  logic       [     LEAD_W-1:0] lead_q;
   logic                         tx_push;
   logic                         tx_pop;
   tx_beat_t                     tx_in;
+  tx_beat_t                     tx_in_two;
 
   // Completion queue
   cpl_entry_t [  CPL_DEPTH-1:0] cpl_fifo_q;
@@ -173,31 +185,54 @@ module crn_enc_out
   // Frame control
   assign aborting = ring_aborting[job_q.ring];
   assign beats_total = TX_BEATS_W'((job_q.length + LEN_W'(STREAM_W - 1)) >> BEAT_SHIFT);
-  assign fill_after = !emit ? fill_q :
+  // The fill after this cycle's beats leave is used only in cycles without a
+  // cut, so it is worked out from the beats that leave when there is none, and
+  // the abort input reaches the column handshake through the cut alone
+  assign fill_after = !emit_ready ? fill_q :
+      two_ready ? ((fill_q >= FILL_W'(2 * STREAM_W)) ? fill_q - FILL_W'(2 * STREAM_W) : '0) :
       (fill_q >= FILL_W'(STREAM_W)) ? fill_q - FILL_W'(STREAM_W) : '0;
-  assign tx_room = tx_count_q < TX_COUNT_W'(TX_DEPTH);
   assign cpl_room = cpl_count_q < CPL_COUNT_W'(CPL_DEPTH);
-  assign emit = state_q == OUT_RUN && !cut_now && tx_room &&
+
+  // The queue holds two beats, plus one for each time two beats were queued
+  // in one cycle since the port last held a beat waiting. The gearbox queues
+  // two beats when it holds them, which happens only for columns wider than a
+  // beat, so a frame of Z above 64 runs ahead of the port while the port takes
+  // every beat. The beats queued ahead cover the cycles that a later frame
+  // needs to gather its first beat from narrow columns.
+  assign tx_room = tx_count_q < TX_COUNT_W'(TX_LOW) + TX_COUNT_W'(lead_q);
+  assign tx_room_two = tx_count_q <= TX_COUNT_W'(TX_DEPTH - 2);
+  assign emit_ready = state_q == OUT_RUN && tx_room &&
       (fill_q >= FILL_W'(STREAM_W) || (all_in_q && fill_q != '0));
   assign emit_last = beats_sent_q == beats_total - 1'b1;
+  assign two_ready = emit_ready && !emit_last && tx_room_two &&
+      (fill_q >= FILL_W'(2 * STREAM_W) || (all_in_q && fill_q > FILL_W'(STREAM_W)));
+  assign emit = emit_ready && !cut_now;
+  assign emit_two = two_ready && !cut_now;
+  assign emit_last_two = beats_sent_q + 1'b1 == beats_total - 1'b1;
   assign cut_now = state_q == OUT_RUN &&
       (aborting || (core_out_valid && core_out_error && !all_in_q));
 
-  // The core sends only columns with kept lanes
-  assign col_take = state_q == OUT_RUN && !cut_now && core_out_valid && !all_in_q &&
+  // The core sends only columns with kept lanes. The cut is applied last, so
+  // that the abort inputs reach the column handshake through few gates.
+  assign col_ready = state_q == OUT_RUN && core_out_valid && !all_in_q &&
       fill_after < FILL_W'(STREAM_W);
+  assign col_take = col_ready && !cut_now;
 
   // Last beat of a frame queued, its record follows once its columns are all in
-  assign finish = emit && emit_last;
-  assign frame_done = finish && (all_in_q || (col_take && core_out_last)) && cpl_room;
+  assign finish_ready = emit_ready && (emit_last || (two_ready && emit_last_two));
+  assign frame_ready = finish_ready && (all_in_q || (col_ready && core_out_last)) && cpl_room;
+  assign finish = finish_ready && !cut_now;
+  assign frame_done = frame_ready && !cut_now;
 
   // The next frame starts in the cycle after the last beat, and its first
   // column is taken beside that beat, so the port never idles between frames.
   assign job_load = next_valid_q && next_q.encode && (state_q == OUT_IDLE || frame_done);
   assign job_skip = next_valid_q && !next_q.encode && state_q == OUT_IDLE && cpl_room;
   assign next_pop = job_load || job_skip;
-  assign chain_take = job_load && state_q == OUT_RUN && all_in_q && core_out_valid &&
-      !ring_aborting[next_q.ring];
+  // With every column in, only an abort cuts, so the chained take is the last
+  // beat's readiness and neither job's ring aborting
+  assign chain_take = next_valid_q && next_q.encode && frame_ready && state_q == OUT_RUN &&
+      all_in_q && core_out_valid && !aborting && !ring_aborting[next_q.ring];
   assign any_take = col_take || chain_take;
 
   always_comb begin
@@ -236,7 +271,7 @@ module crn_enc_out
               last_seen_q <= 1'b1;
             end
             if (emit) begin
-              beats_sent_q <= beats_sent_q + 1'b1;
+              beats_sent_q <= beats_sent_q + (emit_two ? TX_BEATS_W'(2) : TX_BEATS_W'(1));
               if (frame_done) state_q <= OUT_IDLE;
               else if (finish) state_q <= OUT_DRAIN;
             end
@@ -283,7 +318,8 @@ module crn_enc_out
     end else if (state_q != OUT_RUN || cut_now) begin
       buf_q <= '0;
     end else if (emit || any_take) begin
-      buf_q <= (emit ? buf_q >> STREAM_W : buf_q) | (any_take ? col_placed : '0);
+      buf_q <= (emit_two ? buf_q >> (2 * STREAM_W) : emit ? buf_q >> STREAM_W : buf_q) |
+          (any_take ? col_placed : '0);
     end
   end
 
@@ -292,6 +328,10 @@ module crn_enc_out
     tx_push = 1'b0;
     tx_in = '0;
     tx_in.dest = job_q.dest;
+    tx_in_two = '0;
+    tx_in_two.dest = job_q.dest;
+    tx_in_two.data = buf_q[2*STREAM_W-1:STREAM_W];
+    tx_in_two.last = emit_last_two;
     if (emit) begin
       tx_push    = 1'b1;
       tx_in.data = buf_q[STREAM_W-1:0];
@@ -310,15 +350,20 @@ module crn_enc_out
       tx_rd_q    <= '0;
       tx_wr_q    <= '0;
       tx_count_q <= '0;
+      lead_q     <= '0;
     end else begin
-      if (tx_push) tx_wr_q <= tx_wr_q + 1'b1;
+      if (tx_push) tx_wr_q <= tx_wr_q + (emit_two ? TX_PTR_W'(2) : TX_PTR_W'(1));
       if (tx_pop) tx_rd_q <= tx_rd_q + 1'b1;
-      tx_count_q <= tx_count_q + TX_COUNT_W'(tx_push) - TX_COUNT_W'(tx_pop);
+      tx_count_q <= tx_count_q + TX_COUNT_W'(tx_push) + TX_COUNT_W'(emit_two) -
+          TX_COUNT_W'(tx_pop);
+      if (tx_tvalid && !tx_tready) lead_q <= '0;
+      else if (emit_two && lead_q != LEAD_W'(TX_DEPTH - TX_LOW)) lead_q <= lead_q + 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (tx_push) tx_fifo_q[tx_wr_q] <= tx_in;
+    if (emit_two) tx_fifo_q[tx_wr_q+1'b1] <= tx_in_two;
   end
 
   assign tx_tvalid = tx_count_q != '0;
