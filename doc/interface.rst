@@ -1046,10 +1046,11 @@ one ring are encoded and sent in descriptor order, and frames on the egress
 never interleave. A TX descriptor is consumed when the encoder takes its job,
 which can be long before the job's first beat is sent.
 
-The encoder keeps the column-ordered tables of two codes. A job whose code and
-generation match neither needs a table build, which runs while earlier jobs
-are encoded and sent and waits only until one of the two tables is no longer
-read by a job in progress. With ``tx_tready`` held high, the first beat of a
+The encoder keeps the column-ordered tables of four codes, and a commit or
+invalidation of a code drops every table of that code. A job whose code and
+generation match none of them needs a table build, which runs while earlier
+jobs are encoded and sent and replaces the least recently used table that no
+job in progress reads. With ``tx_tready`` held high, the first beat of a
 frame follows the last beat of the previous frame in the next cycle, as long as
 the next job's payload has been read and its columns encoded in time.
 

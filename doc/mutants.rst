@@ -675,6 +675,30 @@ against the moved lines and are still killed. M58 is still proved equivalent.
      - killed
      - read engine checker assertion ``other_grant_room``
 
+Rows M267 and M268 were added by hand on the two-stage table build of
+``crn_enc_table.sv`` and the egress lead of ``crn_enc_out.sv``, with the first
+operator that fits each line. Rows M211 and M212, whose text the two-stage
+build rewrote, were moved to the new lines, and every row of the two files
+was run again with ``MUTANT_IDS="..." scripts/mutants.sh --ci`` and killed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - fault
+     - result
+     - first failing check
+   * - M267
+     - the head pool word moves on only while the placement stage does not
+       move
+     - killed
+     - ``a_word_moves`` in the table checker, transmit path ``alternate``
+   * - M268
+     - the egress queue takes a beat with one place less left than its lead
+       allows
+     - killed
+     - ``a_tx_queue_lead`` in the egress checker, transmit path ``codes``
+
 Rows M65 to M79 were drawn from the transmit path files around the encoder
 core, four from ``crn_enc_in.sv``, two from ``crn_enc_pack.sv``, four from
 ``crn_enc_table.sv`` and five from ``crn_enc_out.sv``, eight on control lines
