@@ -141,15 +141,15 @@ layout figures are in `doc/implementation.rst`.
 | line frame's wait for its descriptor, the descriptor read queued behind 22 to 25 frame and first-copy bursts, at unloaded read latency L = 22, 102 and 202 cycles | at most 2L + 80 (124, 284 and 484 at the unloaded L) | 242, 240 and 250 cycles: over the bound at L = 22 with the unloaded L, and within 770, 920 and 1,134 with L measured under that load (345, 420 and 527) | `make test`, top-level test `desc_wait` |
 | DMA bursts in flight | 32 reads, 16 writes | 32 reads, 16 writes | `make test`, DMA suite |
 | unload of 128 columns at Z = 256 | about 135 cycles | 136 cycles | `make test`, unload suite |
-| decoder core at 256 lanes, slow corner, ideal clock | no negative slack after `repair_design` | 334,422 cells, 90,149 µm², -578.6 ps as synthesized, +440.6 ps after `repair_design` (RTL before the last ready count change, which was timed at 32 and 64 lanes only) | `DESIGN=crn_dec_core LANES=256 make synth` |
-| full default `crn_top`, cores as timing models, slow corner, ideal clock | no negative slack | not measured on the present RTL (the run did not finish). The last complete run, before the buffer table's reset fix, failed on 8 endpoints at -43,407 ps, the reset used as data, with every other endpoint at +67.2 ps or better | `make synth` |
-| cells of the builds without the encoder, the combiner or the statistics | counted | not measured | `make synth` |
+| decoder core at 256 lanes, slow corner, ideal clock | no negative slack after `repair_design` | 335,932 cells, 90,320 µm², -386.4 ps as synthesized, +480.8 ps after `repair_design` | `make synth` (its decoder core block) |
+| full default `crn_top`, cores as timing models, slow corner, ideal clock | no negative slack | fails: 2,111,595 cells, 493,995 µm² (top level 428,347 cells, four decoder cores, one encoder core), -2,792.5 ps as synthesized and -774.4 ps after `repair_design` on 358 endpoints. The worst paths are the encoder table's build, from its bank register to the fill counts and the slot RAM write masks. Every other unit is at +75.0 ps or better as synthesized. Measured on the RTL before the table build was split into two stages, which its unit run times at +398.8 ps after `repair_design` | `make synth` |
+| cells of the builds without the encoder, the combiner or the statistics | counted | without the encoder 1,681,366 cells, 436,945 µm²; the builds without the combiner and without the statistics did not finish in the session | `make synth` |
 | shared units on their own, slow corner, after `repair_design` | no negative slack | `crn_enc_table` 39,235 cells +398.8 ps (+2.4 ps over 29 levels before its build was split into two stages), `crn_dma_rd` 34,599 cells +386.1 ps, `crn_dma_wr` 15,490 cells +550.7 ps, `crn_ctrl` 53,697 cells +229.9 ps, `crn_code_table` 37,728 cells +220.2 ps, `crn_dispatch` 61,895 cells -188.7 ps on its port paths | `DESIGN=<unit> make synth` |
-| layout of each block at both corners with extracted parasitics | every net routed, no DRC violation, no negative setup or hold slack | no verdict: `crn_rob` stopped by the out-of-memory handler in detailed routing, 8 blocks between placement and detailed routing when stopped, `crn_unload` (72,178 cells) and the 32-lane core stopped, 8 blocks not started; no global routing overflow in any started block | `make pnr` |
+| layout of each block at both corners with extracted parasitics | every net routed, no DRC violation, no negative setup or hold slack | `crn_irq` passes (3,928 cells, setup +548.0 ps at WC and +833.8 ps at BC, hold +28.7 and +11.5 ps, 0 DRC violations). `crn_arq_combine` and `crn_rob` were stopped in detailed routing for time, and the other blocks were not run | `make pnr` (one block per run, see `doc/implementation.rst`) |
 | gate-level runs from X with only the reset applied | every control output known after reset, one decode and one top-level test pass | 32-lane decoder core 4 of 4 (reset, decode, unload); `crn_ctrl` 5 of 5 on the earlier RTL; the subsystem test not run on a netlist (7 of 7 on the RTL) | `make gls` |
 | statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 31,938 cells, worst slack +292.8 ps as synthesized | `DESIGN=crn_stats make synth` |
-| encoder core (`crn_enc_core`) at 256 lanes, slow corner, ideal clock | no negative slack | 301,788 cells, 36,780 µm², +439.3 ps as synthesized, on the RTL before the parity set and its ninth rotator; the present core was not synthesized | `DESIGN=crn_enc_core LANES=256 make synth` |
-| mutants | 30 or more, every survivor killed, proved equivalent or one of at most two waivers | 194 rows; every row run on its branch was killed or proved equivalent (M58, M85, M95, M134, M161, M171 to M173), except the two waivers M27 and M39; M168 to M170 were first run in CI | `make mutants-ci` |
+| encoder core (`crn_enc_core`) at 256 lanes, slow corner, ideal clock | no negative slack | 339,525 cells, 43,645 µm², +139.7 ps as synthesized and after `repair_design` | `make synth` (its encoder core block) |
+| mutants | 30 or more, every survivor killed, proved equivalent or one of at most two waivers | 199 rows, each with a targeted command; every row was killed or proved equivalent (M58, M85, M95, M134, M161, M171 to M173) when run on its own, except the two waivers M27 and M39 | `make mutants-ci` |
 | RTL coverage | at least 90% of lines and of branches in every unit, every cover point hit | unit and top-level suites together: every unit at 90% or more of lines and branches except `crn_code_table` (84% of branches); 127 of 178 cover points hit, the other 51 listed with their reasons as known misses | `make test`, then `make coverage` |
 | `bash .ci/run` | about 30 minutes wall on 8 cores, at most 150 CPU-minutes | fails the CPU target: in a clean run beside other work, `make test` alone took 1,544 s of wall time and 153 CPU-minutes (the top-level suite with coverage 114), lint 2, elaboration 5 and formal about 18 CPU-minutes, with the mutant step still to add, so a 2-core machine would need close to the 120-minute limit | `bash .ci/run` |
 | protocol models | no error, counterexamples where expected | 7 of 7 configurations as expected (not run on this release) | `make model` |
@@ -235,13 +235,15 @@ as KNOWN by `make test`.
   cycles later by admission) and M39 (equivalent by reading, and a Yosys
   equivalence run proved every output and register bit but the mutated net)
   are the two waivers (`doc/mutants.rst`).
-- `make synth` of the present RTL did not finish on the shared machine (the
-  decoder core block alone took 5,997 s), so the full-design timing and the
-  cells of the builds without the encoder, the combiner or the statistics
-  are not measured. The last complete run failed only on the reset used as
-  data in the dispatcher's buffer table, which is now reset. The thin paths
-  of that run were restructured and timed each in its own unit run (see
-  `doc/implementation.rst`).
+- `make synth` fails on the default build at -774.4 ps after
+  `repair_design`, on the encoder table's build (see Measured results). The
+  table build is now split into two stages and its unit run has +398.8 ps,
+  but the full design was not synthesized again after that change. The cells
+  of the builds without the combiner and without the statistics were not
+  measured, because the run had not reached them when the session ended.
+  The timing summary of the full design lists no paths after
+  `repair_design`, so its other failing endpoints after repair are not
+  named.
 - `u_ctrl.u_regs` (+258.6 ps) and `u_ctrl.u_cq` (+293.9 ps) keep less than
   +300 ps before placement in the last full run, and `g_stats.u_stats`
   (+205.5 ps) takes the dispatcher's watchdog fault flag without a register.
@@ -250,23 +252,23 @@ as KNOWN by `make test`.
   `DESIGN=crn_dispatch make synth` fails at -188.7 ps on its own port paths
   (`ring_aborting` to `disp_core_job`), where each side is given 30 percent
   of the period.
-- The decoder core at 256 lanes (RTL before the ready count restructure) has
-  +440.6 ps after `repair_design`, below the +480.8 ps of earlier releases.
-  The restructured ready count was timed at 32 and 64 lanes only. One core is
-  334,422 cells against the architecture's estimate of 110,000 to 150,000.
-  The encoder core's parity set and ninth rotator were not synthesized.
+- One decoder core is 335,932 cells against the architecture's estimate of
+  110,000 to 150,000. The encoder core has +139.7 ps at the slow corner,
+  which leaves little for layout.
 - `crn_ctrl` keeps its 4,096 flops of held descriptors in the ring manager.
   At exactly 4,096 bits the RAM wrapper would still build them from flops.
-- `make pnr` has no block with a verdict in this release. On the shared
-  machine no layout reached its timing summary, and the detailed router of
-  `crn_rob` was stopped by the out-of-memory handler. No started block had
-  global routing overflow on any layer, and the router's pin access took
-  nearly all of the global routing step, which most likely explains the
-  earlier stops of `crn_dma_rd` and `crn_dma_wr`. `crn_unload` (72,178
-  cells) and `crn_dma_rd` (43,290 cells) are over 40,000 cells and have no
-  reduced size or unit list yet, and the 32-lane decoder core was not laid
-  out, so the cause of its earlier stop in detailed routing is not
-  established.
+- `make pnr` passes `crn_irq` only. `crn_arq_combine` was stopped in
+  detailed routing with 446 violations left (1,835 after the first
+  iteration, ordinary lower-layer ones that later iterations clear), and
+  `crn_rob` at the start of detailed routing, with -0.6 ps of setup at WC in
+  the estimate after global routing (the RAM read select, SECDED syndrome
+  and the fault log hold's lost count, straight to the `rob_log_lost` port).
+  No block had global routing overflow, and the router's pin access took
+  most of each run. `crn_unload` (72,178 cells, with a 4,096-bit output
+  buffer of flops), `crn_dma_rd` (43,290 cells) and the 32-lane decoder core
+  are over 40,000 cells and were not run, and the other blocks were not
+  started. This is the third session whose layouts did not finish, so the
+  misses stand with these figures.
 - `make gls`: the decoder core's netlist passes its reset, decode and unload
   checks, but the subsystem test `tb_gls_top` has not run on a netlist,
   because the flat synthesis of `crn_top` at one core and 32 lanes did not
