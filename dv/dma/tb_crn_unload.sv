@@ -124,6 +124,10 @@ module tb_crn_unload;
   int cycle = 0;
   int case_index = 0;
   bit full_rate = 0;
+  // Odd cases stall the write path in runs of cycles, so that the output queue fills while the
+  // packing pipeline still holds columns and the save pass owes the erase beat of a column
+  bit slow_write = 0;
+  int write_stall = 0;
 
   // Kill points: none, a random cycle, the parity sweep, the save pass, the write answers
   typedef enum int {
@@ -289,7 +293,19 @@ module tb_crn_unload;
         end
       end
       dma_unld_wr_req_ready = $urandom_range(3) != 0;
-      dma_unld_wr_ready = full_rate || $urandom_range(5) != 0;
+      if (slow_write) begin
+        if (write_stall > 0) begin
+          dma_unld_wr_ready = 1'b0;
+          write_stall--;
+        end else if ($urandom_range(3) == 0) begin
+          dma_unld_wr_ready = 1'b0;
+          write_stall = $urandom_range(24, 4);
+        end else begin
+          dma_unld_wr_ready = 1'b1;
+        end
+      end else begin
+        dma_unld_wr_ready = full_rate || $urandom_range(5) != 0;
+      end
       rob_unld_ready = $urandom_range(2) != 0;
     end
   end
@@ -605,6 +621,8 @@ module tb_crn_unload;
       disp_unld_job.result.converged = converged != 0;
       disp_unld_job.result.unsat = UNSAT_W'(unsat);
       full_rate = case_index == 0;
+      slow_write = case_index % 2 == 1;
+      write_stall = 0;
 
       // Kill every third case at a point picked from the case number
       kill_mode = KILL_NONE;
@@ -686,4 +704,8 @@ module tb_crn_unload;
 
 endmodule
 
-bind crn_unload crn_unload_chk #(.NUM_CORES(NUM_CORES)) u_chk (.*);
+bind crn_unload crn_unload_chk #(
+    .NUM_CORES (NUM_CORES),
+    .OUT_DEPTH (OUT_DEPTH),
+    .PIPE_CNT_W(PIPE_CNT_W)
+) u_chk (.*);

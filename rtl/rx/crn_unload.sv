@@ -281,9 +281,14 @@ module crn_unload
   logic                  col_phase;
   logic                  save_take_q;
 
+  // A column of the save pass makes two beats, its hard beat as it leaves the pipeline and its
+  // erase beat in the next cycle. That erase beat is owed while the column no longer counts in
+  // the pipeline, so it counts here: without it the queue took a beat while full and overwrote
+  // the beat it offered to the write client.
   assign col_phase = ((state_q == UL_COLUMNS) || (state_q == UL_SAVE_COLUMNS)) && !cols_done;
   assign take_room = save_pass_q ?
-      (32'(out_count_q) + 2 * 32'(pipe_count_q) + 2 <= OUT_DEPTH) && !save_take_q :
+      (32'(out_count_q) + 2 * 32'(pipe_count_q) + 32'(erase_pending_q) + 2 <= OUT_DEPTH) &&
+      !save_take_q :
       (32'(out_count_q) + 32'(pipe_count_q) + 2 <= OUT_DEPTH);
 
   // A killed job takes and drops the rest of the core's columns, because the core holds an
