@@ -304,3 +304,29 @@ known-issues list in the README repeats the rows that have no test.
        combined frames, each frame's wait until its first beat is taken plus
        2; after that beat every frame has L + 12 stall cycles and none later
        (README known issues).
+   * - LR-11
+     - A job whose decode fails with save on failure runs its save pass while
+       the write engine holds ready low. A column of the save pass leaves two
+       beats, its hard beat and one cycle later its erase beat, and the room
+       check for the next column did not count an erase beat still owed, so
+       the 16-beat output queue took a 17th beat and overwrote the beat it
+       offered to the write engine (``random_traffic``, seed 1, 256 lanes).
+     - high
+     - The save pass takes a column only with room for the beats in the
+       queue, two per column in the packing pipeline and the owed erase beat.
+     - Top-level test ``random_traffic``. Unload checker assertions
+       ``out_room`` and ``out_no_overflow``. Unload suite cases that hold the
+       write ready low in runs of 4 to 24 cycles.
+     - ``random_traffic``: passes on seeds 1, 2 and 3 at 256 and at 64 lanes.
+       The unload suite fails ``out_room`` on the earlier RTL on seeds 1 to 5
+       and passes 42 of 42 now.
+   * - LR-12
+     - A TX ring is aborted while job A's last beat is offered and held by
+       ``tx_tready`` low, and job B of the same ring is already taken by the
+       encoder. The specification lets A complete OK and lets B send no beat.
+     - high
+     - Not fixed yet. B sends one data beat and a discard beat, then
+       completes ABORTED.
+     - Top-level test ``tx_abort_held`` (16 abort points around A's last
+       beat).
+     - Known failure: 9 of 16 rounds send a beat of B (README known issues).

@@ -174,13 +174,13 @@ CI. The failing top-level tests are listed with their reasons in
 `dv/top/known_failures.txt`, run with a shorter cycle watchdog, and reported
 as KNOWN by `make test`.
 
-- Top-level test `random_traffic` fails with seed 1 at 256 lanes, a
-  regression found by the last `make ci` of this release: completions stop
-  after cycle 30,845 with jobs of rings 0 and 1 in flight, and later the data
-  write client changes a beat that the write engine has not taken. At 64
-  lanes the same RTL passes, and with the earlier write engine it fails the
-  same way at 64 lanes. The cause is not found, so a hang under mixed traffic
-  is open.
+- Top-level test `tx_abort_held` fails: when a TX ring is aborted while a
+  job's last beat is offered and held by `tx_tready`, or in the cycle it is
+  taken, the next job of that ring, already taken by the encoder, sends one
+  data beat and a discard beat before it completes ABORTED. The
+  specification says that job sends no beat. This happened in 9 of 16
+  rounds, and an aborted job's data beat reaches the transmit framer, so it
+  blocks a release.
 - Top-level test `arq_shared_reads` fails: with six combined use case 1 line
   frames and eight memory frames sharing the read channel, reads answered
   after 200 cycles, `rx_tready` is low for 301 cycles after the first L + 16
