@@ -967,6 +967,52 @@ What is larger than its job needs:
 Full design
 -----------
 
+``make synth`` of the default ``crn_top`` at 256 lanes was run on commit
+``ba9719f`` (``nice -n 5 make synth``, given a higher priority once the
+machine's other work filled it). The decoder core block took 4,550 s, the
+encoder core block 1,140 s and the default top level 2,223 s, each before its
+timing run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - value
+   * - cells
+     - 2,111,595: 428,347 in the top level, 4 x 335,932 in the decoder
+       cores, 339,525 in the encoder core
+   * - area
+     - 493,995 um2
+   * - worst slack as synthesized
+     - -2,792.5 ps (1,428 failing endpoints, TNS -1,568,534 ps)
+   * - worst slack after ``repair_design``
+     - -774.4 ps (358 failing endpoints, TNS -211,927 ps)
+   * - decoder core block
+     - -386.4 ps as synthesized (``upd_iter_change_iter`` to
+       ``entries_ready_q``, 15 levels), +480.8 ps after ``repair_design``
+   * - encoder core block
+     - +139.7 ps as synthesized and after ``repair_design``
+   * - build without the encoder
+     - 1,681,366 cells, 436,945 um2 (337,642 in the top level)
+   * - verdict
+     - ``FAIL synth crn_top LANES=256``
+
+As synthesized, every unit but the encoder table ends at +75.0 ps or better
+(``u_ctrl.u_ring_mgr`` ring state to the cores' ``unld_core_ready`` input, 24
+levels). The encoder table fails from its bank register to the fill counts of
+every column (-2,792.5 ps, 7 levels) and to the write masks of its slot RAMs
+(-1,819.6 ps), because the bank register selects among the four banks' fill
+counts and so drives thousands of flop inputs. The worst paths after
+``repair_design`` are the same (-774.4 ps). The summary script lists no paths
+after ``repair_design`` for the full design, so the other failing endpoints
+after repair are not named. The table build was then split into two stages,
+which ``DESIGN=crn_enc_table make synth`` times at +398.8 ps after
+``repair_design`` (-755.0 ps as synthesized, from the same fan-out), but the
+full design was not synthesized again. The builds without the combiner and
+without the statistics had not been counted when the session ended.
+
+The figures below are those of an earlier run, on commit ``5bbe4e3``.
+
 ``make synth`` of the default ``crn_top`` at 256 lanes (RTL of commit
 ``5bbe4e3`` with the scripts of this release) gives the figures below, at the
 slow corner with an ideal clock and no wire load. The cores enter as timing
