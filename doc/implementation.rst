@@ -1009,7 +1009,7 @@ after repair are not named. The table build was then split into two stages,
 which ``DESIGN=crn_enc_table make synth`` times at +398.8 ps after
 ``repair_design`` (-755.0 ps as synthesized, from the same fan-out), but the
 full design was not synthesized again. The builds without the combiner and
-without the statistics had not been counted when the session ended.
+without the statistics had not been counted when these figures were written.
 
 The figures below are those of an earlier run, on commit ``5bbe4e3``.
 
@@ -1216,9 +1216,9 @@ margin), one block per build folder, with
    syn/pnr_table.sh build/pnr_crn_rob build/pnr_crn_arq_combine build/pnr_crn_irq
 
 at most two at a time, beside a CI run, a full-design synthesis and the
-builds of six other engineers (load average 15 to 77 on 8 cores, 3 to 12 GB
-of memory available). The session had a time box of 2 h 10 min, after which
-no layout was left running. ``syn/pnr_table.sh`` gave:
+other builds (load average 15 to 77 on 8 cores, 3 to 12 GB of memory
+available). The layouts were given 2 h 10 min, after which none was left
+running. ``syn/pnr_table.sh`` gave:
 
 .. code-block:: text
 
