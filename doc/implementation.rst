@@ -1365,7 +1365,7 @@ What the flow's reports show:
   access). The run was stopped at the start of detailed routing to free its
   slot for ``crn_irq``, since it could not finish in the time box. At the
   global routing estimate the slow corner misses setup by 0.6 ps on an
-  output port, an RTL path for the integrator:
+  output port, on the RTL path below, which must be fixed in the RTL:
 
   .. list-table::
      :header-rows: 1
