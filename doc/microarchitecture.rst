@@ -800,8 +800,17 @@ same cycle. Each counter adds its low 24 bits in the event cycle and the high
 24 bits, with the carry, one cycle later, because a 48-bit carry chain does not
 fit one cycle at the slow corner. STATS_SNAP copies the low halves in the pulse
 cycle and the high halves one cycle later, so both halves hold exactly the
-events up to the pulse cycle. The selected snapshot is registered before it
-reaches the register read multiplexer.
+events up to the pulse cycle. That is how the sums (counters 5 to 7) count.
+A counter of single events (every other counter) registers its event instead,
+because the events arrive late in their cycle, from the completion queue's
+handshake, the ingress and the dispatcher's watchdog compare, and an event
+that steps a counter in its own cycle runs through the carry chain of the low
+half. It counts the event one cycle later, steps its high half in the same
+cycle as the low half when the low half is all ones, and copies both halves
+one cycle after the pulse, so its snapshot also holds exactly the events up
+to the pulse cycle. The selected snapshot is registered before it reaches the
+register read multiplexer, and every counter's snapshot is complete two
+cycles after the pulse.
 
 .. list-table::
    :header-rows: 1

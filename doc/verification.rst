@@ -782,10 +782,15 @@ all when it pulses the snapshot, then reads every one of the 256 selections
 reset values, sparse events, 20 snapshots taken and read under dense traffic
 on every source, every source in every cycle, a snapshot that must hold while
 the counters move on, one sum counter driven past 2^48 with 65,600 maximum
-addends, and a reset in mid-traffic. The bound checker of every counter
-asserts that its settled value grows by exactly the addend of each event and
-that the snapshot halves move only on their pulses. A cycle watchdog ends the
-run after 400,000 cycles.
+addends, the carry between the halves of a counter of single events, and a
+reset in mid-traffic. The carry test forces the low halves of a fault counter
+and a completion counter to just below their wrap (with the counter checkers
+off for that edge) and takes a snapshot at each of eight cycles around the
+wrap with events every cycle. The bound checker of every counter asserts that
+its settled value grows by exactly the addend of each event, that the
+snapshot halves move only on their pulses, and for a counter that registers
+its event, that the high half steps exactly when the low half wraps. A cycle
+watchdog ends the run after 400,000 cycles.
 
 Fault injection
 ---------------

@@ -13,6 +13,7 @@ module crn_stats_counter_chk #(
     input logic                snap_high,
     input logic [  HALF_W-1:0] low_q,
     input logic [  HALF_W-1:0] high_q,
+    input logic                late_event,
     input logic                pend_valid_q,
     input logic                pend_carry_q,
     input logic [  HALF_W-1:0] pend_addend_q,
@@ -22,8 +23,9 @@ module crn_stats_counter_chk #(
 
   logic [COUNT_W-1:0] settled;
 
-  // Count with the pending high-half update folded in
-  assign settled = {
+  // Count with the pending update folded in, the high half's update, or with
+  // a registered event the pending event
+  assign settled = late_event ? {high_q, low_q} + COUNT_W'(pend_valid_q) : {
     high_q + (pend_valid_q ? pend_addend_q + HALF_W'(pend_carry_q) : HALF_W'(0)), low_q
   };
 
@@ -39,15 +41,28 @@ module crn_stats_counter_chk #(
       event_addend
   )) : '0));
 
-  // The low half moves only on an event
+  // The low half moves only on an event, or a registered event
   low_moves_on_event :
   assert property (@(posedge clk) disable iff (!rst_n) $past(
       rst_n
   ) && !$stable(
       low_q
   ) |-> $past(
-      event_valid
+      late_event ? pend_valid_q : event_valid
   ));
+
+  // With a registered event the halves step together: the high half steps
+  // exactly when the low half wraps
+  high_steps_on_wrap :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) && late_event |-> (high_q != $past(
+      high_q
+  )) == ($past(
+      pend_valid_q
+  ) && $past(
+      low_q
+  ) == '1));
 
   // The snapshot halves move only on their own pulses
   snap_low_on_pulse :

@@ -756,6 +756,84 @@ module tb_crn_code;
     end_test();
   endtask
 
+  // Refusals while the previous generation still has jobs
+  task automatic test_drain_refusals();
+    int index;
+    int old_generation;
+    check_result_e result;
+    int entry;
+    int info;
+    int generation;
+    code_params_t params;
+    bit valid;
+    begin_test("invalidate refused while the previous generation drains");
+    index = find_case("valid_z16_mb3");
+    lookup(1, valid, params);
+    if (!valid) error("code 1 not valid");
+    generation = int'(params.generation);
+
+    // Recommit with a job of the current generation running, which then drains
+    job_start(1, generation);
+    commit(1, stage_of(cases[index]), result, entry);
+    if (result != CHK_OK) error($sformatf("recommit gave %0d", result));
+    generation = (generation == 255) ? 1 : generation + 1;
+
+    // The invalidate is refused and changes nothing
+    invalidate(1, result);
+    if (result != CHK_BUSY) error($sformatf("invalidate while draining gave %0d", result));
+    lookup(1, valid, params);
+    read_info(1, info);
+    if (!valid || !code_regs_valid[1] || int'(params.generation) != generation) begin
+      error("code changed by a refused invalidate");
+    end
+    if (info[7:0] != 8'(generation) || info[23:16] != 1) error($sformatf("info %h", info));
+
+    // Once drained, the invalidate is taken
+    job_done(1, (generation == 1) ? 255 : generation - 1);
+    wait_cycles(3);
+    invalidate(1, result);
+    if (result != CHK_OK || code_regs_valid[1]) error($sformatf("invalidate gave %0d", result));
+    commit(1, stage_of(cases[index]), result, entry);
+    if (result != CHK_OK) error($sformatf("commit after the invalidate gave %0d", result));
+    end_test();
+
+    begin_test("install refused after a late start of the previous generation");
+    lookup(1, valid, params);
+    generation = int'(params.generation);
+    old_generation = (generation == 1) ? 255 : generation - 1;
+    read_info(1, info);
+    if (!valid || info[23:16] != 0) error($sformatf("code 1 not idle, info %h", info));
+
+    // A job of the generation before the current one starts while the
+    // validation runs, so the previous generation is not drained at install
+    fork
+      commit(1, stage_of(cases[index]), result, entry);
+      begin
+        wait_cycles(3);
+        if (!code_regs_busy) error("validation already over");
+        job_start(1, old_generation);
+      end
+    join
+    if (result != CHK_BUSY) error($sformatf("install with the old job running gave %0d", result));
+    lookup(1, valid, params);
+    read_info(1, info);
+    if (!valid || int'(params.generation) != generation || info[7:0] != 8'(generation) ||
+        info[23:16] != 1) begin
+      error($sformatf("code changed by a refused install, info %h", info));
+    end
+
+    // Once drained, the recommit installs
+    job_done(1, old_generation);
+    wait_cycles(3);
+    commit(1, stage_of(cases[index]), result, entry);
+    if (result != CHK_OK) error($sformatf("recommit after the drain gave %0d", result));
+    lookup(1, valid, params);
+    if (!valid || int'(params.generation) != ((generation == 255) ? 1 : generation + 1)) begin
+      error("generation after the drain");
+    end
+    end_test();
+  endtask
+
   task automatic test_install_wait();
     int index;
     int generation;
@@ -1041,6 +1119,7 @@ module tb_crn_code;
       test_rules();
       if (only_test == "generation_starts") test_generation_starts();
       else if (only_test == "install_wait") test_install_wait();
+      else if (only_test == "drain_refusals") test_drain_refusals();
       else begin
         $display("FAIL no test named %s", only_test);
         failed++;
@@ -1051,6 +1130,7 @@ module tb_crn_code;
       test_generations();
       test_live_regions();
       test_generation_starts();
+      test_drain_refusals();
       test_install_wait();
       test_corrected_read();
       test_uncorrectable();

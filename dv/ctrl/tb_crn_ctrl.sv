@@ -637,7 +637,10 @@ module tb_crn_ctrl;
     return 48'h1234_0000_0000 + 48'(ring) * 48'h10_0000 + 48'h20;
   endfunction
 
+  // Ring 7's queue sits just below a boundary where the carry out of the
+  // low address flips the 16 ones above it
   function automatic logic [AXI_ADDR_W-1:0] cq_base(input int ring);
+    if (ring == 7) return 48'h00AB_FFFF_FFE0;
     return 48'h00AB_0000_0000 + 48'(ring) * 48'h10_0000 + 48'hFFE0;
   endfunction
 
@@ -897,6 +900,8 @@ module tb_crn_ctrl;
     setup_ring(ring, RING_RX_MEM, 3, 2);
     post_descriptors(ring, 3, 0, 8);
     apb_write(ring_reg(ring, RING_PRODUCER), 9, 1);
+    // A refused PRODUCER write leaves the index
+    apb_expect(ring_reg(ring, RING_PRODUCER), 0);
     apb_write(ring_reg(ring, RING_PRODUCER), 6);
     apb_write(ring_reg(ring, RING_CONTROL), 1);
     apb_expect(ring_reg(ring, RING_STATUS), 32'(RING_RUNNING), 32'h7);

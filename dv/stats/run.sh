@@ -20,7 +20,7 @@ echo "stats: building in $build"
 if ! verilator $coverage --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
     --x-assign unique --x-initial unique -j "${CRN_JOBS:-2}" \
     --top-module tb_crn_stats --Mdir "$build/obj" -o tb_crn_stats \
-    rtl/crn_pkg.sv rtl/ctrl/crn_stats_counter.sv rtl/ctrl/crn_stats.sv \
+    dv/stats/waivers.vlt rtl/crn_pkg.sv rtl/ctrl/crn_stats_counter.sv rtl/ctrl/crn_stats.sv \
     dv/chk/crn_stats_counter_chk.sv dv/stats/crn_stats_binds.sv \
     dv/stats/tb_crn_stats.sv >"$build/build.log" 2>&1; then
   grep -E "%(Error|Warning)" "$build/build.log" | head -40

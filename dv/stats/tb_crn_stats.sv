@@ -237,6 +237,49 @@ module tb_crn_stats;
     check_all(0);
     finish_test("wrap_48");
 
+    // A counter of single events registers its event and carries into its
+    // high half in the same cycle. Start the low halves of a fault counter and
+    // a completion counter just below the wrap and take a snapshot at each
+    // cycle around the wrap, with events every cycle.
+    $display("stats: single-event counter carry");
+    for (int at = 0; at < 8; at++) begin
+      drive_idle();
+      repeat (3) step(0);
+      // The counter checkers would see the low halves move without an event
+      $assertoff;
+      force u_dut.g_core[1].g_present.u_fault.low_q = 24'hFF_FFFC;
+      force u_dut.g_ring[2].u_completed.low_q = 24'hFF_FFFB;
+      @(posedge clk);
+      @(negedge clk);
+      release u_dut.g_core[1].g_present.u_fault.low_q;
+      release u_dut.g_ring[2].u_completed.low_q;
+      $asserton;
+      live[NUM_RINGS+1][1] = {live[NUM_RINGS+1][1][47:24], 24'hFF_FFFC};
+      live[2][0] = {live[2][0][47:24], 24'hFF_FFFB};
+      for (int k = 0; k < 12; k++) begin
+        @(negedge clk);
+        drive_idle();
+        disp_stats_fault[1] = 1'b1;
+        core_stats_done[1] = k[0];
+        rob_stats_valid = 1'b1;
+        rob_stats_ring = RING_W'(2);
+        rob_stats_rec = '0;
+        rob_stats_rec.status = ST_OK;
+        rob_stats_rec.iterations = ITER_W'(k);
+        regs_stats_snap = (k == at + 1);
+      end
+      @(negedge clk);
+      drive_idle();
+      regs_stats_snap = 1'b0;
+      check_one(NUM_RINGS + 1, 1, 0);
+      check_one(NUM_RINGS + 1, 0, 0);
+      check_one(2, 0, 0);
+      check_one(2, 1, 0);
+      check_one(2, 5, 0);
+    end
+    check_all(0);
+    finish_test("single_event_carry");
+
     // Reset clears every counter and snapshot
     $display("stats: reset under traffic");
     repeat (100) step(50);

@@ -150,11 +150,16 @@ module crn_code_table
 
   assign next_gen = (cur_gen_q[commit_id_q] == '1) ? GEN_W'(1) : cur_gen_q[commit_id_q] + 1'b1;
 
+  // Each code decides its own shift from its own count and valid flag and the
+  // decoded code number, so the selected code's flags are not first
+  // multiplexed out and then decoded again into the table enables
   always_comb begin
-    shift_down = '0;
-    if (install) shift_down[commit_id_q] = 1'b1;
-    if (invalidate_take && cur_valid_q[regs_code_sel] && !invalidate_refused) begin
-      shift_down[regs_code_sel] = 1'b1;
+    for (int code = 0; code < NUM_CODES; code++) begin
+      logic prev_idle;
+      prev_idle = prev_jobs_q[code] == '0;
+      shift_down[code] = (install_judge && commit_id_q == CODE_ID_W'(code) && prev_idle) ||
+          (invalidate_take && regs_code_sel == CODE_ID_W'(code) && cur_valid_q[code] &&
+           prev_idle);
     end
   end
 
@@ -164,20 +169,25 @@ module crn_code_table
   function automatic logic [JOBS_W-1:0] count_step(input logic [JOBS_W-1:0] count,
                                                    input logic first_start,
                                                    input logic second_start, input logic done);
-    logic [       2:0] events;
     logic [JOBS_W-1:0] count_less;
     logic [JOBS_W-1:0] count_more;
     logic [JOBS_W-1:0] count_two_more;
-    events = {first_start, second_start, done};
+    logic              pick_less;
+    logic              pick_more;
+    logic              pick_two_more;
+    logic              pick_same;
     count_less = count - 1'b1;
     count_more = count + 1'b1;
     count_two_more = count + JOBS_W'(2);
-    case (events)
-      3'b001: return count_less;
-      3'b010, 3'b100, 3'b111: return count_more;
-      3'b110: return count_two_more;
-      default: return count;
-    endcase
+    // One-hot selection by AND and OR. A case here lets synthesis share one
+    // adder behind an operand multiplexer, which puts the events back in
+    // front of the carry chain.
+    pick_two_more = first_start && second_start && !done;
+    pick_more = (first_start != second_start) ? !done : (first_start && done);
+    pick_less = !first_start && !second_start && done;
+    pick_same = !pick_two_more && !pick_more && !pick_less;
+    return ({JOBS_W{pick_less}} & count_less) | ({JOBS_W{pick_more}} & count_more) |
+        ({JOBS_W{pick_two_more}} & count_two_more) | ({JOBS_W{pick_same}} & count);
   endfunction
 
   // Count jobs per generation

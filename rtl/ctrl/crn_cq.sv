@@ -65,7 +65,7 @@ module crn_cq
   cpl_rec_t                                     rec_s1;
   logic     [   RING_IDX_W-1:0]                 index_s1;
 
-  // Stage 2, packed entry and low address
+  // Stage 2, packed entry, low address and the high base of the ring
   logic     [RING_LOG2_MAX-1:0]                 slot_s1;
   logic                                         phase_s1;
   logic     [     OFFSET_W-1:0]                 offset_s1;
@@ -74,6 +74,9 @@ module crn_cq
   logic     [   AXI_DATA_W-1:0]                 entry_s2;
   logic     [     OFFSET_W-1:0]                 addr_low_s2;
   logic                                         addr_carry_s2;
+  logic     [AXI_ADDR_W-OFFSET_W-1:0]           base_high_s2;
+  logic     [AXI_ADDR_W-OFFSET_W-1:0]           base_flip_s2;
+  logic     [AXI_ADDR_W-OFFSET_W-1:0]           base_flip_s1;
 
   // Stage 3, request then data beat
   logic                                         req_valid_s3;
@@ -88,9 +91,7 @@ module crn_cq
   logic     [  ORDER_PTR_W-1:0]                 order_wr_q;
   logic     [       RING_W-1:0]                 rsp_ring;
 
-  logic                                         discard;
   logic                                         out_room;
-  logic                                         accept;
   logic                                         accept_write;
   logic                                         drop_s1;
   logic                                         move_s1;
@@ -98,6 +99,11 @@ module crn_cq
   logic                                         req_done;
   logic                                         data_done;
   logic                                         response;
+  logic                                         write_take;
+  logic                                         write_room;
+  logic     [    NUM_RINGS-1:0]                 ring_ready;
+  logic     [        OUT_W-1:0]                 outstanding_less;
+  logic     [    NUM_RINGS-1:0]                 ring_open;
   logic     [    NUM_RINGS-1:0]                 accept_ring;
   logic     [    NUM_RINGS-1:0]                 drop_ring;
   logic     [    NUM_RINGS-1:0]                 rsp_ring_hit;
@@ -109,12 +115,25 @@ module crn_cq
     return mask;
   endfunction
 
+  // Pick one of two values by AND and OR
+  // The accept arrives late, and a conditional increment written as a
+  // multiplexer lets synthesis turn the accept into the carry input of the
+  // adder, so the sum is formed first and the accept only selects it.
+  function automatic logic [RING_IDX_W-1:0] pick_index(input logic sel,
+                                                       input logic [RING_IDX_W-1:0] when_set,
+                                                       input logic [RING_IDX_W-1:0] when_clear);
+    return ({RING_IDX_W{sel}} & when_set) | ({RING_IDX_W{!sel}} & when_clear);
+  endfunction
+
+  function automatic logic [OUT_W-1:0] pick_count(input logic sel,
+                                                  input logic [OUT_W-1:0] when_set,
+                                                  input logic [OUT_W-1:0] when_clear);
+    return ({OUT_W{sel}} & when_set) | ({OUT_W{!sel}} & when_clear);
+  endfunction
+
   // Accept a retirement
-  assign discard = rob_cq_discard || (ring_state[rob_cq_ring] == RING_ERROR);
-  assign cq_rob_ready = rob_cq_valid
-      && (discard || (!valid_s1 && room_q[rob_cq_ring] && (outstanding_q != OUT_W'(OUT_MAX))));
-  assign accept = rob_cq_valid && cq_rob_ready;
-  assign accept_write = accept && !discard;
+  assign cq_rob_ready = rob_cq_valid && (rob_cq_discard || ring_ready[rob_cq_ring]);
+  assign accept_write = |accept_ring;
 
   // Stage moves
   assign drop_s1 = valid_s1 && (ring_state[ring_s1] == RING_ERROR);
@@ -125,11 +144,18 @@ module crn_cq
   assign response = dma_cl_wr_rsp_valid;
   assign rsp_ring = order_q[order_rd_q];
 
+  // The write of each ring is decided from that ring's own flags and the
+  // record's ring number, without first selecting the ring's state and room,
+  // because the record arrives late from the reorder buffer
+  assign write_room = !valid_s1 && (outstanding_q != OUT_W'(OUT_MAX));
+  assign write_take = rob_cq_valid && !rob_cq_discard && write_room;
+
   always_comb begin
-    accept_ring = '0;
     drop_ring = '0;
     rsp_ring_hit = '0;
-    if (accept_write) accept_ring[rob_cq_ring] = 1'b1;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      accept_ring[r] = write_take && (rob_cq_ring == RING_W'(r)) && ring_open[r];
+    end
     if (drop_s1) drop_ring[ring_s1] = 1'b1;
     if (response) rsp_ring_hit[rsp_ring] = 1'b1;
   end
@@ -140,10 +166,19 @@ module crn_cq
     logic [RING_LOG2_MAX-1:0] mask;
     logic [   RING_IDX_W-1:0] used;
     logic                     rsp_ok;
+    logic [        OUT_W-1:0] pending_less;
+    logic [   RING_IDX_W-1:0] write_next;
+    logic [   RING_IDX_W-1:0] write_hold;
 
     assign idle = (ring_state[r] == RING_DISABLED) || (ring_state[r] == RING_STOPPED);
+    assign ring_open[r] = room_q[r] && (ring_state[r] != RING_ERROR);
+    // Ready for a record of this ring, which is discarded in ERROR
+    assign ring_ready[r] = (ring_state[r] == RING_ERROR) || (room_q[r] && write_room);
     assign mask = slot_mask(regs_cq_log2[r]);
     assign used = write_q[r] - head_q[r];
+    assign pending_less = pending_q[r] - OUT_W'(drop_ring[r]) - OUT_W'(rsp_ring_hit[r]);
+    assign write_next = write_q[r] + 1'b1;
+    assign write_hold = regs_cq_tail_wr[r] ? regs_cq_index : idle ? tail_q[r] : write_q[r];
     assign rsp_ok = rsp_ring_hit[r] && !dma_cl_wr_rsp_error && !failed_q[r]
         && (ring_state[r] != RING_ERROR);
 
@@ -164,12 +199,10 @@ module crn_cq
         else if (rsp_ok) tail_q[r] <= tail_q[r] + 1'b1;
 
         // Writes start from the tail whenever the ring is idle
-        if (regs_cq_tail_wr[r]) write_q[r] <= regs_cq_index;
-        else if (idle) write_q[r] <= tail_q[r];
-        else if (accept_ring[r]) write_q[r] <= write_q[r] + 1'b1;
+        write_q[r] <= pick_index(accept_ring[r] && !regs_cq_tail_wr[r] && !idle, write_next,
+                                 write_hold);
 
-        pending_q[r] <= pending_q[r] + OUT_W'(accept_ring[r]) - OUT_W'(drop_ring[r])
-            - OUT_W'(rsp_ring_hit[r]);
+        pending_q[r] <= pick_count(accept_ring[r], pending_less + 1'b1, pending_less);
 
         // A failed write stops the tail for the rest of the ring's run
         if (rsp_ring_hit[r] && dma_cl_wr_rsp_error) failed_q[r] <= 1'b1;
@@ -190,13 +223,17 @@ module crn_cq
     assign cq_ring_busy[r] = (pending_q[r] != '0);
   end
 
-  // Outstanding writes over all rings, counting this cycle's accept
-  assign out_room = (outstanding_q + OUT_W'(accept_write)) < OUT_W'(OUT_MAX);
+  // Outstanding writes over all rings, counting this cycle's accept, which
+  // only selects between the two compares
+  assign out_room = accept_write ? (outstanding_q < OUT_W'(OUT_MAX - 1))
+      : (outstanding_q < OUT_W'(OUT_MAX));
 
   // Outstanding writes over all rings
+  assign outstanding_less = outstanding_q - OUT_W'(drop_s1) - OUT_W'(response);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) outstanding_q <= '0;
-    else outstanding_q <= outstanding_q + OUT_W'(accept_write) - OUT_W'(drop_s1) - OUT_W'(response);
+    else outstanding_q <= pick_count(accept_write, outstanding_less + 1'b1, outstanding_less);
   end
 
   // Stage 1
@@ -223,6 +260,19 @@ module crn_cq
   assign phase_s1  = !index_s1[regs_cq_log2[ring_s1]];
   assign offset_s1 = {slot_s1, {$clog2(CPL_BYTES) {1'b0}}};
 
+  // Bits of the high base that a carry from the low address flips: a bit
+  // flips when every bit below it is one. Stage 3 then adds the carry with
+  // one XOR instead of a carry chain behind the ring's base.
+  always_comb begin
+    logic [AXI_ADDR_W-OFFSET_W-1:0] base_high;
+    logic [AXI_ADDR_W-OFFSET_W-1:0] below;
+    base_high = regs_cq_base[ring_s1][AXI_ADDR_W-1:OFFSET_W];
+    for (int i = 0; i < AXI_ADDR_W - OFFSET_W; i++) begin
+      below = ((AXI_ADDR_W - OFFSET_W)'(1) << i) - 1'b1;
+      base_flip_s1[i] = (base_high & below) == below;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       valid_s2 <= 1'b0;
@@ -230,12 +280,16 @@ module crn_cq
       entry_s2 <= '0;
       addr_low_s2 <= '0;
       addr_carry_s2 <= 1'b0;
+      base_high_s2 <= '0;
+      base_flip_s2 <= '0;
     end else begin
       if (move_s1) begin
         valid_s2 <= 1'b1;
         ring_s2 <= ring_s1;
         entry_s2 <= cpl_entry_pack(rec_s1, phase_s1);
         {addr_carry_s2, addr_low_s2} <= regs_cq_base[ring_s1][OFFSET_W-1:0] + {1'b0, offset_s1};
+        base_high_s2 <= regs_cq_base[ring_s1][AXI_ADDR_W-1:OFFSET_W];
+        base_flip_s2 <= base_flip_s1;
       end else if (move_s2) begin
         valid_s2 <= 1'b0;
       end
@@ -255,8 +309,7 @@ module crn_cq
         req_valid_s3 <= 1'b1;
         ring_s3 <= ring_s2;
         req_s3.addr <= {
-          regs_cq_base[ring_s2][AXI_ADDR_W-1:OFFSET_W] + (AXI_ADDR_W - OFFSET_W)'(addr_carry_s2),
-          addr_low_s2
+          base_high_s2 ^ ({(AXI_ADDR_W - OFFSET_W) {addr_carry_s2}} & base_flip_s2), addr_low_s2
         };
         req_s3.beats <= BEATS_W'(1);
         data_s3 <= entry_s2;

@@ -125,12 +125,31 @@ module crn_regs
   } access_state_e;
 
   localparam logic [6:0] RING_PAGE = REG_RING_BASE[APB_ADDR_W-1:9];
-  localparam int OFFSET_W = 6;
   localparam int DESC_ALIGN = 5;
+
+  // What the register block reads of one ring
+  typedef struct packed {
+    logic [AXI_ADDR_W-1:DESC_ALIGN] desc_base;
+    logic [AXI_ADDR_W-1:DESC_ALIGN] cq_base;
+    logic [1:0]             kind;
+    logic [LOG2_W-1:0]      log2;
+    logic [LOG2_W-1:0]      cq_log2;
+    logic                   enable;
+    logic [RING_IDX_W-1:0]  producer;
+    logic [RING_IDX_W-1:0]  consumer;
+    logic [RING_IDX_W-1:0]  cq_head;
+    logic [RING_IDX_W-1:0]  cq_tail;
+    logic [2:0]             state;
+    logic                   error_seen;
+    logic [ROB_COUNT_W-1:0] rob_count;
+    logic [APB_DATA_W-1:0]  coalesce;
+    logic [APB_DATA_W-1:0]  drops;
+    logic                   idle;
+    logic                   bad;
+  } ring_view_t;
 
   // Access pipeline
   access_state_e                                             state_q;
-  logic          [  APB_ADDR_W-1:0]                          addr_s1;
   logic                                                      write_s1;
   logic          [  APB_DATA_W-1:0]                          wdata_s1;
   logic                                                      strb_ok_s1;
@@ -139,14 +158,25 @@ module crn_regs
 
   // Decode of the captured access
   logic                                                      is_ring;
-  logic          [      RING_W-1:0]                          ring_sel;
-  logic          [    OFFSET_W-1:0]                          offset;
   logic                                                      ring_idle;
   logic                                                      hit;
   logic                                                      refuse;
   logic                                                      pool_access;
   logic          [  APB_DATA_W-1:0]                          rdata;
   logic                                                      do_write;
+  logic                                                      write_ok;
+  // One-hot write decode of the captured address, by word for the global
+  // registers and by register offset within a ring, with the ring number
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic          [            63:0]                          global_hit_s1;
+  logic          [            15:0]                          offset_hit_s1;
+  logic          [            63:0]                          global_wr;
+  logic          [            15:0]                          offset_wr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [   NUM_RINGS-1:0]                          ring_hit_s1;
+  ring_view_t    [   NUM_RINGS-1:0]                          ring_view;
+  ring_view_t                                                view;
+  logic                                                      commit_refuse;
   logic                                                      producer_over;
   logic                                                      config_bad;
   logic          [  RING_IDX_W-1:0]                          posted;
@@ -186,253 +216,268 @@ module crn_regs
     13'd0, ENABLE_STATS, ENABLE_ARQ, ENABLE_ENCODER, 3'd0, 9'(LANES), 1'b0, 3'(NUM_CORES)
   };
 
-  // Split the captured address
-  assign is_ring = (addr_s1[APB_ADDR_W-1:9] == RING_PAGE);
-  assign ring_sel = addr_s1[8:6];
-  assign offset = addr_s1[OFFSET_W-1:0];
-  assign ring_idle = (ring_state[ring_sel] == RING_DISABLED)
-      || (ring_state[ring_sel] == RING_STOPPED);
+  // Select the addressed ring by the one-hot ring decode
+  // The decode is registered with the access, so every select of the read
+  // multiplexer drives a few dozen loads, where the bits of a captured
+  // address would each drive hundreds through a long buffer tree.
+  always_comb begin
+    view = '0;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      if (ring_hit_s1[r]) view = view | ring_view[r];
+    end
+  end
+
+  assign is_ring = |ring_hit_s1;
+  assign ring_idle = view.idle;
 
   // PRODUCER may post at most the ring size
-  assign posted = wdata_s1[RING_IDX_W-1:0] - ring_regs_consumer[ring_sel];
-  assign producer_over = {1'b0, posted} > ((RING_IDX_W + 1)'(1) << ring_log2_q[ring_sel]);
+  assign posted = wdata_s1[RING_IDX_W-1:0] - view.consumer;
+  assign producer_over = {1'b0, posted} > ((RING_IDX_W + 1)'(1) << view.log2);
 
   // Enabling needs a ring type and both sizes in range
-  assign config_bad = (ring_type_q[ring_sel] == RING_TYPE_RSVD)
-      || (ring_log2_q[ring_sel] == '0) || (ring_log2_q[ring_sel] > LOG2_W'(RING_LOG2_MAX))
-      || (cq_log2_q[ring_sel] == '0) || (cq_log2_q[ring_sel] > LOG2_W'(RING_LOG2_MAX));
+  assign config_bad = view.bad;
 
   // Decode, read mux and refusals
+  // The one-hot decodes select at most one register, so each selected
+  // register ORs its value, and the multiplexer is one AND-OR level per bit.
   always_comb begin
     hit = 1'b0;
     refuse = 1'b0;
     pool_access = 1'b0;
     rdata = '0;
     if (is_ring) begin
-      unique case (offset)
-        RING_DESC_BASE_LO: begin
-          hit = 1'b1;
-          rdata = {desc_base_q[ring_sel][31:DESC_ALIGN], {DESC_ALIGN{1'b0}}};
-          refuse = write_s1 && !ring_idle;
-        end
-        RING_DESC_BASE_HI: begin
-          hit = 1'b1;
-          rdata = 32'(desc_base_q[ring_sel][AXI_ADDR_W-1:32]);
-          refuse = write_s1 && !ring_idle;
-        end
-        RING_CONFIG: begin
-          hit = 1'b1;
-          rdata[1:0] = ring_type_q[ring_sel];
-          rdata[11:8] = ring_log2_q[ring_sel];
-          rdata[19:16] = cq_log2_q[ring_sel];
-          refuse = write_s1 && !ring_idle;
-        end
-        RING_CONTROL: begin
-          hit = 1'b1;
-          rdata[0] = enable_q[ring_sel];
-          refuse = write_s1 && ring_idle && wdata_s1[0] && config_bad;
-        end
-        RING_PRODUCER: begin
-          hit = 1'b1;
-          rdata = 32'(ring_regs_producer[ring_sel]);
-          refuse = write_s1 && producer_over;
-        end
-        RING_CONSUMER: begin
-          hit = 1'b1;
-          rdata = 32'(ring_regs_consumer[ring_sel]);
-          refuse = write_s1 && !ring_idle;
-        end
-        RING_CQ_BASE_LO: begin
-          hit = 1'b1;
-          rdata = {cq_base_q[ring_sel][31:DESC_ALIGN], {DESC_ALIGN{1'b0}}};
-          refuse = write_s1 && !ring_idle;
-        end
-        RING_CQ_BASE_HI: begin
-          hit = 1'b1;
-          rdata = 32'(cq_base_q[ring_sel][AXI_ADDR_W-1:32]);
-          refuse = write_s1 && !ring_idle;
-        end
-        RING_CQ_HEAD: begin
-          hit   = 1'b1;
-          rdata = 32'(cq_regs_head[ring_sel]);
-        end
-        RING_CQ_TAIL: begin
-          hit = 1'b1;
-          rdata = 32'(cq_regs_tail[ring_sel]);
-          refuse = write_s1 && !ring_idle;
-        end
-        RING_STATUS: begin
-          hit = 1'b1;
-          rdata[2:0] = ring_state[ring_sel];
-          rdata[4] = ring_regs_error_seen[ring_sel];
-          rdata[13:8] = rob_ring_count[ring_sel];
-        end
-        RING_COALESCE: begin
-          hit   = 1'b1;
-          rdata = {coalesce_timer_q[ring_sel], coalesce_count_q[ring_sel]};
-        end
-        RING_DROPS: begin
-          hit   = 1'b1;
-          rdata = drops_q[ring_sel];
-        end
-        default: hit = 1'b0;
-      endcase
+      if (offset_hit_s1[RING_DESC_BASE_LO[5:2]]) begin
+        hit = 1'b1;
+        rdata |= {view.desc_base[31:DESC_ALIGN], {DESC_ALIGN{1'b0}}};
+        refuse |= write_s1 && !ring_idle;
+      end
+      if (offset_hit_s1[RING_DESC_BASE_HI[5:2]]) begin
+        hit = 1'b1;
+        rdata |= 32'(view.desc_base[AXI_ADDR_W-1:32]);
+        refuse |= write_s1 && !ring_idle;
+      end
+      if (offset_hit_s1[RING_CONFIG[5:2]]) begin
+        hit = 1'b1;
+        rdata[1:0] |= view.kind;
+        rdata[11:8] |= view.log2;
+        rdata[19:16] |= view.cq_log2;
+        refuse |= write_s1 && !ring_idle;
+      end
+      if (offset_hit_s1[RING_CONTROL[5:2]]) begin
+        hit = 1'b1;
+        rdata[0] |= view.enable;
+        refuse |= write_s1 && ring_idle && wdata_s1[0] && config_bad;
+      end
+      if (offset_hit_s1[RING_PRODUCER[5:2]]) begin
+        hit = 1'b1;
+        rdata |= 32'(view.producer);
+        refuse |= write_s1 && producer_over;
+      end
+      if (offset_hit_s1[RING_CONSUMER[5:2]]) begin
+        hit = 1'b1;
+        rdata |= 32'(view.consumer);
+        refuse |= write_s1 && !ring_idle;
+      end
+      if (offset_hit_s1[RING_CQ_BASE_LO[5:2]]) begin
+        hit = 1'b1;
+        rdata |= {view.cq_base[31:DESC_ALIGN], {DESC_ALIGN{1'b0}}};
+        refuse |= write_s1 && !ring_idle;
+      end
+      if (offset_hit_s1[RING_CQ_BASE_HI[5:2]]) begin
+        hit = 1'b1;
+        rdata |= 32'(view.cq_base[AXI_ADDR_W-1:32]);
+        refuse |= write_s1 && !ring_idle;
+      end
+      if (offset_hit_s1[RING_CQ_HEAD[5:2]]) begin
+        hit = 1'b1;
+        rdata |= 32'(view.cq_head);
+      end
+      if (offset_hit_s1[RING_CQ_TAIL[5:2]]) begin
+        hit = 1'b1;
+        rdata |= 32'(view.cq_tail);
+        refuse |= write_s1 && !ring_idle;
+      end
+      if (offset_hit_s1[RING_STATUS[5:2]]) begin
+        hit = 1'b1;
+        rdata[2:0] |= view.state;
+        rdata[4] |= view.error_seen;
+        rdata[13:8] |= view.rob_count;
+      end
+      if (offset_hit_s1[RING_COALESCE[5:2]]) begin
+        hit = 1'b1;
+        rdata |= view.coalesce;
+      end
+      if (offset_hit_s1[RING_DROPS[5:2]]) begin
+        hit = 1'b1;
+        rdata |= view.drops;
+      end
     end else begin
-      unique case (addr_s1)
-        REG_ID: begin
-          hit   = 1'b1;
-          rdata = CRN_ID_VALUE;
-        end
-        REG_VERSION: begin
-          hit   = 1'b1;
-          rdata = CRN_VERSION_VALUE;
-        end
-        REG_CAPABILITY: begin
-          hit   = 1'b1;
-          rdata = CAPABILITY;
-        end
-        REG_IRQ_STATUS: begin
-          hit   = 1'b1;
-          rdata = 32'(irq_regs_status);
-        end
-        REG_IRQ_ENABLE: begin
-          hit   = 1'b1;
-          rdata = 32'(irq_enable_q);
-        end
-        REG_CORE_STATUS: begin
-          hit = 1'b1;
-          rdata[3:0] = disp_regs_in_service;
-          rdata[11:8] = disp_regs_busy;
-        end
-        REG_CORE_CMD, REG_LOG_POP, REG_STATS_SNAP, REG_CODE_COMMIT: begin
-          hit = 1'b1;
-          refuse = write_s1 && (addr_s1 == REG_CODE_COMMIT) && wdata_s1[0] && code_regs_busy;
-        end
-        REG_FAULT_LIMIT: begin
-          hit   = 1'b1;
-          rdata = 32'(fault_limit_q);
-        end
-        REG_WATCHDOG: begin
-          hit   = 1'b1;
-          rdata = 32'(watchdog_q);
-        end
-        REG_CORE_FAULTS: begin
-          hit   = 1'b1;
-          rdata = disp_regs_fault_counts;
-        end
-        REG_LOG_STATUS: begin
-          hit = 1'b1;
-          rdata[4:0] = log_regs_count;
-          rdata[8] = log_regs_overflow;
-          rdata[31:16] = log_regs_lost;
-        end
-        REG_LOG_DATA0: begin
-          hit   = 1'b1;
-          rdata = log_regs_stamp[31:0];
-        end
-        REG_LOG_DATA1: begin
-          hit = 1'b1;
-          rdata[3:0] = log_regs_fault.kind;
-          rdata[6:4] = log_regs_fault.source;
-          rdata[9:8] = log_regs_fault.core;
-          rdata[14:12] = log_regs_fault.ring;
-          rdata[31:16] = log_regs_fault.desc_index;
-        end
-        REG_LOG_DATA2: begin
-          hit   = 1'b1;
-          rdata = {log_regs_stamp[STAMP_W-1:32], log_regs_fault.addr};
-        end
-        REG_LOG_DATA3: begin
-          hit      = 1'b1;
-          rdata[0] = log_regs_fault.repeat_fault;
-        end
-        REG_STATS_SEL: begin
-          hit   = 1'b1;
-          rdata = 32'(stats_sel_q);
-        end
-        REG_STATS_LO: begin
-          hit   = 1'b1;
-          rdata = stats_regs_value[31:0];
-        end
-        REG_STATS_HI: begin
-          hit   = 1'b1;
-          rdata = 32'(stats_regs_value[STAT_W-1:32]);
-        end
-        REG_CODE_SEL: begin
-          hit   = 1'b1;
-          rdata = 32'(code_sel_q);
-        end
-        REG_CODE_GEOM: begin
-          hit = 1'b1;
-          rdata[8:0] = code_z_q;
-          rdata[23:16] = code_nb_q;
-          rdata[29:24] = code_mb_q;
-        end
-        REG_CODE_REGION: begin
-          hit = 1'b1;
-          rdata[13:0] = code_base_q;
-          rdata[25:16] = code_count_q;
-        end
-        REG_CODE_SHORTEN: begin
-          hit   = 1'b1;
-          rdata = 32'(code_shorten_q);
-        end
-        REG_CODE_PUNCTURE: begin
-          hit   = 1'b1;
-          rdata = 32'(code_puncture_q);
-        end
-        REG_CODE_FLAGS: begin
-          hit = 1'b1;
-          rdata[0] = code_crc_q;
-        end
-        REG_CODE_WEIGHTS: begin
-          hit   = 1'b1;
-          rdata = code_weights_q;
-        end
-        REG_CODE_STATUS: begin
-          hit = 1'b1;
-          rdata[0] = code_regs_busy;
-          rdata[7:4] = code_regs_result;
-          rdata[25:16] = code_regs_entry;
-        end
-        REG_CODE_VALID: begin
-          hit   = 1'b1;
-          rdata = 32'(code_regs_valid);
-        end
-        REG_CODE_INFO: begin
-          hit   = 1'b1;
-          rdata = code_regs_info;
-        end
-        REG_POOL_ADDR: begin
-          hit = 1'b1;
-          rdata[13:0] = pool_addr_q;
-          rdata[31] = pool_increment_q;
-        end
-        REG_POOL_DATA: begin
-          hit = 1'b1;
-          pool_access = !write_s1 || strb_ok_s1;
-        end
-        REG_POOL_STATUS: begin
-          hit = 1'b1;
-          rdata[15:0] = pool_regs_corrected_count;
-          rdata[16] = pool_corrected_q;
-          rdata[17] = pool_uncorrectable_q;
-        end
-        default: hit = 1'b0;
-      endcase
+      if (global_hit_s1[REG_ID[7:2]]) begin
+        hit = 1'b1;
+        rdata |= CRN_ID_VALUE;
+      end
+      if (global_hit_s1[REG_VERSION[7:2]]) begin
+        hit = 1'b1;
+        rdata |= CRN_VERSION_VALUE;
+      end
+      if (global_hit_s1[REG_CAPABILITY[7:2]]) begin
+        hit = 1'b1;
+        rdata |= CAPABILITY;
+      end
+      if (global_hit_s1[REG_IRQ_STATUS[7:2]]) begin
+        hit = 1'b1;
+        rdata |= 32'(irq_regs_status);
+      end
+      if (global_hit_s1[REG_IRQ_ENABLE[7:2]]) begin
+        hit = 1'b1;
+        rdata |= 32'(irq_enable_q);
+      end
+      if (global_hit_s1[REG_CORE_STATUS[7:2]]) begin
+        hit = 1'b1;
+        rdata[3:0] |= disp_regs_in_service;
+        rdata[11:8] |= disp_regs_busy;
+      end
+      if (global_hit_s1[REG_CORE_CMD[7:2]] || global_hit_s1[REG_LOG_POP[7:2]] ||
+          global_hit_s1[REG_STATS_SNAP[7:2]] || global_hit_s1[REG_CODE_COMMIT[7:2]]) begin
+        hit = 1'b1;
+        refuse |= write_s1 && global_hit_s1[REG_CODE_COMMIT[7:2]] && wdata_s1[0] && code_regs_busy;
+      end
+      if (global_hit_s1[REG_FAULT_LIMIT[7:2]]) begin
+        hit = 1'b1;
+        rdata |= 32'(fault_limit_q);
+      end
+      if (global_hit_s1[REG_WATCHDOG[7:2]]) begin
+        hit = 1'b1;
+        rdata |= 32'(watchdog_q);
+      end
+      if (global_hit_s1[REG_CORE_FAULTS[7:2]]) begin
+        hit = 1'b1;
+        rdata |= disp_regs_fault_counts;
+      end
+      if (global_hit_s1[REG_LOG_STATUS[7:2]]) begin
+        hit = 1'b1;
+        rdata[4:0] |= log_regs_count;
+        rdata[8] |= log_regs_overflow;
+        rdata[31:16] |= log_regs_lost;
+      end
+      if (global_hit_s1[REG_LOG_DATA0[7:2]]) begin
+        hit = 1'b1;
+        rdata |= log_regs_stamp[31:0];
+      end
+      if (global_hit_s1[REG_LOG_DATA1[7:2]]) begin
+        hit = 1'b1;
+        rdata[3:0] |= log_regs_fault.kind;
+        rdata[6:4] |= log_regs_fault.source;
+        rdata[9:8] |= log_regs_fault.core;
+        rdata[14:12] |= log_regs_fault.ring;
+        rdata[31:16] |= log_regs_fault.desc_index;
+      end
+      if (global_hit_s1[REG_LOG_DATA2[7:2]]) begin
+        hit = 1'b1;
+        rdata |= {log_regs_stamp[STAMP_W-1:32], log_regs_fault.addr};
+      end
+      if (global_hit_s1[REG_LOG_DATA3[7:2]]) begin
+        hit = 1'b1;
+        rdata[0] |= log_regs_fault.repeat_fault;
+      end
+      if (global_hit_s1[REG_STATS_SEL[7:2]]) begin
+        hit = 1'b1;
+        rdata |= 32'(stats_sel_q);
+      end
+      if (global_hit_s1[REG_STATS_LO[7:2]]) begin
+        hit = 1'b1;
+        rdata |= stats_regs_value[31:0];
+      end
+      if (global_hit_s1[REG_STATS_HI[7:2]]) begin
+        hit = 1'b1;
+        rdata |= 32'(stats_regs_value[STAT_W-1:32]);
+      end
+      if (global_hit_s1[REG_CODE_SEL[7:2]]) begin
+        hit = 1'b1;
+        rdata |= 32'(code_sel_q);
+      end
+      if (global_hit_s1[REG_CODE_GEOM[7:2]]) begin
+        hit = 1'b1;
+        rdata[8:0] |= code_z_q;
+        rdata[23:16] |= code_nb_q;
+        rdata[29:24] |= code_mb_q;
+      end
+      if (global_hit_s1[REG_CODE_REGION[7:2]]) begin
+        hit = 1'b1;
+        rdata[13:0] |= code_base_q;
+        rdata[25:16] |= code_count_q;
+      end
+      if (global_hit_s1[REG_CODE_SHORTEN[7:2]]) begin
+        hit = 1'b1;
+        rdata |= 32'(code_shorten_q);
+      end
+      if (global_hit_s1[REG_CODE_PUNCTURE[7:2]]) begin
+        hit = 1'b1;
+        rdata |= 32'(code_puncture_q);
+      end
+      if (global_hit_s1[REG_CODE_FLAGS[7:2]]) begin
+        hit = 1'b1;
+        rdata[0] |= code_crc_q;
+      end
+      if (global_hit_s1[REG_CODE_WEIGHTS[7:2]]) begin
+        hit = 1'b1;
+        rdata |= code_weights_q;
+      end
+      if (global_hit_s1[REG_CODE_STATUS[7:2]]) begin
+        hit = 1'b1;
+        rdata[0] |= code_regs_busy;
+        rdata[7:4] |= code_regs_result;
+        rdata[25:16] |= code_regs_entry;
+      end
+      if (global_hit_s1[REG_CODE_VALID[7:2]]) begin
+        hit = 1'b1;
+        rdata |= 32'(code_regs_valid);
+      end
+      if (global_hit_s1[REG_CODE_INFO[7:2]]) begin
+        hit = 1'b1;
+        rdata |= code_regs_info;
+      end
+      if (global_hit_s1[REG_POOL_ADDR[7:2]]) begin
+        hit = 1'b1;
+        rdata[13:0] |= pool_addr_q;
+        rdata[31] |= pool_increment_q;
+      end
+      if (global_hit_s1[REG_POOL_DATA[7:2]]) begin
+        hit = 1'b1;
+        pool_access |= !write_s1 || strb_ok_s1;
+      end
+      if (global_hit_s1[REG_POOL_STATUS[7:2]]) begin
+        hit = 1'b1;
+        rdata[15:0] |= pool_regs_corrected_count;
+        rdata[16] |= pool_corrected_q;
+        rdata[17] |= pool_uncorrectable_q;
+      end
     end
   end
 
   assign do_write = (state_q == ACC_DECODE) && write_s1 && hit && strb_ok_s1 && !refuse;
 
+  // Write enables of the stored registers
+  // Each register's enable takes its bit of the one-hot decode registered
+  // with the address, and only the refusal that applies to it. The enables
+  // then wait neither on the buffer tree of the captured address, which
+  // drives the read multiplexer, nor on the PRODUCER range check, which only
+  // its command pulse and PSLVERR need.
+  assign write_ok = (state_q == ACC_DECODE) && write_s1 && strb_ok_s1;
+  assign global_wr = write_ok ? global_hit_s1 : '0;
+  assign offset_wr = write_ok ? offset_hit_s1 : '0;
+  assign commit_refuse = wdata_s1[0] && code_regs_busy;
+
   // Access sequence, read data registered for timing
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q <= ACC_IDLE;
-      addr_s1 <= '0;
       write_s1 <= 1'b0;
       wdata_s1 <= '0;
       strb_ok_s1 <= 1'b0;
+      global_hit_s1 <= '0;
+      offset_hit_s1 <= '0;
+      ring_hit_s1 <= '0;
       rdata_q <= '0;
       slverr_q <= 1'b0;
       regs_pool_req_valid <= 1'b0;
@@ -443,10 +488,16 @@ module crn_regs
       unique case (state_q)
         ACC_IDLE: begin
           if (apb_psel && apb_penable) begin
-            addr_s1 <= apb_paddr;
             write_s1 <= apb_pwrite;
             wdata_s1 <= apb_pwdata;
             strb_ok_s1 <= (apb_pstrb == '1);
+            global_hit_s1 <= (apb_paddr[APB_ADDR_W-1:8] == '0) && (apb_paddr[1:0] == '0) ?
+                64'(1) << apb_paddr[7:2] : '0;
+            offset_hit_s1 <= (apb_paddr[1:0] == '0) ? 16'(1) << apb_paddr[5:2] : '0;
+            for (int r = 0; r < NUM_RINGS; r++) begin
+              ring_hit_s1[r] <= (apb_paddr[APB_ADDR_W-1:9] == RING_PAGE)
+                  && (apb_paddr[8:6] == RING_W'(r));
+            end
             state_q <= ACC_DECODE;
           end
         end
@@ -503,32 +554,27 @@ module crn_regs
       pool_addr_q <= '0;
       pool_increment_q <= 1'b0;
     end else begin
-      if (do_write && !is_ring) begin
-        unique case (addr_s1)
-          REG_IRQ_ENABLE: irq_enable_q <= wdata_s1[IRQ_W-1:0];
-          REG_FAULT_LIMIT: fault_limit_q <= wdata_s1[7:0];
-          REG_WATCHDOG: watchdog_q <= wdata_s1[23:0];
-          REG_STATS_SEL: if (ENABLE_STATS) stats_sel_q <= wdata_s1[7:0];
-          REG_CODE_SEL: code_sel_q <= wdata_s1[CODE_ID_W-1:0];
-          REG_CODE_GEOM: begin
-            code_z_q  <= wdata_s1[8:0];
-            code_nb_q <= wdata_s1[23:16];
-            code_mb_q <= wdata_s1[29:24];
-          end
-          REG_CODE_REGION: begin
-            code_base_q  <= wdata_s1[13:0];
-            code_count_q <= wdata_s1[25:16];
-          end
-          REG_CODE_SHORTEN: code_shorten_q <= wdata_s1[15:0];
-          REG_CODE_PUNCTURE: code_puncture_q <= wdata_s1[15:0];
-          REG_CODE_FLAGS: code_crc_q <= wdata_s1[0];
-          REG_CODE_WEIGHTS: code_weights_q <= wdata_s1;
-          REG_POOL_ADDR: begin
-            pool_addr_q <= wdata_s1[13:0];
-            pool_increment_q <= wdata_s1[31];
-          end
-          default: ;
-        endcase
+      if (global_wr[REG_IRQ_ENABLE[7:2]]) irq_enable_q <= wdata_s1[IRQ_W-1:0];
+      if (global_wr[REG_FAULT_LIMIT[7:2]]) fault_limit_q <= wdata_s1[7:0];
+      if (global_wr[REG_WATCHDOG[7:2]]) watchdog_q <= wdata_s1[23:0];
+      if (global_wr[REG_STATS_SEL[7:2]] && ENABLE_STATS) stats_sel_q <= wdata_s1[7:0];
+      if (global_wr[REG_CODE_SEL[7:2]]) code_sel_q <= wdata_s1[CODE_ID_W-1:0];
+      if (global_wr[REG_CODE_GEOM[7:2]]) begin
+        code_z_q  <= wdata_s1[8:0];
+        code_nb_q <= wdata_s1[23:16];
+        code_mb_q <= wdata_s1[29:24];
+      end
+      if (global_wr[REG_CODE_REGION[7:2]]) begin
+        code_base_q  <= wdata_s1[13:0];
+        code_count_q <= wdata_s1[25:16];
+      end
+      if (global_wr[REG_CODE_SHORTEN[7:2]]) code_shorten_q <= wdata_s1[15:0];
+      if (global_wr[REG_CODE_PUNCTURE[7:2]]) code_puncture_q <= wdata_s1[15:0];
+      if (global_wr[REG_CODE_FLAGS[7:2]]) code_crc_q <= wdata_s1[0];
+      if (global_wr[REG_CODE_WEIGHTS[7:2]]) code_weights_q <= wdata_s1;
+      if (global_wr[REG_POOL_ADDR[7:2]]) begin
+        pool_addr_q <= wdata_s1[13:0];
+        pool_increment_q <= wdata_s1[31];
       end
 
       // Step the window after every pool access
@@ -569,32 +615,66 @@ module crn_regs
       regs_disp_core_return <= '0;
       regs_disp_core_remove <= '0;
       regs_stats_snap <= 1'b0;
-      if (do_write && !is_ring) begin
-        unique case (addr_s1)
-          REG_IRQ_STATUS: regs_irq_clear <= wdata_s1[IRQ_W-1:0];
-          REG_LOG_POP: begin
-            regs_log_pop <= wdata_s1[0];
-            regs_log_clear_overflow <= wdata_s1[1];
-          end
-          REG_CODE_COMMIT: begin
-            regs_code_commit <= wdata_s1[0];
-            regs_code_invalidate <= wdata_s1[1];
-          end
-          REG_CORE_CMD: begin
-            regs_disp_core_return <= wdata_s1[3:0];
-            regs_disp_core_remove <= wdata_s1[11:8];
-          end
-          REG_STATS_SNAP: regs_stats_snap <= ENABLE_STATS && wdata_s1[0];
-          default: ;
-        endcase
+      if (global_wr[REG_IRQ_STATUS[7:2]]) regs_irq_clear <= wdata_s1[IRQ_W-1:0];
+      if (global_wr[REG_LOG_POP[7:2]]) begin
+        regs_log_pop <= wdata_s1[0];
+        regs_log_clear_overflow <= wdata_s1[1];
       end
+      if (global_wr[REG_CODE_COMMIT[7:2]]) begin
+        regs_code_commit <= wdata_s1[0] && !commit_refuse;
+        regs_code_invalidate <= wdata_s1[1] && !commit_refuse;
+      end
+      if (global_wr[REG_CORE_CMD[7:2]]) begin
+        regs_disp_core_return <= wdata_s1[3:0];
+        regs_disp_core_remove <= wdata_s1[11:8];
+      end
+      if (global_wr[REG_STATS_SNAP[7:2]]) regs_stats_snap <= ENABLE_STATS && wdata_s1[0];
     end
   end
 
   // Ring register writes and command pulses
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
     logic ring_write;
-    assign ring_write = do_write && is_ring && (ring_sel == RING_W'(r));
+    logic ring_write_idle;
+    logic idle;
+    logic bad;
+    logic control_write;
+    logic producer_write;
+
+    // Accesses to this ring, and those that need it DISABLED or STOPPED. Each
+    // write enable below also takes its offset bit of offset_wr, which holds
+    // the rest of the write condition
+    assign idle = (ring_state[r] == RING_DISABLED) || (ring_state[r] == RING_STOPPED);
+    assign bad = (ring_type_q[r] == RING_TYPE_RSVD)
+        || (ring_log2_q[r] == '0) || (ring_log2_q[r] > LOG2_W'(RING_LOG2_MAX))
+        || (cq_log2_q[r] == '0) || (cq_log2_q[r] > LOG2_W'(RING_LOG2_MAX));
+    assign ring_write = ring_hit_s1[r];
+    assign ring_write_idle = ring_write && idle;
+    assign control_write = ring_write && offset_wr[RING_CONTROL[5:2]]
+        && !(idle && wdata_s1[0] && bad);
+    assign producer_write = ring_write && offset_wr[RING_PRODUCER[5:2]];
+
+    // What the register block reads of this ring
+    always_comb begin
+      ring_view[r] = '0;
+      ring_view[r].desc_base = desc_base_q[r];
+      ring_view[r].cq_base = cq_base_q[r];
+      ring_view[r].kind = ring_type_q[r];
+      ring_view[r].log2 = ring_log2_q[r];
+      ring_view[r].cq_log2 = cq_log2_q[r];
+      ring_view[r].enable = enable_q[r];
+      ring_view[r].producer = ring_regs_producer[r];
+      ring_view[r].consumer = ring_regs_consumer[r];
+      ring_view[r].cq_head = cq_regs_head[r];
+      ring_view[r].cq_tail = cq_regs_tail[r];
+      ring_view[r].state = ring_state[r];
+      ring_view[r].error_seen = ring_regs_error_seen[r];
+      ring_view[r].rob_count = rob_ring_count[r];
+      ring_view[r].coalesce = {coalesce_timer_q[r], coalesce_count_q[r]};
+      ring_view[r].drops = drops_q[r];
+      ring_view[r].idle = idle;
+      ring_view[r].bad = bad;
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -613,30 +693,33 @@ module crn_regs
         regs_cq_head_wr[r] <= 1'b0;
         regs_cq_tail_wr[r] <= 1'b0;
       end else begin
-        regs_ring_enable_wr[r] <= ring_write && (offset == RING_CONTROL);
-        regs_ring_abort[r] <= ring_write && (offset == RING_CONTROL) && wdata_s1[1];
-        regs_ring_producer_wr[r] <= ring_write && (offset == RING_PRODUCER);
-        regs_ring_consumer_wr[r] <= ring_write && (offset == RING_CONSUMER);
-        regs_cq_head_wr[r] <= ring_write && (offset == RING_CQ_HEAD);
-        regs_cq_tail_wr[r] <= ring_write && (offset == RING_CQ_TAIL);
-        if (ring_write) begin
-          unique case (offset)
-            RING_DESC_BASE_LO: desc_base_q[r][31:DESC_ALIGN] <= wdata_s1[31:DESC_ALIGN];
-            RING_DESC_BASE_HI: desc_base_q[r][AXI_ADDR_W-1:32] <= wdata_s1[15:0];
-            RING_CONFIG: begin
-              ring_type_q[r] <= ring_type_e'(wdata_s1[1:0]);
-              ring_log2_q[r] <= wdata_s1[11:8];
-              cq_log2_q[r]   <= wdata_s1[19:16];
-            end
-            RING_CONTROL: enable_q[r] <= wdata_s1[0];
-            RING_CQ_BASE_LO: cq_base_q[r][31:DESC_ALIGN] <= wdata_s1[31:DESC_ALIGN];
-            RING_CQ_BASE_HI: cq_base_q[r][AXI_ADDR_W-1:32] <= wdata_s1[15:0];
-            RING_COALESCE: begin
-              coalesce_count_q[r] <= wdata_s1[COUNT_W-1:0];
-              coalesce_timer_q[r] <= wdata_s1[APB_DATA_W-1:COUNT_W];
-            end
-            default: ;
-          endcase
+        regs_ring_enable_wr[r] <= control_write;
+        regs_ring_abort[r] <= control_write && wdata_s1[1];
+        regs_ring_producer_wr[r] <= producer_write && !producer_over;
+        regs_ring_consumer_wr[r] <= ring_write_idle && offset_wr[RING_CONSUMER[5:2]];
+        regs_cq_head_wr[r] <= ring_write && offset_wr[RING_CQ_HEAD[5:2]];
+        regs_cq_tail_wr[r] <= ring_write_idle && offset_wr[RING_CQ_TAIL[5:2]];
+        if (control_write) enable_q[r] <= wdata_s1[0];
+        if (ring_write && offset_wr[RING_COALESCE[5:2]]) begin
+          coalesce_count_q[r] <= wdata_s1[COUNT_W-1:0];
+          coalesce_timer_q[r] <= wdata_s1[APB_DATA_W-1:COUNT_W];
+        end
+        if (ring_write_idle && offset_wr[RING_DESC_BASE_LO[5:2]]) begin
+          desc_base_q[r][31:DESC_ALIGN] <= wdata_s1[31:DESC_ALIGN];
+        end
+        if (ring_write_idle && offset_wr[RING_DESC_BASE_HI[5:2]]) begin
+          desc_base_q[r][AXI_ADDR_W-1:32] <= wdata_s1[15:0];
+        end
+        if (ring_write_idle && offset_wr[RING_CONFIG[5:2]]) begin
+          ring_type_q[r] <= ring_type_e'(wdata_s1[1:0]);
+          ring_log2_q[r] <= wdata_s1[11:8];
+          cq_log2_q[r]   <= wdata_s1[19:16];
+        end
+        if (ring_write_idle && offset_wr[RING_CQ_BASE_LO[5:2]]) begin
+          cq_base_q[r][31:DESC_ALIGN] <= wdata_s1[31:DESC_ALIGN];
+        end
+        if (ring_write_idle && offset_wr[RING_CQ_BASE_HI[5:2]]) begin
+          cq_base_q[r][AXI_ADDR_W-1:32] <= wdata_s1[15:0];
         end
       end
     end

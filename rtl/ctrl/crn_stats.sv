@@ -56,6 +56,12 @@ module crn_stats
   logic [  COUNT_W-1:0]              value_q;
 
   // Take the high halves one cycle after the low halves
+  // The counters of single events register the event, because it arrives late
+  // from the completion queue's handshake, the dispatcher's watchdog compare
+  // or the ingress, and its carry would run through the whole low half. They
+  // count it one cycle later and take both halves with this pulse. The sum
+  // counters add their low half in the event cycle and take it with the
+  // STATS_SNAP pulse. Every snapshot then holds the events up to the pulse.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) snap_high_q <= 1'b0;
     else snap_high_q <= regs_stats_snap;
@@ -67,52 +73,62 @@ module crn_stats
 
     assign retire[r] = rob_stats_valid && (rob_stats_ring == RING_W'(r));
 
-    crn_stats_counter u_completed (
+    crn_stats_counter #(
+        .LATE_EVENT(1'b1)
+    ) u_completed (
         .clk         (clk),
         .rst_n       (rst_n),
         .event_valid (retire[r]),
         .event_addend(1'b1),
-        .snap_low    (regs_stats_snap),
+        .snap_low    (snap_high_q),
         .snap_high   (snap_high_q),
         .snap_value  (snap_values[Base+RC_COMPLETED])
     );
 
-    crn_stats_counter u_good (
+    crn_stats_counter #(
+        .LATE_EVENT(1'b1)
+    ) u_good (
         .clk         (clk),
         .rst_n       (rst_n),
         .event_valid (retire[r] && (rob_stats_rec.status == ST_OK)),
         .event_addend(1'b1),
-        .snap_low    (regs_stats_snap),
+        .snap_low    (snap_high_q),
         .snap_high   (snap_high_q),
         .snap_value  (snap_values[Base+RC_GOOD])
     );
 
-    crn_stats_counter u_failed (
+    crn_stats_counter #(
+        .LATE_EVENT(1'b1)
+    ) u_failed (
         .clk         (clk),
         .rst_n       (rst_n),
         .event_valid (retire[r] && (rob_stats_rec.status == ST_DECODE_FAIL)),
         .event_addend(1'b1),
-        .snap_low    (regs_stats_snap),
+        .snap_low    (snap_high_q),
         .snap_high   (snap_high_q),
         .snap_value  (snap_values[Base+RC_FAILED])
     );
 
-    crn_stats_counter u_crc_error (
+    crn_stats_counter #(
+        .LATE_EVENT(1'b1)
+    ) u_crc_error (
         .clk         (clk),
         .rst_n       (rst_n),
         .event_valid (retire[r] && (rob_stats_rec.status == ST_CRC_ERROR)),
         .event_addend(1'b1),
-        .snap_low    (regs_stats_snap),
+        .snap_low    (snap_high_q),
         .snap_high   (snap_high_q),
         .snap_value  (snap_values[Base+RC_CRC_ERROR])
     );
 
-    crn_stats_counter u_dropped (
+    crn_stats_counter #(
+        .LATE_EVENT(1'b1)
+    ) u_dropped (
         .clk         (clk),
         .rst_n       (rst_n),
         .event_valid (ingr_stats_drop[r]),
         .event_addend(1'b1),
-        .snap_low    (regs_stats_snap),
+        .snap_low    (snap_high_q),
         .snap_high   (snap_high_q),
         .snap_value  (snap_values[Base+RC_DROPPED])
     );
@@ -159,22 +175,26 @@ module crn_stats
     localparam int Base = NUM_RINGS * RING_COUNTERS + c * CORE_COUNTERS;
 
     if (c < NUM_CORES) begin : g_present
-      crn_stats_counter u_decoded (
+      crn_stats_counter #(
+          .LATE_EVENT(1'b1)
+      ) u_decoded (
           .clk         (clk),
           .rst_n       (rst_n),
           .event_valid (core_stats_done[c]),
           .event_addend(1'b1),
-          .snap_low    (regs_stats_snap),
+          .snap_low    (snap_high_q),
           .snap_high   (snap_high_q),
           .snap_value  (snap_values[Base+CC_DECODED])
       );
 
-      crn_stats_counter u_fault (
+      crn_stats_counter #(
+          .LATE_EVENT(1'b1)
+      ) u_fault (
           .clk         (clk),
           .rst_n       (rst_n),
           .event_valid (disp_stats_fault[c]),
           .event_addend(1'b1),
-          .snap_low    (regs_stats_snap),
+          .snap_low    (snap_high_q),
           .snap_high   (snap_high_q),
           .snap_value  (snap_values[Base+CC_FAULT])
       );
