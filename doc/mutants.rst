@@ -699,6 +699,59 @@ was run again with ``MUTANT_IDS="..." scripts/mutants.sh --ci`` and killed.
      - killed
      - ``a_tx_queue_lead`` in the egress checker, transmit path ``codes``
 
+The completion queue, register file, statistics and code table were
+restructured for timing, which removed the lines of M108, M113 and M135.
+Each of the three was moved to the line that now does the same job with the
+same operator (the ring accept, the idle test of a ring and the invalidate
+shift). Rows M269 to M277 were added by hand on the new lines, two or three
+per unit, with the first operator that fits each line. Every row of the four
+units was run again with ``MUTANT_IDS="..." scripts/mutants.sh --ci``: all
+are killed, M134 is still proved equivalent and M82 still does not build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - unit
+     - fault
+     - command
+   * - M269
+     - ``crn_cq``
+     - the write room ignores a write in stage 1
+     - control suite
+   * - M270
+     - ``crn_cq``
+     - a ring is ready without write room
+     - control suite
+   * - M271
+     - ``crn_regs``
+     - a ring write is taken without the ring being idle
+     - control suite
+   * - M272
+     - ``crn_regs``
+     - a global write is taken without its write check
+     - control suite
+   * - M273
+     - ``crn_stats``
+     - the fault counter takes its low snapshot on the snapshot pulse
+     - statistics suite
+   * - M274
+     - ``crn_stats_counter``
+     - the high half steps without the low half at all ones
+     - statistics suite
+   * - M275
+     - ``crn_code_table``
+     - an install shifts without the previous generation drained
+     - code suite, ``drain_refusals``
+   * - M276
+     - ``crn_code_table``
+     - the job count pick with ``==`` for ``!=``
+     - code suite
+   * - M277
+     - ``crn_code_table``
+     - an invalidate shifts without the previous generation drained
+     - code suite, ``drain_refusals``
+
 Rows M65 to M79 were drawn from the transmit path files around the encoder
 core, four from ``crn_enc_in.sv``, two from ``crn_enc_pack.sv``, four from
 ``crn_enc_table.sv`` and five from ``crn_enc_out.sv``, eight on control lines
