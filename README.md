@@ -144,10 +144,10 @@ layout figures are in `doc/implementation.rst`.
 | decoder core at 256 lanes, slow corner, ideal clock | no negative slack after `repair_design` | 335,932 cells, 90,320 µm², -386.4 ps as synthesized, +480.8 ps after `repair_design` | `make synth` (its decoder core block) |
 | full default `crn_top`, cores as timing models, slow corner, ideal clock | no negative slack | fails: 2,111,595 cells, 493,995 µm² (top level 428,347 cells, four decoder cores, one encoder core), -2,792.5 ps as synthesized and -774.4 ps after `repair_design` on 358 endpoints. The worst paths are the encoder table's build, from its bank register to the fill counts and the slot RAM write masks. Every other unit is at +75.0 ps or better as synthesized. Measured on the RTL before the table build was split into two stages, which its unit run times at +398.8 ps after `repair_design` | `make synth` |
 | cells of the builds without the encoder, the combiner or the statistics | counted | without the encoder 1,681,366 cells, 436,945 µm²; the builds without the combiner and without the statistics were not counted when these figures were written | `make synth` |
-| shared units on their own, slow corner, after `repair_design` | no negative slack | `crn_enc_table` 39,235 cells +398.8 ps (+2.4 ps over 29 levels before its build was split into two stages), `crn_dma_rd` 34,599 cells +386.1 ps, `crn_dma_wr` 15,490 cells +550.7 ps, `crn_ctrl` 53,697 cells +229.9 ps, `crn_code_table` 37,728 cells +220.2 ps, `crn_dispatch` 61,895 cells -188.7 ps on its port paths | `DESIGN=<unit> make synth` |
+| shared units on their own, slow corner, after `repair_design` | no negative slack | `crn_enc_table` 39,235 cells +398.8 ps (+2.4 ps over 29 levels before its build was split into two stages), `crn_dma_rd` 34,599 cells +386.1 ps, `crn_dma_wr` 15,490 cells +550.7 ps, `crn_ctrl` 52,173 cells +338.3 ps (+229.9 ps before its completion queue and register decode were restructured), `crn_code_table` 37,199 cells +390.1 ps (+220.2 ps before), `crn_dispatch` 61,895 cells -188.7 ps on its port paths | `DESIGN=<unit> make synth` |
 | layout of each block at both corners with extracted parasitics | every net routed, no DRC violation, no negative setup or hold slack | `crn_irq` passes (3,928 cells, setup +548.0 ps at WC and +833.8 ps at BC, hold +28.7 and +11.5 ps, 0 DRC violations). `crn_arq_combine` and `crn_rob` were stopped in detailed routing for time, and the other blocks were not run | `make pnr` (one block per run, see `doc/implementation.rst`) |
 | gate-level runs from X with only the reset applied | every control output known after reset, one decode and one top-level test pass | 32-lane decoder core 4 of 4 (reset, decode, unload); `crn_ctrl` 5 of 5 on the earlier RTL; the subsystem test not run on a netlist (7 of 7 on the RTL) | `make gls` |
-| statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 31,938 cells, worst slack +292.8 ps as synthesized | `DESIGN=crn_stats make synth` |
+| statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 32,334 cells, +374.4 ps after `repair_design` (31,938 cells and +292.8 ps before every single-event counter registered its event) | `DESIGN=crn_stats make synth` |
 | encoder core (`crn_enc_core`) at 256 lanes, slow corner, ideal clock | no negative slack | 339,525 cells, 43,645 µm², +139.7 ps as synthesized and after `repair_design` | `make synth` (its encoder core block) |
 | mutants | 30 or more, every survivor killed, proved equivalent or one of at most two waivers | 199 rows, each with a targeted command; every row was killed or proved equivalent (M58, M85, M95, M134, M161, M171 to M173) when run on its own, except the two waivers M27 and M39 | `make mutants-ci` |
 | RTL coverage | at least 90% of lines and of branches in every unit, every cover point hit | unit and top-level suites together: every unit at 90% or more of lines and branches except `crn_code_table` (84% of branches); 127 of 178 cover points hit, the other 51 listed with their reasons as known misses | `make test`, then `make coverage` |
@@ -245,19 +245,22 @@ as KNOWN by `make test`.
   The timing summary of the full design lists no paths after
   `repair_design`, so its other failing endpoints after repair are not
   named.
-- `u_ctrl.u_regs` (+258.6 ps) and `u_ctrl.u_cq` (+293.9 ps) keep less than
-  +300 ps before placement in the last full run, and `g_stats.u_stats`
-  (+205.5 ps) takes the dispatcher's watchdog fault flag without a register.
-  `crn_enc_table` has +2.4 ps after `repair_design` over 29 levels
-  (`DESIGN=crn_enc_table make synth`), so its build path needs a register.
-  `DESIGN=crn_dispatch make synth` fails at -188.7 ps on its own port paths
-  (`ring_aborting` to `disp_core_job`), where each side is given 30 percent
-  of the period.
+- `u_ctrl.u_regs` (+258.6 ps), `u_ctrl.u_cq` (+293.9 ps) and
+  `g_stats.u_stats` (+205.5 ps) kept less than +300 ps in an earlier full
+  run. Their units now have +338.3 ps (`crn_ctrl`) and +374.4 ps
+  (`crn_stats`) in their own runs, but the full design was not synthesized
+  after the change. In the full design the sum counters of the statistics
+  take a register of the reorder buffer that a unit run gives 500 ps, and
+  `cq_rob_ready` is a combinational handshake, so both may keep less than
+  +300 ps there. The held descriptors of the ring manager (4,096 flops)
+  stay in flops, because the ring manager offers every ring's oldest
+  descriptor at once to up to four readers and the register-file macros
+  have one read port. `DESIGN=crn_dispatch make synth` fails at -188.7 ps on
+  its own port paths (`ring_aborting` to `disp_core_job`), where each side
+  is given 30 percent of the period.
 - One decoder core is 335,932 cells against the architecture's estimate of
   110,000 to 150,000. The encoder core has +139.7 ps at the slow corner,
   which leaves little for layout.
-- `crn_ctrl` keeps its 4,096 flops of held descriptors in the ring manager.
-  At exactly 4,096 bits the RAM wrapper would still build them from flops.
 - `make pnr` passes `crn_irq` only. `crn_arq_combine` was stopped in
   detailed routing with 446 violations left (1,835 after the first
   iteration, ordinary lower-layer ones that later iterations clear), and
