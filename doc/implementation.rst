@@ -392,6 +392,43 @@ built from flops by the RAM wrapper.
 Shared unit timing
 ------------------
 
+The completion queue, the register decode, the statistics counters and the
+code table were restructured for margin, and each unit was synthesized on its
+own before and after with ``DESIGN=<unit> make synth``. Before is commit
+``ba9719f``. The figures are at the slow corner after ``repair_design``, and the
+same RTL moved by about 40 ps between runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - before
+     - after
+     - worst path after
+   * - ``crn_ctrl``
+     - 53,697 cells, +229.9 ps (``rob_cq_ring`` to the completion queue write
+       state, 17 levels)
+     - 52,173 cells, +338.3 ps
+     - ``rob_cq_ring`` to the ``cq_rob_ready`` output, 7 levels
+   * - ``crn_code_table``
+     - 37,728 cells, +220.2 ps (``regs_code_sel`` to the previous
+       generation, 19 levels)
+     - 37,199 cells, +390.1 ps
+     - ``enc_code_job_gen`` to the previous job counts, 17 levels
+   * - ``crn_stats``
+     - 31,938 cells, +292.8 ps (``rob_stats_rec`` to a snapshot, 14 levels)
+     - 32,334 cells, +374.4 ps
+     - ``rob_stats_rec`` to the low snapshot of the iteration sum, 15 levels
+
+The completion queue decides each ring's accept from its own flags and
+registers the carry mask of the completion address. The register block
+registers one-hot decodes of the captured address, so no write enable and no
+read select waits on the address bits. Every single-event statistics counter
+registers its event, steps its high half in the same cycle as the low half,
+and takes its snapshot one cycle after the snapshot pulse, which keeps the
+snapshot rule of the specification. The code table decides each code's shift
+from its own state and picks precomputed job sums with an AND-OR.
+
 In the previous run of the full design (see Full design) several paths of the
 shared units had less than +300 ps at the slow corner before placement, through
 20 or more logic levels, and would fail once wires are added. The five below
