@@ -296,7 +296,7 @@ def test_transactions():
           str(completion.corrected))
 
     # Channel store parity error found by the unload: the slice's lanes count
-    # as erased positions, not as corrected bits (interface.rst, Faults and recovery)
+    # as erased positions, not as corrected bits (interface specification, Faults and recovery)
     wide = load("z64_crc")
     wide_payload = rng.integers(0, 2, wide.payload_bits, dtype=np.uint8)
     chan_hard = encode(wide, wide_payload).reshape(wide.nb, wide.z).copy()

@@ -401,7 +401,7 @@ function automatic void check_faulted_job(input tb_job job, output int outcome);
     if (u_mem.written(job.out_addr)) begin
       // A fault found by an unload stops it, and the output lines it had
       // written stay, the rest of a write already issued filled with zero
-      // bytes (interface.rst, Faults and recovery). So a REPEAT_FAULT job may
+      // bytes (interface specification, Faults and recovery). So a REPEAT_FAULT job may
       // leave output, but every line must have been written no later than
       // REPEAT_WRITE_SLACK cycles after the last core fault logged for the
       // job, and have its B response before the completion.

@@ -480,7 +480,7 @@ task automatic test_unload_fault(input bit save);
   mask[31] = 1'b0;
   if (!save) begin
     // The unload erases the lanes of the flipped slice for the counts
-    // (interface.rst, Faults and recovery): the entry must carry the model's
+    // (interface specification, Faults and recovery): the entry must carry the model's
     // corrected and erased counts of one slice of the flipped column. The
     // slice that a bit of the wrapper word belongs to is not specified, so
     // every slice of the column is a candidate.

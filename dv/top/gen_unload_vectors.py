@@ -92,7 +92,7 @@ def mem_job_kept(vec, name, ring, **options):
 def unload_slices_line(vec, job, code, hard, erase, completion, column):
     """Record "uslice JOB COLUMN COUNT" then corrected and erased counts per slice.
 
-    interface.rst, Faults and recovery: a channel store parity error found by
+    Interface specification, Faults and recovery: a channel store parity error found by
     the unload erases the lanes of its slice for the counts of the entry.
     """
     pairs = [txn.unload_slice_counts(code, completion, hard, erase, column,

@@ -253,12 +253,12 @@ def expected_decode(code, hard, erase, max_iter, et_en, whole=False):
 
 # Channel store parity error found by the unload
 #
-# interface.rst, Faults and recovery: the unload reads the channel store for
+# Interface specification, Faults and recovery: the unload reads the channel store for
 # the counts of the completion entry. A parity error found there marks the
 # lanes of its 64-bit slice as erased; they count as erased positions, not
 # as corrected bits, and the status and output are unchanged. A slice holds
 # the hard bit and erasure flag of SLICE_LANES lanes of one column, as the
-# save_fault test of doc/verification.rst takes it.
+# save_fault test of the verification plan takes it.
 SLICE_LANES = 32
 
 
