@@ -114,7 +114,7 @@ top-level tests run one per core on a testbench built once. Other targets:
 | `make mutants-ci` | the rows with a targeted command, as `make ci` runs them |
 | `make montecarlo` | BSC Monte Carlo of the use case 1 code |
 | `make soak` | `uc3_flips` and `random_traffic` on seeds 2 and 3, outside CI |
-| `make coverage` | line, branch and cover point coverage of the unit and top-level suites per RTL unit, outside CI |
+| `make coverage` | line, branch and cover point coverage per RTL unit, merged from the data that `make test` leaves (`make ci` runs it after the tests) |
 | `make synth`, `make pnr` | the OpenROAD flow of `doc/implementation.rst`; `make synth` times the full design with the cores as timing models and counts the cells of each build |
 | `make gls` | the synthesized netlists of `crn_ctrl` and of a 32-lane decoder core in Icarus, from X with only the reset applied |
 
@@ -202,18 +202,12 @@ as KNOWN by `make test`.
   `tx_tready` still sends one data beat and the discard beat after the
   abort. The specification's rules for that job ("every later job sends no
   beat" and "the job on the egress is cut") do not say which applies.
-- `uc3_flips` checks that every fault record names at least one flipped word,
-  not exactly one.
 - An unload stopped by a fault leaves the output it already wrote, as the
   specification allows, so a job that then completes REPEAT_FAULT can have
   written output.
 - The unload always takes a kill in the cycle it is offered, so a kill held
   by the dispatcher is exercised only by the recovery testbench's unload
   model.
-- A channel store parity error found by the unload adds the slice's lanes to
-  the erased count and changes the corrected count. The specification says
-  they count as erased positions, but `unload_fault` does not check either
-  field.
 - The default build maps every RAM that use case 3 flips to macros, so the
   flip port of the flop arrays is exercised only by unit tests. One flip is
   requested per clock edge, so faults of two sources in one cycle meet only
@@ -223,10 +217,11 @@ as KNOWN by `make test`.
   cycle. Decode jobs are far longer than a cycle, but the wait has no stated
   bound.
 - Coverage: see the verification guide for the figures of the last `make
-  ci`. Fourteen cover points cannot be reached by any test of the suite
-  (uncorrectable code, reorder buffer, staging and DMA errors, a code with
-  n_b = m_b + 1, a reset while a TX frame is on the egress) and are listed in
-  `dv/coverage/known_misses.txt`, which `make coverage` reports as KNOWN.
+  ci`. The cover points that no test of the suite reaches yet (among them
+  uncorrectable code, reorder buffer, staging and DMA errors, a code with
+  n_b = m_b + 1 and a reset while a TX frame is on the egress) are listed
+  with their reasons in `dv/coverage/known_misses.txt`, which `make
+  coverage` reports as KNOWN. Each is a gap in stimulus.
   There is no cover point for backpressure on the AXI B channel.
 - `crn_ctrl`, `crn_encoder` and `crn_parity_gen` have no mutant rows and
   `crn_shift`, `crn_stats_counter` and `crn_popcount` one each, because the
