@@ -4,21 +4,23 @@ module crn_enc_table_chk
   import crn_pkg::*;
   import crn_enc_pkg::*;
 (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic                  busy_q,
-    input logic [ENC_BANK_W-1:0] bank_q,
-    input logic                  in_tbl_build_valid,
-    input logic                  core_tbl_rd_en,
-    input logic [ENC_BANK_W-1:0] pack_tbl_rd_bank,
-    input logic       code_enc_rsp_valid,
-    input logic [2:0] rsp_count_q,
-    input logic [2:0] credit_used_q,
-    input logic       rsp_pop,
-    input logic       word_valid,
-    input logic       place_valid_q,
-    input logic       place_pop,
-    input logic       place_done,
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        busy_q,
+    input logic [       ENC_BANKS-1:0] build_bank_q,
+    input logic [       ENC_BANKS-1:0] fill_copy_q,
+    input logic                        in_tbl_build_valid,
+    input logic                        core_tbl_rd_en,
+    input logic [      ENC_BANK_W-1:0] pack_tbl_rd_bank,
+    input logic                        code_enc_rsp_valid,
+    input logic [                 2:0] rsp_count_q,
+    input logic [                 2:0] credit_used_q,
+    input logic                        rsp_pop,
+    input logic                        word_valid,
+    input logic                        place_valid_q,
+    input logic                        place_last_q,
+    input logic                        place_pop,
+    input logic                        place_done,
     input logic [ENTRIES_PER_WORD-1:0] entry_grant
 );
 
@@ -28,7 +30,16 @@ module crn_enc_table_chk
 
   a_no_read_of_build_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
-      core_tbl_rd_en && busy_q |-> pack_tbl_rd_bank != bank_q);
+      core_tbl_rd_en && busy_q |-> !build_bank_q[pack_tbl_rd_bank]);
+
+  // A build has exactly one bank, and its fill counts are copied into that
+  // bank as the last word enters the second stage
+  a_build_bank_one_hot :
+  assert property (@(posedge clk) disable iff (!rst_n) busy_q |-> $onehot(build_bank_q));
+
+  a_copy_of_last_word :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_copy_q != '0 |-> fill_copy_q == build_bank_q && place_valid_q && place_last_q);
 
   // Responses always find room
   a_credit_bound :

@@ -40,7 +40,9 @@ module crn_enc_table
 
   // Build state
   logic                                                          busy_q;
-  logic      [      ENC_BANK_W-1:0]                              bank_q;
+  logic                                                          build_start;
+  logic      [       ENC_BANKS-1:0]                              build_bank;
+  logic      [       ENC_BANKS-1:0]                              build_bank_q;
   logic      [           COL_W-1:0]                              k_b_q;
   logic      [     POOL_WORD_W-1:0]                              req_word_q;
   logic      [         WORDS_W-1:0]                              req_left_q;
@@ -86,6 +88,7 @@ module crn_enc_table
   logic      [         COL_MAX-1:0][     FILL_W-1:0]             build_fill_q;
   logic      [         COL_MAX-1:0][     FILL_W-1:0]             build_fill_next;
   logic      [       ENC_BANKS-1:0][    COL_MAX-1:0][FILL_W-1:0] fill_q;
+  logic      [       ENC_BANKS-1:0]                              fill_copy_q;
 
   // Slot RAM writes
   logic      [       ENC_SLOTS-1:0]                              ram_wr_en;
@@ -101,6 +104,9 @@ module crn_enc_table
   logic                                                          unused_fields;
 
   // Start a build
+  assign build_start = in_tbl_build_valid && !busy_q;
+  assign build_bank  = ENC_BANKS'(1) << in_tbl_build_bank;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       busy_q         <= 1'b0;
@@ -108,15 +114,13 @@ module crn_enc_table
       entries_left_q <= '0;
       layer_q        <= '0;
       ecc_q          <= 1'b0;
-      bank_q         <= '0;
-    end else if (in_tbl_build_valid && !busy_q) begin
+    end else if (build_start) begin
       busy_q <= 1'b1;
       req_left_q <= WORDS_W'(({1'b0, in_tbl_build_code.count} +
                               (ENTRY_CNT_W + 1)'(ENTRIES_PER_WORD - 1)) >> WORD_IDX_W);
       entries_left_q <= in_tbl_build_code.count;
       layer_q <= '0;
       ecc_q <= 1'b0;
-      bank_q <= in_tbl_build_bank;
     end else begin
       if (req_take) req_left_q <= req_left_q - 1'b1;
       if (rsp_pop) begin
@@ -128,8 +132,14 @@ module crn_enc_table
     end
   end
 
+  // Hold the bank one-hot
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) build_bank_q <= '0;
+    else if (build_start) build_bank_q <= build_bank;
+  end
+
   always_ff @(posedge clk) begin
-    if (in_tbl_build_valid && !busy_q) begin
+    if (build_start) begin
       k_b_q      <= COL_W'(in_tbl_build_code.n_b - NB_W'(in_tbl_build_code.m_b));
       req_word_q <= in_tbl_build_code.base[POOL_ENTRY_W-1:WORD_IDX_W];
     end else if (req_take) begin
@@ -237,7 +247,7 @@ module crn_enc_table
     placed_next = placed_q | entry_grant;
   end
 
-  assign place_pop = place_valid_q && (placed_next & place_q) == place_q;
+  assign place_pop  = place_valid_q && (placed_next & place_q) == place_q;
   assign place_done = place_pop && place_last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -270,12 +280,31 @@ module crn_enc_table
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       build_fill_q <= '0;
-      fill_q       <= '0;
-    end else if (in_tbl_build_valid && !busy_q) begin
+    end else if (build_start) begin
       build_fill_q <= '0;
+    end else if (rsp_pop) begin
+      build_fill_q <= build_fill_next;
+    end
+  end
+
+  // Copy the fill counts into the bank once the last word leaves the first
+  // stage, from a registered enable per bank. The copy lands no later than
+  // the end of the build, because the last word spends at least one cycle in
+  // the second stage.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) fill_copy_q <= '0;
+    else fill_copy_q <= (rsp_pop && word_last) ? build_bank_q : '0;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_q <= '0;
     end else begin
-      if (rsp_pop) build_fill_q <= build_fill_next;
-      if (place_done) fill_q[bank_q] <= build_fill_q;
+      for (int b = 0; b < ENC_BANKS; b++) begin
+        for (int c = 0; c < COL_MAX; c++) begin
+          if (fill_copy_q[b]) fill_q[b][c] <= build_fill_q[c];
+        end
+      end
     end
   end
 
@@ -284,7 +313,11 @@ module crn_enc_table
   for (genvar k = 0; k < ENC_SLOTS; k++) begin : g_slot
     logic [RAM_W-1:0] bank_mask;
 
-    assign bank_mask = RAM_W'({SLOT_DATA_W{1'b1}}) << (SLOT_DATA_W * bank_q);
+    // Mask the bank's field only while this RAM is written, so that every
+    // RAM's mask has its own driver
+    for (genvar b = 0; b < ENC_BANKS; b++) begin : g_mask
+      assign bank_mask[b*SLOT_DATA_W+:SLOT_DATA_W] = {SLOT_DATA_W{ram_wr_en[k] && build_bank_q[b]}};
+    end
 
     crn_ram_1r1w #(
         .DEPTH(COL_MAX),
