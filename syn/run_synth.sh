@@ -91,6 +91,27 @@ synthesize() {
   [ -n "$area" ] || fail "no area for $design $label in $reports/synth_stat.txt"
 }
 
+# Check that a summary holds both timing sections, each with its slack and
+# at least one worst path, and take the worst slack after repair
+check_summary() {
+  local summary=$1 title rows value
+  grep -qx "End of summary" "$summary" || fail "timing summary $summary is incomplete"
+  for title in "As synthesized" "After repair_design"; do
+    grep -qx "$title" "$summary" || fail "section \"$title\" missing from $summary"
+    rows=$(awk -v title="$title" '
+      $0 == title {section = 1; next}
+      section && /^(As synthesized|After repair_design)$/ {exit}
+      section && $0 == "Worst paths" {list = 1; getline; next}
+      list && $0 == "" {exit}
+      list {count++}
+      END {print count + 0}' "$summary")
+    [ "$rows" -gt 0 ] || fail "no worst paths in section \"$title\" of $summary"
+  done
+  value=$(awk '$0 == "After repair_design" {section = 1} section && /^wns/ {print $2; exit}' "$summary")
+  [ -n "$value" ] || fail "no worst slack after repair_design in $summary"
+  wns=$value
+}
+
 # Time the synthesized design, optionally writing its model
 time_design() {
   local work=$1 summary=$2 model_dir=$3
@@ -105,6 +126,7 @@ time_design() {
     fail "timing of $design reported errors, see $work/timing.log"
   fi
   [ -s "$summary" ] || fail "no timing summary written for $design"
+  check_summary "$summary"
   sed -i "3a cells         ${cells}\narea          ${area} um2" "$summary"
   cat "$summary"
 }
@@ -127,14 +149,14 @@ for block in $hier_blocks; do
 
   # Time the block and write its model, unless a model of this netlist exists
   if [ -s "$model_dir/$block.lib" ] && [ "$model_dir/$block.lib" -nt "$results/1_synth.odb" ] &&
-    [ -s "$out/summary_${block}_lanes$lanes.txt" ]; then
+    grep -qx "End of summary" "$out/summary_${block}_lanes$lanes.txt" 2>/dev/null; then
     echo "synth: $block model is newer than its netlist and is reused"
   else
     time_design "$out/$block" "$out/summary_${block}_lanes$lanes.txt" "$model_dir"
   fi
   [ -s "$model_dir/$block.lib" ] && [ -s "$model_dir/$block.lef" ] ||
     fail "timing model of $block not written"
-  wns=$(awk '/^wns/ {value = $2} END {print value}' "$out/summary_${block}_lanes$lanes.txt")
+  check_summary "$out/summary_${block}_lanes$lanes.txt"
   if awk -v wns="$wns" 'BEGIN {exit !(wns < 0)}'; then
     echo "FAIL synth $block LANES=$lanes: WNS $wns ps at WC" | tee -a "$result_file"
   fi
@@ -184,7 +206,7 @@ if [[ " $builds " != *" default "* ]]; then
   echo "synth: no timing, because the default build was not among SYNTH_BUILDS"
   exit 0
 fi
-wns=$(awk '/^wns/ {value = $2} END {print value}' "$out/summary_${design}_lanes$lanes.txt")
+check_summary "$out/summary_${design}_lanes$lanes.txt"
 if grep -q "^FAIL" "$result_file"; then
   echo "FAIL synth $design LANES=$lanes: a block below the top level fails timing" | tee -a "$result_file"
   exit 1

@@ -84,14 +84,22 @@ proc write_timing {stream title {by_unit 0}} {
 
   puts $stream "Worst paths"
   puts $stream [format "%-9s %-6s %-60s %s" slack levels startpoint endpoint]
+  set listed 0
   foreach path_end [find_timing_paths -corner $corner -path_delay max \
                         -group_path_count $path_count -endpoint_path_count 1 -sort_by_slack] {
     set start [get_full_name [get_property $path_end startpoint]]
     set end [get_full_name [get_property $path_end endpoint]]
     puts $stream [format "%-9.1f %-6d %-60s %s" [get_property $path_end slack] \
                       [logic_levels $path_end] $start $end]
+    incr listed
   }
   puts $stream ""
+
+  # Stop on an empty list, so that a summary without paths never passes
+  if {$listed == 0} {
+    flush $stream
+    error "no timing paths found for the section \"$title\""
+  }
 
   # Keep the worst path ending in each unit, named by its chain of u_ instances
   set units [dict create]
@@ -129,6 +137,7 @@ proc write_timing {stream title {by_unit 0}} {
     }
     puts $stream ""
   }
+  flush $stream
   return $worst
 }
 
@@ -152,6 +161,7 @@ repair_design
 set worst [write_timing $stream "After repair_design" 1]
 report_checks -corner $corner -path_delay max -group_path_count $path_count \
   -endpoint_path_count 1 -fields {slew cap fanout} -digits 1
+puts $stream "End of summary"
 close $stream
 
 # Write the repaired block as a model for the hierarchical top level
