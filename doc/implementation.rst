@@ -565,6 +565,58 @@ The unit figures were taken on the following RTL and runs.
      - +386.1
      - ``log_dma_ready`` to ``dma_log_lost``, 7 levels
 
+Encoder table timing
+--------------------
+
+In the last full design run the encoder table failed from its bank register,
+which was decoded through a wide multiplexer into the fill counts of all four
+banks and into every slot RAM write mask. A build now holds its bank one-hot
+(``build_bank_q``). The fill counts are copied into the bank from a registered
+enable per bank (``fill_copy_q``), set when the last word of the build enters
+the second stage, so the copy lands no later than the end of the build. Each
+slot RAM's write mask selects the bank's field only while that RAM is written,
+so every RAM's mask has its own driver.
+
+Yosys merges registers with the same inputs, so a register copied several
+times in the RTL reaches the netlist once. The one-hot enables are therefore
+not replicated, and the tool's buffering takes their fan-out of 512 fill count
+bits per bank, which it did in the run below.
+
+Both figures are from ``DESIGN=crn_enc_table make synth`` at the slow corner.
+Before is commit ``24ed1f0`` and after is commit ``ccd47b9``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - before
+     - after
+   * - cells
+     - 39,235
+     - 39,484
+   * - flops
+     - 3,793
+     - 3,799
+   * - area
+     - 7,044 um2
+     - 7,038 um2
+   * - worst slack as synthesized
+     - -755.0 ps (452 failing endpoints), ``bank_q`` to the fill counts,
+       6 levels
+     - +406.3 ps, ``core_tbl_rd_col`` to ``slot_valid_s1``, 15 levels
+   * - worst slack after ``repair_design``
+     - +398.8 ps, ``core_tbl_rd_col`` to ``slot_valid_s1``, 15 levels
+     - +406.3 ps, the same path
+   * - bank to the slot RAM write masks
+     - -319.8 ps as synthesized, 4 levels
+     - +592.2 ps as synthesized (from ``place_ram_q``, 11 levels)
+
+The build's own worst path after the change runs from the response queue's
+read pointer to the build fill counts (+426.7 ps, 22 levels). The worst path
+of the unit starts at the core's read column, a register of ``crn_enc_core``
+that the unit run charges 500 ps, so in ``crn_top`` it is expected to keep
+more slack than here.
+
 Shared unit area
 ----------------
 
@@ -1040,13 +1092,22 @@ levels). The encoder table fails from its bank register to the fill counts of
 every column (-2,792.5 ps, 7 levels) and to the write masks of its slot RAMs
 (-1,819.6 ps), because the bank register selects among the four banks' fill
 counts and so drives thousands of flop inputs. The worst paths after
-``repair_design`` are the same (-774.4 ps). The summary script lists no paths
-after ``repair_design`` for the full design, so the other failing endpoints
-after repair are not named. The table build was then split into two stages,
-which ``DESIGN=crn_enc_table make synth`` times at +398.8 ps after
-``repair_design`` (-755.0 ps as synthesized, from the same fan-out), but the
-full design was not synthesized again. The builds without the combiner and
-without the statistics had not been counted when these figures were written.
+``repair_design`` are the same (-774.4 ps). The summary of that run lists no
+paths after ``repair_design``, so the other failing endpoints after repair are
+not named. A small run with a block as a timing model (``DESIGN=crn_ingress
+HIER_BLOCKS=crn_derate make synth``) lists its paths after repair, so the
+full design's case was not reproduced. The scripts did not guard against it.
+The summary was written through a buffered file that was flushed only when it
+was closed, and the run script accepted any summary that was not empty and
+judged the last slack line in it, so a summary cut short after the repaired
+slack, or a section without paths, went unnoticed. Each
+section is now flushed as it ends, an empty path list stops the timing run,
+and ``make synth`` fails unless the summary holds both sections, each with its
+worst paths, and its closing line. The table build was then split into two
+stages and its bank register replaced by registered per-bank enables (see
+Encoder table timing), but the full design was not synthesized again. The
+builds without the combiner and without the statistics had not been counted
+when these figures were written.
 
 The figures below are those of an earlier run, on commit ``5bbe4e3``.
 

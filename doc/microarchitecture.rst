@@ -1030,8 +1030,12 @@ next word while the second places the current one, so the fill count lookup
 and the RAM choice of one word are not in the same cycle as the write of
 another: as one path they took 29 logic levels. A build writes only its
 bank's field, through the write mask of ``crn_ram_1r1w``, so each slot RAM is
-one 128 x 64 register file macro. The bank's fill counts are copied once the
-last word is placed. The core's read picks the bank's field and turns the
+one 128 x 64 register file macro. The build holds its bank one-hot, and a
+RAM's mask selects the bank's field only while that RAM is written. The fill
+counts are final once the last word leaves the first stage, and they are
+copied into the bank in the next cycle from a registered enable per bank.
+The last word spends at least that cycle in the second stage, so the copy
+is done when the build reports its end. The core's read picks the bank's field and turns the
 eight RAM outputs back into slot order. In the transmit path testbench, with
 a pool latency of two cycles, a code of 640 circulants (``mb32_e640``) builds
 in 194 cycles. An uncorrectable entry completes the job CODE_ECC_ERROR and
