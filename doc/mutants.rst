@@ -699,6 +699,12 @@ was run again with ``MUTANT_IDS="..." scripts/mutants.sh --ci`` and killed.
      - killed
      - ``a_tx_queue_lead`` in the egress checker, transmit path ``codes``
 
+The per-bank enables of the encoder table moved the lines of every
+``crn_enc_table.sv`` row without changing their text, so only their line
+numbers were updated. M212, M213 and M267 were run again with
+``MUTANT_IDS="M212 M213 M267" scripts/mutants.sh --ci`` and are killed, M267
+by ``a_word_moves`` as before.
+
 The completion queue, register file, statistics and code table were
 restructured for timing, which removed the lines of M108, M113 and M135.
 Each of the three was moved to the line that now does the same job with the
