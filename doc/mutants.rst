@@ -701,9 +701,10 @@ was run again with ``MUTANT_IDS="..." scripts/mutants.sh --ci`` and killed.
 
 The per-bank enables of the encoder table moved the lines of every
 ``crn_enc_table.sv`` row without changing their text, so only their line
-numbers were updated. M212, M213 and M267 were run again with
-``MUTANT_IDS="M212 M213 M267" scripts/mutants.sh --ci`` and are killed, M267
-by ``a_word_moves`` as before.
+numbers were updated. All ten rows (M71 to M74, M210 to M214 and M267) were
+run again with ``MUTANT_IDS="..." scripts/mutants.sh --ci`` against their
+targeted commands, whose baselines passed, and all are killed. M71 is killed
+by the cycle watchdog as before, and M267 by ``a_word_moves``.
 
 The completion queue, register file, statistics and code table were
 restructured for timing, which removed the lines of M108, M113 and M135.
