@@ -38,7 +38,9 @@ module crn_enc_out_chk
     input enc_job_t                  job_q,
     input logic     [FILL_W-1:0]     fill_after,
     input logic     [           2:0] lasts_gone_q,
-    input logic     [           1:0] cpl_count_q
+    input logic     [           1:0] cpl_count_q,
+    input logic     [TX_COUNT_W-1:0] ahead_q,
+    input logic                      unsent_cut
 );
 
   logic [STREAM_W-1:0] tail_mask;
@@ -99,6 +101,14 @@ module crn_enc_out_chk
 
   a_lead_drop :
   assert property (@(posedge clk) disable iff (!rst_n) tx_tvalid && !tx_tready |=> lead_q == '0);
+
+  // Beats of earlier frames are counted within the queue, and a frame cut
+  // behind them leaves no beat to end with a discard beat
+  a_ahead_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) ahead_q <= tx_count_q);
+
+  a_unsent_no_discard :
+  assert property (@(posedge clk) disable iff (!rst_n) unsent_cut |=> beats_sent_q == '0);
 
   a_fill_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fill_q < FILL_W'(BUF_W));

@@ -135,6 +135,11 @@ module crn_enc_out
   logic       [     LEAD_W-1:0] lead_q;
   logic                         tx_push;
   logic                         tx_pop;
+  logic       [   TX_PTR_W-1:0] tx_wr_next;
+  logic       [ TX_COUNT_W-1:0] tx_count_next;
+  logic       [ TX_COUNT_W-1:0] ahead_q;
+  logic       [   TX_PTR_W-1:0] frame_start_q;
+  logic                         unsent_cut;
   tx_beat_t                     tx_in;
   tx_beat_t                     tx_in_two;
 
@@ -212,6 +217,11 @@ module crn_enc_out
   assign cut_now = state_q == OUT_RUN &&
       (aborting || (core_out_valid && core_out_error && !all_in_q));
 
+  // A frame cut while beats of earlier frames are still queued has offered
+  // none of its own, so its queued beats are dropped and it sends nothing.
+  // Those beats were queued early only to keep the port busy.
+  assign unsent_cut = cut_now && ahead_q != '0;
+
   // The core sends only columns with kept lanes. The cut is applied last, so
   // that the abort inputs reach the column handshake through few gates.
   assign col_ready = state_q == OUT_RUN && core_out_valid && !all_in_q &&
@@ -265,6 +275,7 @@ module crn_enc_out
             state_q     <= OUT_CUT;
             status_q    <= aborting ? ST_ABORTED : ST_DMA_READ_ERROR;
             last_seen_q <= last_seen_q || (!aborting && core_out_last);
+            if (unsent_cut) beats_sent_q <= '0;
           end else begin
             if (col_take && core_out_last) begin
               all_in_q    <= 1'b1;
@@ -344,7 +355,24 @@ module crn_enc_out
   end
 
   assign tx_pop = tx_tvalid && tx_tready;
+  assign tx_wr_next = tx_wr_q + TX_PTR_W'(tx_push) + TX_PTR_W'(emit_two);
+  assign tx_count_next = tx_count_q + TX_COUNT_W'(tx_push) + TX_COUNT_W'(emit_two) -
+      TX_COUNT_W'(tx_pop);
 
+  // Track the beats of earlier frames ahead of the frame in the gearbox
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ahead_q       <= '0;
+      frame_start_q <= '0;
+    end else if (job_load) begin
+      ahead_q       <= tx_count_next;
+      frame_start_q <= tx_wr_next;
+    end else if (tx_pop && ahead_q != '0) begin
+      ahead_q <= ahead_q - 1'b1;
+    end
+  end
+
+  // Rewind the write side past the beats of an unsent cut frame
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_rd_q    <= '0;
@@ -352,10 +380,14 @@ module crn_enc_out
       tx_count_q <= '0;
       lead_q     <= '0;
     end else begin
-      if (tx_push) tx_wr_q <= tx_wr_q + (emit_two ? TX_PTR_W'(2) : TX_PTR_W'(1));
+      if (unsent_cut) begin
+        tx_wr_q    <= frame_start_q;
+        tx_count_q <= ahead_q - TX_COUNT_W'(tx_pop);
+      end else begin
+        tx_wr_q    <= tx_wr_next;
+        tx_count_q <= tx_count_next;
+      end
       if (tx_pop) tx_rd_q <= tx_rd_q + 1'b1;
-      tx_count_q <= tx_count_q + TX_COUNT_W'(tx_push) + TX_COUNT_W'(emit_two) -
-          TX_COUNT_W'(tx_pop);
       if (tx_tvalid && !tx_tready) lead_q <= '0;
       else if (emit_two && lead_q != LEAD_W'(TX_DEPTH - TX_LOW)) lead_q <= lead_q + 1'b1;
     end
