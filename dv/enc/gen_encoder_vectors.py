@@ -54,6 +54,11 @@ TESTS = {
     "stale": [(4, "z64_crc", ST_OK), (4, "z64_crc", ST_OK), (4, "z20_shift19", ST_OK)],
     "abort": [(4 if i % 3 else 5, "mb32_e640" if i % 2 else "z64_crc", ST_OK)
               for i in range(12)],
+    # Rounds of job A and job B on TX ring 4 and job C on TX ring 5, one per
+    # abort point of the testbench's sweep around A's last beat
+    "abort_held": [job for _ in range(18) for job in ((4, "z64_crc", ST_OK),
+                                                      (4, "mb32_e640", ST_OK),
+                                                      (5, "z16_mb3", ST_OK))],
     "errors": [(4, "z64_crc", ST_OK), (4, "mb32_e640", ST_DMA_READ_ERROR),
                (4, "z64_crc", ST_DMA_READ_ERROR), (4, "z32_short_crc", ST_OK),
                (4, None, ST_CODE_INVALID), (4, "mb32_e640", ST_OK),

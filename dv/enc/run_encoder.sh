@@ -3,7 +3,7 @@
 set -u
 build=${1:-build/encoder}
 seed=${2:-1}
-tests=${3:-codes alternate errors abort stale lru partial}
+tests=${3:-codes alternate errors abort abort_held stale lru partial}
 # CRN_ENC_LANES builds the testbench at another width, 256 for the use case 1 code
 lanes=${CRN_ENC_LANES:-64}
 mkdir -p "$build"

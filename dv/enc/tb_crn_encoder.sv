@@ -31,6 +31,8 @@ module tb_crn_encoder
     bit          cut;
     longint      first_cycle;
     longint      last_cycle;
+    longint      first_offer;
+    longint      last_offer;
     logic [63:0] data[$];
   } tb_frame_t;
 
@@ -156,6 +158,8 @@ module tb_crn_encoder
   bit           code_used[int];
   int           first_word[int];
   int           hold_from = -1;
+  tb_frame_t    job_frame[int];
+  int           job_status[int];
 
   function automatic void fail(input string text);
     errors++;
@@ -374,12 +378,34 @@ module tb_crn_encoder
   longint last_end = -1;
   bit held = 1'b0;
   logic [STREAM_W+RING_W+1:0] held_payload;
+  longint first_offer = -1;
+  longint last_offer = -1;
+
+  // Beats held by the sink in one frame: the beats taken before each held
+  // beat and the cycles it waits. An abort of ring abort_ring is raised
+  // abort_after cycles after the last held beat is first offered.
+  int     hold_frame = -1;
+  int     hold_index[$];
+  int     hold_length[$];
+  longint hold_offer = -1;
+  longint hold_take = -1;
+  longint last_hold_offer = -1;
+  int     abort_after = -1;
+  longint abort_cycle = -1;
+  bit     took_now;
+  bit     hold_now;
+
   always @(posedge clk) begin
+    hold_now = 1'b0;
     if (rst_n) begin
       if (held && (!tx_tvalid || {tx_tdata, tx_tdest, tx_tlast, tx_tuser} != held_payload))
         fail("TVALID dropped or payload changed before TREADY");
       held = tx_tvalid && !tx_tready;
       held_payload = {tx_tdata, tx_tdest, tx_tlast, tx_tuser};
+      took_now = tx_tvalid && tx_tready;
+      if (abort_ring >= 0 && ring_aborting[abort_ring] && abort_cycle < 0) abort_cycle = cycle;
+      if (tx_tvalid && current.data.size() == 0 && first_offer < 0) first_offer = cycle;
+      if (tx_tvalid && tx_tlast && !tx_tuser && last_offer < 0) last_offer = cycle;
       if (tx_tvalid && tx_tready) begin
         if (current.data.size() == 0) begin
           current.first_cycle = cycle;
@@ -398,6 +424,10 @@ module tb_crn_encoder
                      last_end < 0 ? 0 : int'(current.first_cycle - last_end) - 1);
           current.cut = tx_tuser;
           current.last_cycle = cycle;
+          current.first_offer = first_offer;
+          current.last_offer = tx_tuser ? -1 : last_offer;
+          first_offer = -1;
+          last_offer = -1;
           last_end = cycle;
           frames_seen++;
           idle_inside += int'(cycle - current.first_cycle) + 1 - current.data.size();
@@ -405,9 +435,36 @@ module tb_crn_encoder
           current.data.delete();
         end
       end
+
+      // Hold the next beat of the held frame, and schedule the abort
+      if (hold_frame == frames_seen && hold_index.size() > 0 &&
+          current.data.size() > hold_index[0]) begin
+        hold_take = cycle;
+        hold_offer = -1;
+        void'(hold_index.pop_front());
+        void'(hold_length.pop_front());
+      end
+      if (hold_frame == frames_seen && hold_index.size() > 0 &&
+          current.data.size() == hold_index[0]) begin
+        if (hold_offer < 0 && tx_tvalid && !took_now) begin
+          hold_offer = cycle;
+          if (hold_index.size() == 1) begin
+            last_hold_offer = cycle;
+            if (abort_after == 1) raise_abort();
+          end
+        end
+        hold_now = hold_offer < 0 || cycle + 1 < hold_offer + longint'(hold_length[0]);
+      end
+      if (last_hold_offer >= 0 && abort_after > 1 && cycle + 1 == last_hold_offer + longint'(abort_after))
+        raise_abort();
     end
-    tx_tready <= $urandom_range(99) < ready_pct;
+    tx_tready <= !hold_now && $urandom_range(99) < ready_pct;
   end
+
+  function automatic void raise_abort();
+    ring_aborting[abort_ring] <= 1'b1;
+    ring_accepting[abort_ring] <= 1'b0;
+  endfunction
 
 
   // Completion records in the order the jobs were taken
@@ -447,6 +504,7 @@ module tb_crn_encoder
     bit sent = frames.size() > 0 && frames[0].cut && frames[0].data.size() >= 2 &&
         prefix_match(frames[0], job, frames[0].data.size() - 1);
     bit may_abort = abort_done && job.ring == abort_ring;
+    job_status[id] = status;
     if (status == int'(ST_OK)) begin
       if (job.status != int'(ST_OK)) fail($sformatf("job %0d: OK, expected status %0d", id, job.status));
       if (frames.size() == 0) begin
@@ -463,6 +521,7 @@ module tb_crn_encoder
         idle_wide += int'(frames[0].last_cycle - frames[0].first_cycle) + 1 - frames[0].data.size();
       ok_frames++;
       if (frames[0].last_cycle >= cycle) fail($sformatf("job %0d: record before the last beat", id));
+      job_frame[id] = frames[0];
       void'(frames.pop_front());
       return;
     end
@@ -471,6 +530,7 @@ module tb_crn_encoder
     if (generation_of(job) != int'(enc_rob_rec.generation))
       fail($sformatf("job %0d: generation %0d", id, enc_rob_rec.generation));
     if (sent) begin
+      job_frame[id] = frames[0];
       void'(frames.pop_front());
       cut_frames++;
     end else begin
@@ -542,6 +602,127 @@ module tb_crn_encoder
     ring_accepting[ring] <= 1'b1;
   endtask
 
+  // Abort ring 4 around the last beat of job A, with job B of ring 4 taken
+  // behind A and job C of ring 5 behind B. A round holds beats of A's frame
+  // and raises the abort a set number of cycles after the last held beat is
+  // first offered. Long holds give B time to be encoded and queued.
+  localparam int HOLD_LONG = 200;
+  localparam int HELD_MODE_LAST = 0;
+  localparam int HELD_MODE_SHORT = 1;
+  localparam int HELD_MODE_BEFORE = 2;
+
+  typedef struct {
+    int mode;
+    int short_hold;
+    int after;
+  } held_plan_t;
+
+  held_plan_t held_plans[$];
+
+  function automatic void plan_held_rounds();
+    int last_after[] = '{1, 100, HOLD_LONG - 1, HOLD_LONG, HOLD_LONG + 1, HOLD_LONG + 2};
+    int before_after[] = '{HOLD_LONG - 1, HOLD_LONG, HOLD_LONG + 1, HOLD_LONG + 2, HOLD_LONG + 3};
+    foreach (last_after[i]) held_plans.push_back('{HELD_MODE_LAST, 0, last_after[i]});
+    for (int after = 1; after <= 4; after++) held_plans.push_back('{HELD_MODE_SHORT, 2, after});
+    for (int after = 1; after <= 3; after++) held_plans.push_back('{HELD_MODE_SHORT, 1, after});
+    foreach (before_after[i]) held_plans.push_back('{HELD_MODE_BEFORE, 0, before_after[i]});
+  endfunction
+
+  task automatic abort_held_rounds();
+    int held_at_abort = 0;
+    int taken_at_abort = 0;
+    int b_silent = 0;
+    int b_cut = 0;
+    int rounds;
+    plan_held_rounds();
+    rounds = jobs.size() / 3;
+    if (rounds != held_plans.size())
+      fail($sformatf("vectors hold %0d rounds, the sweep has %0d", rounds, held_plans.size()));
+    abort_ring = FIRST_RING;
+    abort_done = 1'b1;
+    for (int round = 0; round < rounds && round < held_plans.size(); round++) begin
+      automatic held_plan_t plan = held_plans[round];
+      automatic int a = 3 * round;
+      automatic int b = a + 1;
+      automatic int c = a + 2;
+      automatic int a_beats = jobs[a].beats.size();
+      automatic bit a_last_held;
+      automatic longint a_last;
+      automatic longint a_taken;
+
+      // Hold A's beats as planned
+      hold_frame = frames_seen;
+      hold_offer = -1;
+      last_hold_offer = -1;
+      abort_cycle = -1;
+      abort_after = plan.after;
+      hold_index.delete();
+      hold_length.delete();
+      if (plan.mode == HELD_MODE_LAST) begin
+        hold_index.push_back(a_beats - 1);
+        hold_length.push_back(HOLD_LONG);
+      end else begin
+        hold_index.push_back(a_beats - 2);
+        hold_length.push_back(HOLD_LONG);
+        if (plan.mode == HELD_MODE_SHORT) begin
+          hold_index.push_back(a_beats - 1);
+          hold_length.push_back(plan.short_hold);
+        end
+      end
+      a_last_held = plan.mode != HELD_MODE_BEFORE;
+
+      // Post A and B, then C once B is taken
+      hold_from = b + 1;
+      while (taken.size() < b + 1 && cycle < CYCLE_LIMIT) @(posedge clk);
+      hold_from = c + 1;
+      while (records < c + 1 && cycle < CYCLE_LIMIT) @(posedge clk);
+      if (cycle >= CYCLE_LIMIT) break;
+
+      // Judge the round from the port cycles
+      a_last = job_frame.exists(a) && !job_frame[a].cut ? job_frame[a].last_offer : -1;
+      a_taken = job_frame.exists(a) && !job_frame[a].cut ? job_frame[a].last_cycle : -1;
+      $display("[%0d] %s: round %0d mode %0d (%0d, %0d): abort at %0d, A's last beat offered at %0d and taken at %0d, A %0d, B %0d with %0s, C %0d",
+               cycle, test_name, round, plan.mode, plan.short_hold, plan.after, abort_cycle, a_last,
+               a_taken, job_status[a], job_status[b],
+               job_frame.exists(b) ? $sformatf("%0d beats first offered at %0d",
+                                              job_frame[b].data.size(), job_frame[b].first_offer)
+                                   : "no beat", job_status[c]);
+      if (abort_cycle < 0) begin
+        fail($sformatf("round %0d: the abort was never raised", round));
+        continue;
+      end
+      if ((a_last_held || (a_last >= 0 && a_last <= abort_cycle)) && job_status[a] != int'(ST_OK))
+        fail($sformatf("round %0d: job %0d, its last beat offered before the abort, completed %0d",
+                       round, a, job_status[a]));
+      if (a_last >= 0 && a_last <= abort_cycle && a_taken >= abort_cycle) held_at_abort++;
+      if (a_taken == abort_cycle) taken_at_abort++;
+      if (job_frame.exists(b) && job_frame[b].cut) begin
+        b_cut++;
+        if (job_frame[b].first_offer > abort_cycle)
+          fail($sformatf("round %0d: job %0d sent %0d beats, the first offered at cycle %0d, after the abort at %0d",
+                         round, b, job_frame[b].data.size(), job_frame[b].first_offer,
+                         abort_cycle));
+      end else if (!job_frame.exists(b)) begin
+        b_silent++;
+        if (job_status[b] != int'(ST_ABORTED))
+          fail($sformatf("round %0d: job %0d sent no beat and completed %0d", round, b,
+                         job_status[b]));
+      end
+
+      // End the abort once the ring's jobs are done
+      ring_aborting[abort_ring] <= 1'b0;
+      ring_accepting[abort_ring] <= 1'b1;
+      hold_frame = -1;
+      abort_after = -1;
+      repeat (20) @(posedge clk);
+    end
+    hold_from = -1;
+    $display("%s: %0d rounds, %0d with A's last beat offered and not yet taken at the abort or taken in its cycle, %0d taken in its cycle, job B silent in %0d and cut after its first beat in %0d",
+             test_name, rounds, held_at_abort, taken_at_abort, b_silent, b_cut);
+    if (held_at_abort == 0 || taken_at_abort == 0 || b_cut == 0 || b_silent == 0)
+      fail("the sweep missed an abort alignment around A's last beat");
+  endtask
+
   initial begin
     string path;
     int expected_jobs;
@@ -554,12 +735,14 @@ module tb_crn_encoder
     foreach (slots[r]) slots[r] = ROB_SLOT_W'(r * 3);
     if (test_name == "stale") hold_from = 1;
     if (test_name == "lru") hold_from = 1;
+    if (test_name == "abort_held") hold_from = 0;
     case (test_name)
       "codes", "errors": begin
         ready_pct = 70;
         rob_ready_pct = 80;
       end
       "abort": ready_pct = 90;
+      "abort_held": ready_pct = 100;
       default: begin
         lat_min = 200;
         lat_max = 200;
@@ -572,6 +755,7 @@ module tb_crn_encoder
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     if (test_name == "abort") abort_at(5, 3);
+    if (test_name == "abort_held") abort_held_rounds();
     if (test_name == "stale") recommit_past_wrap();
     while (records < expected_jobs - ring_queue[0].size() - ring_queue[1].size() ||
            ring_queue[0].size() + ring_queue[1].size() > 0) begin
