@@ -281,6 +281,27 @@ module tb_crn_ctrl;
     end
   endtask
 
+  // Check that an abort is in force in the cycle its CONTROL write completes.
+  // The ring's state is taken in the setup phase, and an abort counts in
+  // RUNNING and STOPPING. Sampled at the rising edge, as the design samples.
+  int          abort_writes_seen;
+  int          abort_ring_seen;
+  ring_state_e abort_state_seen;
+  always @(posedge clk) begin
+    if (rst_n && apb_psel && apb_pwrite && apb_paddr[15:9] == REG_RING_BASE[15:9]
+        && apb_paddr[5:0] == RING_CONTROL && apb_pwdata[1]) begin
+      if (!apb_penable) begin
+        abort_ring_seen = int'(apb_paddr[8:6]);
+        abort_state_seen = ring_state[abort_ring_seen];
+      end else if (apb_pready && (abort_state_seen == RING_RUNNING
+                                  || abort_state_seen == RING_STOPPING)) begin
+        abort_writes_seen++;
+        check(ring_aborting[abort_ring_seen], $sformatf(
+              "ring %0d not aborting in the cycle its abort write completes", abort_ring_seen));
+      end
+    end
+  end
+
   // Drive on the falling edge so the subordinate samples settled values
   time apb_end_time = -1;
 
@@ -1000,6 +1021,7 @@ module tb_crn_ctrl;
     repeat (40) @(posedge clk);
     rob_hold[ring] <= 1'b1;
     apb_write(ring_reg(ring, RING_CONTROL), 2);
+    check(abort_writes_seen > 0, "abort write not seen by the completion monitor");
     @(posedge clk);
     check(ring_aborting[ring] || ring_state[ring] == RING_STOPPED, "aborting output");
     check(!ring_desc_valid[ring] && !ring_accepting[ring], "no offers after abort");

@@ -117,11 +117,12 @@ module crn_regs
     input  logic [STAT_W-1:0] stats_regs_value
 );
 
-  typedef enum logic [1:0] {
-    ACC_IDLE   = 2'd0,
-    ACC_DECODE = 2'd1,
-    ACC_POOL   = 2'd2,
-    ACC_RESP   = 2'd3
+  typedef enum logic [2:0] {
+    ACC_IDLE   = 3'd0,
+    ACC_DECODE = 3'd1,
+    ACC_POOL   = 3'd2,
+    ACC_RESP   = 3'd3,
+    ACC_SETTLE = 3'd4
   } access_state_e;
 
   localparam logic [6:0] RING_PAGE = REG_RING_BASE[APB_ADDR_W-1:9];
@@ -510,9 +511,16 @@ module crn_regs
             regs_pool_req_addr <= pool_addr_q;
             regs_pool_req_wdata <= wdata_s1[ENTRY_DATA_W-1:0];
             state_q <= ACC_POOL;
+          end else if (write_s1 && is_ring && offset_hit_s1[RING_CONTROL[5:2]]) begin
+            state_q <= ACC_SETTLE;
           end else begin
             state_q <= ACC_RESP;
           end
+        end
+        // Complete a CONTROL write once the ring manager has taken it, so
+        // that an abort is in force from the cycle its write completes
+        ACC_SETTLE: begin
+          state_q <= ACC_RESP;
         end
         ACC_POOL: begin
           if (pool_regs_rsp_valid) begin
