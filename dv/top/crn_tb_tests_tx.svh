@@ -445,6 +445,8 @@ task automatic test_tx_abort();
   tb_job last_list[$];
   tb_job first;
   tb_job held;
+  tb_job behind;
+  int frames_before;
   logic [47:0] payload;
   int cut_beat;
   int silent_before;
@@ -501,8 +503,10 @@ task automatic test_tx_abort();
   // Hold the last beat of a frame offered, abort, then let the beat go
   select_group(2, last_list, frame_list);
   held = last_list[0];
+  behind = last_list[1];
   hold_beats = tx_expect[held.id].beats.size();
   u_tx.hold_at_beat = hold_beats - 1;
+  frames_before = u_tx.frames.size();
   post_jobs(last_list);
   waited = 0;
   while (!(tx_tvalid && tx_tlast && !tx_tuser && u_tx.current.data.size() == hold_beats - 1)
@@ -527,6 +531,18 @@ task automatic test_tx_abort();
   end else begin
     $display("[%0d] %s: TX job %0d completed OK after the abort that met its offered last beat",
              cycle, test_name, held.id);
+  end
+
+  // The job taken behind the held beat sends no beat and completes ABORTED
+  // (the interface specification, Transmit jobs)
+  if (!behind.done || behind.status_seen != int'(ST_ABORTED)
+      || u_tx.frames.size() - frames_before != 1) begin
+    fail($sformatf("TX job %0d, taken behind the held last beat: done %0d, status %s, %0d egress frames after the held job's, expected ABORTED and none",
+                   behind.id, behind.done, status_name(8'(behind.status_seen)),
+                   u_tx.frames.size() - frames_before - 1));
+  end else begin
+    $display("[%0d] %s: TX job %0d behind the held last beat completed ABORTED without a beat",
+             cycle, test_name, behind.id);
   end
 
   // A job whose last beat was offered completes OK, also when the abort follows it
