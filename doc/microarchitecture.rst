@@ -636,7 +636,10 @@ Register side
 The register block talks to the rest of the design through these signals.
 A pool window access holds ``apb_pready`` low until the code store answers.
 ``regs_pool_req_valid`` is still high in the cycle of the answer and must be
-low for at least one cycle between accesses.
+low for at least one cycle between accesses. A ring's CONTROL write holds
+``apb_pready`` low for one more cycle, until the ring manager has taken the
+write, so an abort is in force (``ring_aborting`` high) in the cycle its
+write completes. The abort rules of the specification count from that cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1078,11 +1081,16 @@ gap, without the lead, but it needs a multi-entry read and shifters on the
 core's information queue.
 
 An abort of the job's ring, or a column flagged with a read error, cuts the
-frame: held bits are dropped, the discard beat is queued if a beat was already
-sent, and the job's remaining columns are drained from the core. A job whose
-ring is aborted when the egress comes to it is cut before its first beat in
-the same way. Records go into the completion queue when a frame ends, and a
-record whose job sent beats leaves for the reorder buffer only after its
+frame: held bits are dropped and the job's remaining columns are drained from
+the core. The egress stage counts the beats of earlier frames that are still
+queued ahead of the frame it fills. While that count is not zero, none of the
+frame's beats has been offered on the port, so the cut moves the queue's write
+pointer back to the frame's first slot and the frame sends nothing. Its beats
+were queued early only to keep the port busy between frames. Once the count
+is zero, the beats already queued leave and the discard beat follows them. A
+job whose ring is aborted when the egress comes to it is cut before its first
+beat in the same way. Records go into the completion queue when a frame ends,
+and a record whose job sent beats leaves for the reorder buffer only after its
 frame's last beat has left the port, counted by the beats with TLAST that
 have left. Records of jobs that were not encoded go through the same queue in
 job order.

@@ -505,8 +505,9 @@ original payload.
        no beat, and a job whose whole frame was sent must complete OK. Then
        ``tx_tready`` holds the last beat of a ``z64_crc`` frame offered while
        the ring is aborted. That job must complete OK with its whole frame,
-       and its completion must follow the beat. The restarted ring then runs
-       eight more jobs.
+       and its completion must follow the beat. The job taken behind it must
+       send no beat and complete ABORTED. The restarted ring then runs eight
+       more jobs.
      - DR-4
    * - ``tx_abort_held``
      - 16 rounds of job A and job B on TX ring 4 and job C on TX ring 5,
@@ -773,6 +774,17 @@ a cut frame is a prefix of the expected one followed by the discard beat.
      - twelve jobs on two rings, and an abort of one ring at the third beat
        of one of its frames. At least one frame must be cut and one job must
        end without a beat
+   * - ``abort_held``
+     - 18 rounds of job A (``z64_crc``) and job B (``mb32_e640``) on TX ring
+       4 and job C (``z16_mb3``) on TX ring 5, C posted once B is taken. The
+       sink holds A's last beat for 200 cycles, or the beat before it for
+       200 cycles and then A's last beat for 0, 1 or 2 cycles, and ring 4 is
+       aborted a set number of cycles after the last held beat is first
+       offered. The sweep covers an abort while A's last beat waits, in the
+       cycle it is taken, and one and two cycles later. A must complete OK
+       when its last beat was offered at or before the abort, B may send
+       beats only when its first beat was offered at or before the abort,
+       and B ends ABORTED when it sends none. C must complete OK
    * - ``alternate``, ``b2b``
      - two codes alternating, and one code back to back, with the egress
        always ready and a read latency of 200 cycles. Each reports its idle
