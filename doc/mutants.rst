@@ -752,6 +752,38 @@ are killed, M134 is still proved equivalent and M82 still does not build.
      - an invalidate shifts without the previous generation drained
      - code suite, ``drain_refusals``
 
+Rows M278 to M280 were added by hand on the egress drop of a frame cut
+before any of its beats was offered (``crn_enc_out.sv``) and on the CONTROL
+write completion of ``crn_regs.sv``, with the first operator that fits each
+line. They were run with ``MUTANT_IDS="M278 M279 M280" scripts/mutants.sh
+--ci`` (280 s of CPU with the baselines). Both baselines passed and every row
+is killed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - fault
+     - result
+     - first failing check
+   * - M278
+     - the queued beats are dropped when the cut frame is on the egress
+       instead of behind earlier frames
+     - killed
+     - ``a_tx_queue_bound`` in the egress checker, transmit path
+       ``abort_held``
+   * - M279
+     - a frame's count of beats ahead leaves out the beats queued and taken
+       in its load cycle
+     - killed
+     - transmit path ``abort_held``, the job behind a held last beat sends a
+       data beat and a discard beat
+   * - M280
+     - a CONTROL write completes before the ring manager has taken it
+     - killed
+     - control suite ``desc_posted``, the ring is not aborting in the cycle
+       its abort write completes
+
 Rows M65 to M79 were drawn from the transmit path files around the encoder
 core, four from ``crn_enc_in.sv``, two from ``crn_enc_pack.sv``, four from
 ``crn_enc_table.sv`` and five from ``crn_enc_out.sv``, eight on control lines
