@@ -325,8 +325,16 @@ known-issues list in the README repeats the rows that have no test.
        ``tx_tready`` low, and job B of the same ring is already taken by the
        encoder. The specification lets A complete OK and lets B send no beat.
      - high
-     - Not fixed yet. B sends one data beat and a discard beat, then
-       completes ABORTED.
-     - Top-level test ``tx_abort_held`` (16 abort points around A's last
-       beat).
-     - Known failure: 9 of 16 rounds send a beat of B (README known issues).
+     - The egress stage counts the beats of earlier frames still queued ahead
+       of the frame it fills. A frame cut while that count is not zero has
+       offered no beat, so its queued beats are dropped and it sends nothing.
+       A ring's CONTROL write completes one cycle later, once the ring
+       manager has taken it, so the abort is in force in the cycle its write
+       completes.
+     - Top-level tests ``tx_abort_held`` (16 abort points around A's last
+       beat) and ``tx_abort`` (the job behind a held last beat). Transmit
+       path test ``abort_held`` (18 abort points). Control suite check that
+       a ring aborts in the cycle its abort write completes.
+     - ``tx_abort_held``: passes 16 of 16 rounds, B silent in 14 and cut
+       only after its first beat was offered in 2. ``abort_held`` fails 6 of
+       18 rounds on the earlier RTL and passes on seeds 1 to 3.

@@ -531,10 +531,8 @@ original payload.
        other field 0, after its payload was read in full. C must complete
        OK with its whole frame as the last frame of the round. Prints one
        line per round and a figure line. The cycle watchdog is 600,000
-       cycles. On this release B sends one data beat and a discard beat
-       whenever the abort finds A's last beat offered or just taken, which
-       ``dv/top/known_failures.txt`` lists.
-     -
+       cycles.
+     - LR-12
    * - ``tx_read_errors``
      - SLVERR and DECERR on the first payload burst (no beat sent) and on the
        last bursts of a use case 1 payload answered 3,000 cycles late (frame

@@ -136,7 +136,7 @@ layout figures are in `doc/implementation.rst`.
 | TX back-to-back use case 1 frames, `tx_tready` always high, every read answered after 200 cycles | no idle egress cycle after the first frame | 0 idle cycles over 6 frames (3,072 beats in 3,072 cycles) | `make test`, top-level test `tx_b2b` |
 | TX back-to-back frames alternating the use case 1 code and a Z = 64 code, same conditions | no idle egress cycle | 0 idle cycles (2,136 beats in 2,136 cycles) | `make test`, top-level test `tx_b2b_alternate` |
 | TX back-to-back frames rotating the use case 1 code, a Z = 64 code of 512 circulants and a Z = 16 code, same conditions | no idle egress cycle after the first frame, except inside frames of Z below 64 | 0 idle cycles between 9 frames and inside the Z = 64 frames; 3 idle cycles inside the three Z = 16 frames, which the specification allows | `make test`, top-level test `tx_b2b_rotate` |
-| use case 1 TX frame, PRODUCER write to last egress beat, `tx_tready` always high | none given | 754 cycles (worst of three frames) | `make test`, top-level test `tx_uc1_cycles` |
+| use case 1 TX frame, PRODUCER write to last egress beat, `tx_tready` always high | none given | 752 cycles (worst of three frames) | `make test`, top-level test `tx_uc1_cycles` |
 | combined line frame at Z = 256: extra `rx_tready` low cycles at the start, beyond the first read's latency L, and later in the frame | at most L + 16, then none, for L up to 200 | L + 12, then none, at L = 20, 100 and 200 | `dv/rx/run_arq.sh`, test `arq_rate` |
 | line frame's wait for its descriptor, the descriptor read queued behind 22 to 25 frame and first-copy bursts, at unloaded read latency L = 22, 102 and 202 cycles | at most 2L + 80 (124, 284 and 484 at the unloaded L) | 242, 240 and 250 cycles: over the bound at L = 22 with the unloaded L, and within 770, 920 and 1,134 with L measured under that load (345, 420 and 527) | `make test`, top-level test `desc_wait` |
 | DMA bursts in flight | 32 reads, 16 writes | 32 reads, 16 writes | `make test`, DMA suite |
@@ -174,13 +174,6 @@ CI. The failing top-level tests are listed with their reasons in
 `dv/top/known_failures.txt`, run with a shorter cycle watchdog, and reported
 as KNOWN by `make test`.
 
-- Top-level test `tx_abort_held` fails: when a TX ring is aborted while a
-  job's last beat is offered and held by `tx_tready`, or in the cycle it is
-  taken, the next job of that ring, already taken by the encoder, sends one
-  data beat and a discard beat before it completes ABORTED. The
-  specification says that job sends no beat. This happened in 9 of 16
-  rounds, and an aborted job's data beat reaches the transmit framer, so it
-  blocks a release.
 - Top-level test `arq_shared_reads` fails: with six combined use case 1 line
   frames and eight memory frames sharing the read channel, reads answered
   after 200 cycles, `rx_tready` is low for 301 cycles after the first L + 16
@@ -198,10 +191,6 @@ as KNOWN by `make test`.
   taken as the unloaded latency the wait at L = 22 is 242 cycles against a
   bound of 124. Its line frame is presented about 116 cycles after the
   descriptor read, so the worst case is approached but not reached.
-- In `tx_abort`, a job queued behind a job whose last beat is held by
-  `tx_tready` still sends one data beat and the discard beat after the
-  abort. The specification's rules for that job ("every later job sends no
-  beat" and "the job on the egress is cut") do not say which applies.
 - `uc3_flips` checks that every fault record names at least one flipped word,
   not exactly one.
 - An unload stopped by a fault leaves the output it already wrote, as the
