@@ -372,7 +372,7 @@ module crn_enc_out
     end
   end
 
-  // Rewind the write side past the beats of an unsent cut frame
+  // Move the queue pointers, taking back the beats of an unsent cut frame
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_rd_q    <= '0;
