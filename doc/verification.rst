@@ -46,6 +46,8 @@ tasks and classes, built with Verilator.
    * - ``crn_tb_tests_held.svh``, ``gen_held_vectors.py``
      - the TX abort test with a held last beat (``tx_abort_held``) and its
        vectors
+   * - ``crn_tb_tests_sweep.svh``, ``gen_sweep_vectors.py``
+     - the status, bus error and abort phase sweeps and their vectors
    * - ``check_tx_frames.py``
      - galois and zlib check of the egress frames a test recorded
    * - ``run.sh``
@@ -701,6 +703,95 @@ Run one with ``dv/top/run.sh TEST``, for example ``dv/top/run.sh tx_b2b``.
 Each took 34 to 63 s of CPU on the release, most of it in vector generation
 and in the GF(2) check of the use case 1 frames.
 
+Status, bus error and abort sweeps
+----------------------------------
+
+These tests make the completion statuses, bus responses and abort phases
+that the other tests leave out, on the short codes ``z16_mb3``, ``z64_crc``
+and ``z64_e512``. They live in ``dv/top/crn_tb_tests_sweep.svh`` with their
+vectors in ``dv/top/gen_sweep_vectors.py``. A job that is not decoded is
+checked in every field but the phase bit: status, code id, tag, descriptor
+index and ring as the descriptor gives them, and 0 in every other field,
+core and retried bit included (interface specification, Completion entries).
+A TX job ended by BAD_DESCRIPTOR or CODE_INVALID must send no beat, which the
+unclaimed-frame check of the TX tests catches. Each test runs on the default
+build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and checks
+   * - ``status_sweep``
+     - one RX_LINE, one RX_MEM and one TX ring, each with jobs that complete
+       OK before and after the others. Line and combined (ARQ) descriptors
+       with a reserved bit, zero iterations, ``addr_out`` past 48 bits or a
+       misaligned first copy complete BAD_DESCRIPTOR, and with a code id
+       never committed CODE_INVALID, with their line frames drained. A
+       combined frame and an RX_MEM frame of a ``z64_crc`` codeword whose
+       CRC field is wrong complete CRC_ERROR with the model's output. The
+       output write of a line job answered SLVERR and of a combined job
+       answered DECERR give DMA_WRITE_ERROR with the model's decode fields
+       (the byte count is not checked, because the specification does not
+       say what it counts when a write fails). An RX_MEM frame read answered
+       DECERR gives DMA_READ_ERROR. TX descriptors with a reserved bit, a
+       misaligned ``addr_in`` or ``addr_in`` past 48 bits complete
+       BAD_DESCRIPTOR and with an unknown code CODE_INVALID, all without a
+       beat. Misaligned addresses that a job does not use (``addr_in`` and
+       ``addr_save`` of a plain line job, ``addr_save`` of an RX_MEM job
+       without save, ``addr_out`` and ``addr_save`` of a TX job) must not
+       make BAD_DESCRIPTOR. At the end every ring is RUNNING with STATUS[4]
+       clear and its completion bit set in IRQ_STATUS.
+   * - ``bus_error_sweep``
+     - an RX_LINE, an RX_MEM and a TX ring. The descriptor read of the
+       RX_MEM ring is answered SLVERR while line and TX jobs run, the
+       descriptor read of the RX_LINE ring DECERR, and later a completion
+       write of the RX_MEM ring DECERR. Each time the ring must reach STOPPED
+       with STATUS[4] set and no job in flight, CQ_TAIL must stay, no entry
+       may be written, IRQ_STATUS must set the ring's error bit and not its
+       completion bit, and ``irq`` must rise and fall when the bit is
+       cleared. A line frame sent to the stopped RX_LINE ring must be dropped
+       and counted with IRQ_STATUS[17]. After a failed completion write
+       CONSUMER must count the job and its output must already be in memory
+       with its B responses. The other rings' jobs must complete meanwhile.
+       Enabling the ring again must clear STATUS[4], and the ring must then
+       run the descriptor that failed, or the next job from CQ_TAIL, as the
+       model says. CONSUMER after a failed descriptor read is printed and set
+       back to that descriptor, because the specification does not say
+       whether it was consumed.
+   * - ``abort_phases``
+     - an RX_LINE, an RX_MEM and a TX ring, each aborted in turn and enabled
+       again. First each ring with nothing posted, which must stop with no
+       completion and no interrupt bit. Then a line descriptor posted and
+       fetched with its frame held back: the abort consumes nothing, and the
+       frame sent after the restart must decode as the model says. Then an
+       RX_MEM job whose frame read is answered 3,000 cycles late, aborted
+       while the read is outstanding, which must complete ABORTED. Then two
+       whole-codeword line jobs on ``z64_e512`` with a slow write channel,
+       aborted when the probe shows an unload of the ring: at least one must
+       complete ABORTED, and every output line they wrote must have its B
+       response before their completions. Last, two long decodes on each
+       receive ring (``z64_crc``, 120 iterations): one is faulted by an
+       accumulator flip, and the ring is aborted once the probe shows its
+       re-decode running, so that job must complete ABORTED. After every
+       abort the ring must reach STOPPED with no job in flight, no write
+       outstanding and STATUS[4] clear, CONSUMER must equal the completions,
+       DROPS must count the frames not taken, the ring's completion bit must
+       be set only if an entry was written, and every core must be in
+       service and idle. An ABORTED job must report 0 in every field but
+       status, code id, tag, index and ring, and every other job must match
+       the model (with the retried bit when the log names a fault of it).
+       The rings run a last job each at the end. The test classifies every
+       abort as the abort cover group does and fails unless it reached
+       ``line_idle``, ``mem_idle``, ``tx_idle``, ``line_waiting``,
+       ``mem_waiting``, ``line_unload``, ``line_redecode`` and
+       ``mem_redecode``.
+
+Run one with ``dv/top/run.sh TEST``. On the coverage build
+(``CRN_COVERAGE=1 dv/top/run.sh TEST``), seed 1, ``status_sweep`` took 24 s
+of CPU, ``bus_error_sweep`` 20 s and ``abort_phases`` 50 s, vector
+generation included.
+
 Cover points
 ------------
 
@@ -1053,13 +1144,16 @@ scripts/coverage.sh``, seed 1). The other rows are from the run above.
        ``bad_descriptor``, ``code_invalid``, ``dma_errors``,
        ``repeat_fault``, ``dr3_no_core``, ``abort_restart``, ``rx_mem``,
        ``arq_uc4``, ``arq_read_errors``, ``arq_abort``,
-       ``arq_unsupported``), ``uc3_flips`` for the ECC statuses
+       ``arq_unsupported``), ``status_sweep`` for BAD_DESCRIPTOR and
+       CODE_INVALID of line and ARQ jobs, DMA_WRITE_ERROR of line and ARQ
+       jobs and CRC_ERROR of memory and ARQ jobs, ``uc3_flips`` for the ECC
+       statuses
    * - ``cg_entry.cp_status``: ``tx_ok``, ``tx_bad_descriptor``,
        ``tx_code_invalid``, ``tx_code_ecc_error``, ``tx_dma_read_error``,
        ``tx_aborted``, ``tx_unsupported``
      - every status of a TX job
      - ``tx_codes``, ``random_traffic``, ``tx_read_errors``, ``tx_abort``,
-       ``tx_unsupported``
+       ``tx_unsupported``, ``status_sweep`` (BAD_DESCRIPTOR, CODE_INVALID)
    * - ``cg_entry.cp_phase_zero.wrapped``, ``crn_cq_chk.c_queue_wrap``,
        ``crn_cq_chk.c_queue_full``
      - a completion entry with phase 0, and a completion queue full
@@ -1096,7 +1190,9 @@ scripts/coverage.sh``, seed 1). The other rows are from the run above.
        job, waiting, line frame arriving, decode, re-decode, unload, frame on
        the egress
      - ``abort_restart``, ``abort_unload``, ``abort_redecode``,
-       ``arq_abort``, ``tx_abort``, ``tx_abort_overlap``
+       ``arq_abort``, ``tx_abort``, ``tx_abort_overlap``, ``abort_phases``
+       (every ``idle`` and ``waiting`` bin, ``line_unload`` and both
+       ``redecode`` bins)
    * - ``cg_reset.cp_point``: ``idle``, ``line_frame``, ``decode``,
        ``unload``, ``egress``, ``axi_read``, ``axi_write``, ``apb``
      - what was in progress when ``rst_n`` fell
@@ -1104,11 +1200,14 @@ scripts/coverage.sh``, seed 1). The other rows are from the run above.
    * - ``cg_read_response.x_client_resp``: ``descriptor``, ``frame``,
        ``arq``, ``payload``, each with ``okay``, ``slverr``, ``decerr``
      - every AXI read response per read client (by ARID)
-     - ``dma_errors``, ``arq_read_errors``, ``tx_read_errors``
+     - ``dma_errors``, ``arq_read_errors``, ``tx_read_errors``,
+       ``status_sweep`` (frame DECERR), ``bus_error_sweep`` (descriptor
+       SLVERR and DECERR)
    * - ``cg_write_response.x_client_resp``: ``data``, ``completion``, each
        with ``okay``, ``slverr``, ``decerr``
      - every AXI write response per write client (by AWID)
-     - ``dma_errors``
+     - ``dma_errors``, ``status_sweep`` (data SLVERR),
+       ``bus_error_sweep`` (completion DECERR)
    * - ``cg_split.cp_split``: ``read``, ``write``
      - a burst shorter than 16 beats that ends at 4 KB, followed on its ID by
        a burst that starts there

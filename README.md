@@ -204,6 +204,11 @@ as KNOWN by `make test`.
   beat" and "the job on the egress is cut") do not say which applies.
 - `uc3_flips` checks that every fault record names at least one flipped word,
   not exactly one.
+- The specification does not say what the byte count of a DMA_WRITE_ERROR
+  completion counts, nor whether a descriptor whose fetch failed counts as
+  consumed. `status_sweep` leaves that byte count unchecked, and
+  `bus_error_sweep` prints CONSUMER after a failed descriptor read and sets it
+  back to that descriptor before the ring is enabled again.
 - An unload stopped by a fault leaves the output it already wrote, as the
   specification allows, so a job that then completes REPEAT_FAULT can have
   written output.
