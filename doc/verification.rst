@@ -789,7 +789,7 @@ build.
 
 Run one with ``dv/top/run.sh TEST``. On the coverage build
 (``CRN_COVERAGE=1 dv/top/run.sh TEST``), seed 1, ``status_sweep`` took 24 s
-of CPU, ``bus_error_sweep`` 20 s and ``abort_phases`` 50 s, vector
+of CPU, ``bus_error_sweep`` 20 s and ``abort_phases`` 61 s, vector
 generation included.
 
 Cover points
