@@ -191,6 +191,11 @@ as KNOWN by `make test`.
   taken as the unloaded latency the wait at L = 22 is 242 cycles against a
   bound of 124. Its line frame is presented about 116 cycles after the
   descriptor read, so the worst case is approached but not reached.
+- The specification does not say what the byte count of a DMA_WRITE_ERROR
+  completion counts, nor whether a descriptor whose fetch failed counts as
+  consumed. `status_sweep` leaves that byte count unchecked, and
+  `bus_error_sweep` prints CONSUMER after a failed descriptor read and sets it
+  back to that descriptor before the ring is enabled again.
 - An unload stopped by a fault leaves the output it already wrote, as the
   specification allows, so a job that then completes REPEAT_FAULT can have
   written output.
