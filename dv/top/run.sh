@@ -145,13 +145,17 @@ plain_check() {
   local dir=$BUILD/plain_check design start=$SECONDS TIMEFORMAT="%R %U %S"
   design=$(design_files) || return 1
   rm -rf "$dir"
-  mkdir -p "$dir"
+  # Make the log folder here, because the builds that make it run beside
+  # this check. Bash takes a failed redirection of a negated group as a pass.
+  mkdir -p "$dir" "$BUILD/logs"
   # shellcheck disable=SC2086
-  if ! { time (cd "$ROOT" && verilator --cc --exe --main --timing --assert -Wall \
+  { time (cd "$ROOT" && verilator --cc --exe --main --timing --assert -Wall \
       --x-assign unique --x-initial unique --timescale 1ns/100ps \
       --top-module crn_tb_top -Idv/top -Idv/macros -Irtl -GLANES=64 \
       rtl/lint/waivers.vlt dv/top/waivers.vlt --Mdir "$dir/obj" $design $TB_FILES) \
-      >"$dir/verilate.log" 2>&1; } 2>"$BUILD/logs/plain_check.time"; then
+      >"$dir/verilate.log" 2>&1; } 2>"$BUILD/logs/plain_check.time"
+  local status=$?
+  if [ $status -ne 0 ] || [ ! -s "$dir/verilate.log" ] || [ ! -s "$BUILD/logs/plain_check.time" ]; then
     grep -E '%(Error|Warning)' "$dir/verilate.log" | head -40
     echo "run.sh: plain verilation FAILED (see ${dir#"$ROOT"/}/verilate.log)"
     return 1
