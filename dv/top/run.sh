@@ -3,7 +3,8 @@
 #
 # Usage: dv/top/run.sh TEST [SEED]    build if needed, run one test
 #        dv/top/run.sh all [SEED]     build, then run every test, several at a time
-#        dv/top/run.sh build [NAME]   build one testbench (default, no_encoder, no_arq, no_stats)
+#        dv/top/run.sh build [NAME]   build one testbench (default, no_encoder_arq, no_stats,
+#                                     no_encoder, no_arq)
 #        dv/top/run.sh list           print the test names
 #
 # Environment: CRN_JOBS (build jobs, 0 for all cores), CRN_TEST_JOBS (tests at
@@ -60,10 +61,13 @@ build_dir() {
 }
 
 # Defines and parameters of one build. A build with an option off also runs
-# at 64 lanes, which cuts its compile time to a fraction of the default one.
+# at 64 lanes. The tests without the encoder and without the combiner share
+# one build, because each build costs about 1,000 s of CPU at 64 lanes and
+# neither test's expected values depend on the other option.
 build_options() {
   case "$1" in
     default) echo "" ;;
+    no_encoder_arq) echo "+define+CRN_ENABLE_ENCODER=0 +define+CRN_ENABLE_ARQ=0 -GLANES=64" ;;
     no_encoder) echo "+define+CRN_ENABLE_ENCODER=0 -GLANES=64" ;;
     no_arq) echo "+define+CRN_ENABLE_ARQ=0 -GLANES=64" ;;
     no_stats) echo "+define+CRN_ENABLE_STATS=0 -GLANES=64" ;;
@@ -312,7 +316,7 @@ main() {
   local seed=${2:-1}
   case "$target" in
     "" | -h | --help)
-      sed -n 3,16p "$0"
+      sed -n 3,17p "$0"
       return 2
       ;;
     list)
