@@ -7,6 +7,15 @@ mkdir -p "$build/results"
 rm -f "$build"/results/*.txt "$build"/results/*.time
 start=$SECONDS
 
+# Share one compiler cache between the top-level builds of make test and the
+# mutant rows' top-level builds, and hold those rows until the test builds
+# are done
+export CRN_CCACHE_DIR
+CRN_CCACHE_DIR=$(cd "$build" && pwd)/ccache
+export MUTANT_TOP_GATE
+MUTANT_TOP_GATE=$(cd "$build" && pwd)/top_builds_done
+rm -f "$MUTANT_TOP_GATE"
+
 # Run one step into its log, with its wall and CPU time beside it
 timed() {
   local step=$1
@@ -30,7 +39,9 @@ mutants_pid=$!
 
 echo "ci: test"
 TIMEFORMAT="%R %U %S"
-{ time scripts/run_tests.sh "$build" "$seed" 2>&1; } 2>"$build/results/test.time"
+{ time CRN_BUILDS_DONE=$MUTANT_TOP_GATE scripts/run_tests.sh "$build" "$seed" 2>&1; } 2>"$build/results/test.time"
+# Open the gate also when a build failed before opening it
+touch "$MUTANT_TOP_GATE"
 
 # Merge and judge the coverage data that the tests left
 echo "ci: coverage"

@@ -7,7 +7,9 @@ set -u
 # Environment: MUTANT_JOBS (default 4, with --ci the number of cores),
 # MUTANT_TIMEOUT in CPU seconds per process (default 2400, with --ci 1500;
 # wall-clock backstop four times as long, with --ci eight times),
-# MUTANT_IDS (space-separated row ids, default every row), SEED (default 1)
+# MUTANT_IDS (space-separated row ids, default every row), SEED (default 1),
+# CRN_CCACHE_DIR (compiler cache, default one in the build folder),
+# MUTANT_TOP_GATE (a file that top-level rows wait for, none by default)
 root=$(cd "$(dirname "$0")/.." && pwd)
 ci=0
 if [ "${1:-}" = --ci ]; then
@@ -60,7 +62,7 @@ share=$((cores / jobs))
 # baseline build of the same test, and ccache returns those objects.
 if [ $ci -eq 1 ]; then
   if command -v ccache >/dev/null 2>&1; then
-    export OBJCACHE=ccache CCACHE_DIR=$out/ccache CCACHE_BASEDIR=$out CCACHE_NOHASHDIR=true
+    export OBJCACHE=ccache CCACHE_DIR=${CRN_CCACHE_DIR:-$out/ccache} CCACHE_BASEDIR=$out CCACHE_NOHASHDIR=true
     export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
     export CCACHE_MAXSIZE=8G
     ccache --zero-stats >/dev/null 2>&1
@@ -400,11 +402,27 @@ done
 for id in "${baselines[@]}" "${rows[@]}"; do
   rm -f "$out/$id/result.tsv"
 done
+
+# Hold the top-level rows until the gate file exists. make ci opens it once
+# the test step's top-level builds are done, so that these rows find the
+# build's objects in the shared cache instead of compiling them in full.
+gate=${MUTANT_TOP_GATE:-}
+gated() {
+  local command
+  if [[ $1 == BASELINE_* ]]; then command=${base_test[$1]}; else command=$(row_test "$1"); fi
+  [ -n "$gate" ] && [ ! -e "$gate" ] && [[ $command == *run_top.sh* ]]
+}
+[ -n "$gate" ] && echo "mutants: top-level rows wait for $gate"
 pending=("${baselines[@]}" "${rows[@]}")
 while [ ${#pending[@]} -gt 0 ]; do
   started=""
+  held=0
   for index in "${!pending[@]}"; do
     id=${pending[$index]}
+    if gated "$id"; then
+      held=1
+      continue
+    fi
     need=${after[$id]:-}
     if [ -z "$need" ] || [ -s "$out/$need/result.tsv" ]; then
       while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do
@@ -420,10 +438,13 @@ while [ ${#pending[@]} -gt 0 ]; do
       break
     fi
   done
-  # Nothing can start until a running job ends. With none running, a
-  # baseline ended without a result, and the rows that wait for it start.
+  # Nothing can start until a running job ends or the gate opens. With
+  # neither, a baseline ended without a result, and the rows that wait for it
+  # start.
   if [ -z "$started" ]; then
-    if [ -n "$(jobs -rp)" ]; then
+    if [ $held -eq 1 ]; then
+      sleep 10
+    elif [ -n "$(jobs -rp)" ]; then
       wait -n
     else
       for id in "${pending[@]}"; do after[$id]=""; done

@@ -13,14 +13,16 @@ failed=0
 
 # Run each test in the row's own top build and print its verdict. The first
 # failure is enough to kill the row's mutant, so the tests after it are left.
-# Every build compiles at -O0, because it costs far more than the few tests.
+# The build takes the options of make test's own build, coverage included,
+# and drops the runner's MAKEFLAGS, so that the files the mutant leaves alone
+# come from the compiler cache that make ci shares with make test.
 for test in "$@"; do
   if [ "$failed" -ne 0 ]; then
     echo "top: $test not run after a failure"
     continue
   fi
   echo "top: running $test"
-  CRN_TOP_BUILD=$build CRN_JOBS=${CRN_JOBS:-2} CRN_TOP_OPT=${CRN_TOP_OPT:--O0} \
+  env -u MAKEFLAGS CRN_TOP_BUILD="$build" CRN_JOBS="${CRN_JOBS:-2}" CRN_COVERAGE="${CRN_COVERAGE:-1}" \
     "$root/dv/top/run.sh" "$test" "$seed" >"$build/$test.out" 2>&1
   if grep -qx "$test: PASS" "$build/$test.out"; then
     echo "PASS $test"

@@ -12,9 +12,11 @@
 # (CPU seconds per test), CRN_KNOWN_LIMIT (cycle watchdog of known failures),
 # CRN_COVERAGE=1 (line and user coverage, build in build/top_cov by default,
 # and "all" also verilates the default build once without coverage),
-# CRN_COVERAGE_LANES (lanes of the coverage build, default 256), CRN_TOP_OPT
+# CRN_COVERAGE_LANES (lanes of the coverage build, default 256), CRN_BUILDS_DONE
+# (a file that "all" makes once every build is done), CRN_TOP_OPT
 # (compiler optimisation of every build, default -O1 for the default build
-# and -O0 for the others)
+# and -O0 for the others), CRN_CCACHE_DIR (compiler cache folder, shared with
+# the mutant rows' top-level builds, none by default)
 
 set -u
 
@@ -122,11 +124,19 @@ build() {
   fi
   echo "run.sh: building $name into ${dir#"$ROOT"/}"
   local start=$SECONDS TIMEFORMAT="%R %U %S"
+  # Compile through the shared cache when one is given. A mutant row's copy
+  # builds with the same options, so only the files its line changes miss.
+  local cache=()
+  if [ -n "${CRN_CCACHE_DIR:-}" ] && command -v ccache >/dev/null 2>&1; then
+    mkdir -p "$CRN_CCACHE_DIR"
+    cache=(OBJCACHE=ccache CCACHE_DIR="$CRN_CCACHE_DIR" CCACHE_NOHASHDIR=true CCACHE_MAXSIZE=8G
+      CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime)
+  fi
   # UNUSEDSIGNAL is waived inside the testbench files only, with its reason there.
   # Every generated file is compiled on its own, not grouped, so that
   # dv/top/tb_build.mk can compile the test program at -O0.
   # shellcheck disable=SC2086
-  { time (cd "$ROOT" && verilator --binary --timing --assert -Wall -j "${CRN_JOBS:-0}" \
+  { time (cd "$ROOT" && env "${cache[@]}" verilator --binary --timing --assert -Wall -j "${CRN_JOBS:-0}" \
       --output-groups 0 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=$(build_opt "$name") -f $ROOT/dv/top/tb_build.mk" \
       --x-assign unique --x-initial unique --timescale 1ns/100ps \
       --top-module crn_tb_top -Idv/top -Idv/macros -Irtl $options \
@@ -264,6 +274,7 @@ run_all() {
   for i in "${!pids[@]}"; do
     wait "${pids[$i]}" || bad="$bad ${names[$i]}"
   done
+  [ -n "${CRN_BUILDS_DONE:-}" ] && touch "$CRN_BUILDS_DONE"
 
   # Run the tests, $jobs at a time, in list order
   echo "run.sh: $(wc -w <<<"$TESTS") tests, $jobs at a time, seed $seed"
@@ -316,7 +327,7 @@ main() {
   local seed=${2:-1}
   case "$target" in
     "" | -h | --help)
-      sed -n 3,17p "$0"
+      sed -n 3,19p "$0"
       return 2
       ;;
     list)
