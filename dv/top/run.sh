@@ -134,14 +134,16 @@ build() {
   fi
   # UNUSEDSIGNAL is waived inside the testbench files only, with its reason there.
   # Every generated file is compiled on its own, not grouped, so that
-  # dv/top/tb_build.mk can compile the test program at -O0.
+  # dv/top/tb_build.mk can compile the test program at -O0. The log's
+  # redirection stays inside the subshell, because bash writes the time of a
+  # redirected subshell into that redirection.
   # shellcheck disable=SC2086
   { time (cd "$ROOT" && env "${cache[@]}" verilator --binary --timing --assert -Wall -j "${CRN_JOBS:-0}" \
       --output-groups 0 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=$(build_opt "$name") -f $ROOT/dv/top/tb_build.mk" \
       --x-assign unique --x-initial unique --timescale 1ns/100ps \
       --top-module crn_tb_top -Idv/top -Idv/macros -Irtl $options \
-      rtl/lint/waivers.vlt dv/top/waivers.vlt --Mdir "$dir/obj" -o crn_tb $design $TB_FILES) \
-      >"$dir/logs/build.log" 2>&1; } 2>"$dir/logs/build.time"
+      rtl/lint/waivers.vlt dv/top/waivers.vlt --Mdir "$dir/obj" -o crn_tb $design $TB_FILES \
+      >"$dir/logs/build.log" 2>&1); } 2>"$dir/logs/build.time"
   local status=$?
   if [ $status -ne 0 ] || [ ! -x "$bin" ]; then
     grep -E '%(Error|Warning)' "$dir/logs/build.log" | head -40
@@ -166,8 +168,8 @@ plain_check() {
   { time (cd "$ROOT" && verilator --cc --exe --main --timing --assert -Wall \
       --x-assign unique --x-initial unique --timescale 1ns/100ps \
       --top-module crn_tb_top -Idv/top -Idv/macros -Irtl -GLANES=64 \
-      rtl/lint/waivers.vlt dv/top/waivers.vlt --Mdir "$dir/obj" $design $TB_FILES) \
-      >"$dir/verilate.log" 2>&1; } 2>"$BUILD/logs/plain_check.time"
+      rtl/lint/waivers.vlt dv/top/waivers.vlt --Mdir "$dir/obj" $design $TB_FILES \
+      >"$dir/verilate.log" 2>&1); } 2>"$BUILD/logs/plain_check.time"
   local status=$?
   if [ $status -ne 0 ] || [ ! -s "$dir/verilate.log" ] || [ ! -s "$BUILD/logs/plain_check.time" ]; then
     grep -E '%(Error|Warning)' "$dir/verilate.log" | head -40
