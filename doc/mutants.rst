@@ -112,7 +112,8 @@ but the build of every row and baseline shares the machine with the tests.
 Most of the CPU time of a row goes into compiling its testbench, so with
 ``--ci`` the runner compiles the generated model and the Verilator runtime at
 ``-O0`` and passes every compile through ``ccache`` (installed by ``.ci/run``
-from the Debian package), with one cache under ``build/mutants/ccache``. The
+from the Debian package), with one cache under ``build/mutants/ccache``
+(``CRN_CCACHE_DIR`` names another). The
 first baseline of each test script runs ahead of that script's other
 baselines, and a row starts once its own baseline is done, so that a build
 finds the objects of the same testbench in the cache instead of compiling
@@ -120,6 +121,14 @@ them side by side. A row then recompiles only the generated C++ files that
 its one line changes. The runner prints the cache's hits and misses, the CPU
 time of every row and baseline, and their sum. Without ``ccache`` it says so
 and compiles every file.
+
+The rows that run top-level tests are the exception to ``-O0``. Their
+builds take the options of ``make test``'s own top-level builds, coverage
+and optimisation included, because ``make ci`` shares its cache with those
+builds (``build/ccache``). With ``MUTANT_TOP_GATE`` set, as ``make ci`` sets
+it, these rows and their baselines wait until that file exists, which
+``dv/top/run.sh all`` makes once its builds are done. Their baselines then
+take every object from the cache.
 
 A row whose command reads ``equiv MODULE FILELIST [OPTION...]`` is not
 simulated. The runner proves the module of the mutated copy equivalent to the
@@ -1176,7 +1185,7 @@ them, two at a time, seed 1. Every baseline passed.
        error and ECC flags
      - killed
      - ``tx_unsupported`` (M168) and ``cq_write_error`` (M169) on the
-       ``no_encoder`` build
+       ``no_encoder_arq`` build
    * - M170
      - ``crn_top``
      - reorder buffer RX filler mask inverted
@@ -1244,10 +1253,11 @@ unit, and its ``rx_path`` test kills all three, so these rows need no
 top-level build.
 
 M168 to M170 run top-level tests through ``dv/mutants/run_top.sh``, which
-runs the named tests in the row's own build at ``-O0`` and stops at the
-first failure. M168 and M169 share one command, ``tx_unsupported`` then
-``cq_write_error`` on the 64-lane ``no_encoder`` build, so they share one
-baseline. No earlier test answered a completion queue write with an error,
+runs the named tests in the row's own build, with the options of ``make
+test``'s build of the same name, and stops at the first failure. M168 and
+M169 share one command, ``tx_unsupported`` then ``cq_write_error`` on the
+64-lane ``no_encoder_arq`` build (``no_encoder`` before that build took the
+tests without the combiner too), so they share one baseline. No earlier test answered a completion queue write with an error,
 so ``cq_write_error`` was written for M169 from the ring rules of the
 interface specification.
 
@@ -1259,12 +1269,23 @@ completion with the model and kills it. That test needs the use case 1 code,
 so the row builds the default 256-lane testbench.
 
 The rows were run with ``OMP_NUM_THREADS=2 MUTANT_JOBS=1
-MUTANT_IDS="..." scripts/mutants.sh --ci build/mutants``. The shared
-``no_encoder`` baseline took 1,056 s of CPU with an empty compiler cache and
-175 s with a warm one. M168 was killed in 1,044 s, because tying an output
-to a constant changes the generated classes and only 4 of 306 objects came
-from the cache. M169 was killed in 253 s. The ``tx_read_errors`` baseline
-took 1,060 s and M170 was killed in 348 s.
+MUTANT_IDS="..." scripts/mutants.sh --ci build/mutants``, at ``-O0`` without
+coverage. The shared ``no_encoder`` baseline took 1,056 s of CPU with an
+empty compiler cache and 175 s with a warm one. M168 was killed in 1,044 s,
+because tying an output to a constant changes the generated classes and only
+4 of 306 objects came from the cache. M169 was killed in 253 s. The
+``tx_read_errors`` baseline took 1,060 s and M170 was killed in 348 s.
+
+M168 and M169 were run again on ``no_encoder_arq`` with the options of the
+test build, after ``dv/top/run.sh build no_encoder_arq`` had filled the cache
+(``CRN_CCACHE_DIR=build/ccache OMP_NUM_THREADS=2 MUTANT_JOBS=1
+MUTANT_IDS="M168 M169" scripts/mutants.sh --ci build/mutants_top``). The
+baseline passed both tests in 219 s of CPU with all 219 objects from the
+cache. M168 was killed by ``tx_unsupported`` (``tx_tvalid`` high in reset) in
+1,307 s, with 5 of 219 objects from the cache, and M169 by ``cq_write_error``
+in 409 s, with 217. The three took 1,935 s together, against 2,353 s before.
+M170 was not run again with the new build options, so its figures above are
+from ``-O0`` without coverage.
 
 Survivors
 ---------

@@ -146,9 +146,17 @@ and ends, and closes with the verdicts in list order and ``N passed, M
 failed``. Logs go to ``build/top/logs``.
 
 A line of ``dv/top/tests.txt`` is a test name, optionally followed by a build
-with one option off. Such a test runs on its own testbench in
-``build/top/<build>``, built with the option's define and 64 lanes to keep the
-build short. The testbench's expected CAPABILITY follows the build.
+with options off. Such a test runs on its own testbench in
+``build/top/<build>``, built with the options' defines and 64 lanes to keep
+the build short. The testbench's expected CAPABILITY follows the build. The
+tests without the encoder and without the combiner share ``no_encoder_arq``,
+because every top-level build costs 1,300 s of CPU or more even at 64 lanes.
+The builds with one of these two options off are still linted and
+elaborated, and ``dv/top/run.sh build no_encoder`` (or ``no_arq``) still
+builds their testbench, but no test runs on them. ``stats_absent`` keeps a
+build of its own, because without the statistics the corrected-bit field of
+every completion reads 0, while the other reduced tests expect the model's
+count.
 
 .. list-table::
    :header-rows: 1
@@ -157,6 +165,8 @@ build short. The testbench's expected CAPABILITY follows the build.
      - Verilator options
    * - ``default``
      - none (four cores, 256 lanes, every unit)
+   * - ``no_encoder_arq``
+     - ``+define+CRN_ENABLE_ENCODER=0 +define+CRN_ENABLE_ARQ=0 -GLANES=64``
    * - ``no_encoder``
      - ``+define+CRN_ENABLE_ENCODER=0 -GLANES=64``
    * - ``no_arq``
@@ -603,27 +613,27 @@ These tests need a reduced build and are run on it:
      - build
      - stimulus and checks
    * - ``tx_unsupported``
-     - ``ENABLE_ENCODER = 0``
+     - ``no_encoder_arq``
      - TX jobs complete UNSUPPORTED between line and RX_MEM jobs that decode,
        CAPABILITY[16] reads 0 and ``tx_tvalid`` never rises
    * - ``arq_unsupported``
-     - ``ENABLE_ARQ = 0``
+     - ``no_encoder_arq``
      - combine requests complete UNSUPPORTED with their line frames drained,
        other jobs decode, CAPABILITY[17] reads 0
    * - ``stats_absent``
-     - ``ENABLE_STATS = 0``
+     - ``no_stats``
      - every STATS counter reads 0 after traffic, the corrected-bit field of
        every completion is 0, CAPABILITY[18] reads 0
    * - ``cq_write_error``
-     - ``ENABLE_ENCODER = 0``
+     - ``no_encoder_arq``
      - the second completion entry of an RX_MEM ring is answered with SLVERR
        while a second RX_MEM ring runs. The first ring must stop with
        STATUS[4] set, no job in flight, CONSUMER 2 and CQ_TAIL 1, the failed
        entry must not complete, and IRQ_STATUS[9] must raise ``irq``. Every
        job of the second ring, posted before and after the error, must
        complete as the model says. Enabling the first ring again clears
-       STATUS[4]. The test needs no option off and runs on this build because
-       its 64-lane compile is the cheapest.
+       STATUS[4]. The test needs no option off and runs on this build to
+       avoid a build of its own.
 
 Throughput tests
 ----------------
@@ -1869,10 +1879,105 @@ printed as ``KNOWN`` without failing the run.
 The budget is CPU time, because CI must finish on a machine with two cores
 within two hours, and the whole run, coverage included, is held to 150
 CPU-minutes. Every testbench is built once per run: the top-level testbench
-once per build option, each unit testbench once, and each mutant once in its
-own copy. The test builds carry the coverage counters, so coverage needs no
-build of its own, and only the default top-level build is verilated a second
-time, without coverage and without compiling it, for the UNOPTFLAT check.
-The three builds with one option off compile at ``-O0``, because each runs
-one short test. Soaks, the Murphi models, the Monte Carlo run and the layout
-flow stay outside CI.
+once per build that ``dv/top/tests.txt`` names (the default one,
+``no_encoder_arq`` and ``no_stats``), each unit testbench once, and each
+mutant once in its own copy. The test builds carry the coverage counters, so
+coverage needs no build of its own, and only the default top-level build is
+verilated a second time, without coverage and without compiling it, for the
+UNOPTFLAT check. The two reduced builds compile at ``-O0``, because they run
+four short tests. Soaks, the Murphi models, the Monte Carlo run and the
+layout flow stay outside CI.
+
+``make ci`` gives the top-level builds of ``make test`` and of the mutant
+rows one compiler cache in ``build/ccache`` (``CRN_CCACHE_DIR``). The rows
+that run top-level tests (M168 to M170) build with the options of the test
+builds, coverage included, and wait until ``dv/top/run.sh all`` has finished
+its builds (the file ``build/top_builds_done``), so that their baselines
+take every object from the cache and a row compiles only the files that its
+line changes. Outside ``make ci`` the rows build with a cache of their own.
+
+CPU time
+~~~~~~~~
+
+The figures below are CPU seconds, user and system, of one run of ``bash
+.ci/run`` on a clean clone of the release before these changes, with 8 build
+jobs per testbench beside other work on the machine, and of the pieces that
+changed, run afterwards with at most two cores (``CRN_JOBS=2``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - before
+     - after
+     - measured by
+   * - ``dv/top/run.sh all`` as a whole
+     - 9,533
+     - about 8,200
+     - ``bash .ci/run``, then the sum of the changed pieces
+   * - default top-level build, 256 lanes, coverage
+     - 2,565
+     - unchanged
+     - ``bash .ci/run``
+   * - reduced top-level builds, 64 lanes, coverage, ``-O0``
+     - three builds: ``no_stats`` 1,463, ``no_arq`` 1,463, ``no_encoder``
+       stopped by the memory limit after 1,425
+     - two builds: ``no_encoder_arq`` 1,293 with an empty cache,
+       ``no_stats`` unchanged
+     - ``bash .ci/run``, then ``dv/top/run.sh build no_encoder_arq``
+   * - tests of the merged build
+     - ``arq_unsupported`` 21, ``tx_unsupported`` and ``cq_write_error`` not
+       run (build stopped)
+     - ``tx_unsupported`` 19, ``arq_unsupported`` 21, ``cq_write_error`` 8,
+       all passing
+     - ``dv/top/run.sh TEST``
+   * - UNOPTFLAT check (verilation only, 64 lanes)
+     - did not run
+     - 165
+     - the plain verilation of ``dv/top/run.sh``, run on its own
+   * - the 58 top-level tests that ran, ``uc3_flips`` 637 of it
+     - 2,712
+     - unchanged
+     - ``bash .ci/run``
+   * - baseline of M168 and M169 (``tx_unsupported`` then ``cq_write_error``)
+     - 1,056 with an empty cache, 175 with a warm one
+     - 219, every one of the 219 compiled objects from the cache
+     - ``MUTANT_IDS="M168 M169" make mutants-ci``
+   * - M168
+     - 1,044
+     - 1,307, killed by ``tx_unsupported``, 5 of 219 objects from the cache
+     - same
+   * - M169
+     - 253
+     - 409, killed by ``cq_write_error``, 217 of 219 objects from the cache
+     - same
+
+Until this release, the UNOPTFLAT check passed without running: it wrote its
+time file into a log folder that the builds beside it had not made yet, and
+bash counts a failed redirection of a negated command group as a success.
+The builds' own time files were also empty, because bash writes the time of
+a redirected subshell into that redirection, so the figures above come from
+the last line of each build log.
+
+Every top-level build of the testbench costs 1,300 s of CPU or more even at
+64 lanes, because most of the generated C++ does not scale with the lanes.
+Of the 153 MB that the ``no_stats`` build generates with coverage, 67 MB are
+coroutines of the testbench, among them one function of 313,000 lines with
+10,292 suspension points that gcc takes 206 s to compile at ``-O0``, 79% of
+it in optimisation and code generation (``-ftime-report``). Verilator's ``-fno-inline-funcs`` would compile each task once, but
+it refuses tasks that use module variables (IMPURE), which nearly every task
+of the test program does. clang 14 compiled design files about as fast as
+gcc and the coverage set-up files in two thirds of the time, but ran out of
+memory at 7.5 GB on that function, so the builds stay on gcc. The compiler
+cache costs each top-level build a preprocessor run on a miss (0.5 s for a
+2 MB file, 1.8 s for the test program), about 3% of the build.
+
+The reduced builds keep their coverage counters. In the run above, with the
+``no_encoder`` build stopped, ``cg_entry.cp_status.tx_unsupported``,
+``cg_write_response.cp_resp.slverr`` and
+``cg_write_response.x_client_resp.completion_x_slverr`` were not hit. A build
+at 32 lanes cannot run the reduced tests, whose frames use a Z = 64 code,
+and the lane count changes the generated C++ little (see the build cost
+table under Coverage). The default build at ``-O0``, and compiling its
+testbench coroutines at ``-O0`` while the design stays at ``-O1``, were not
+measured.

@@ -40,7 +40,7 @@ mutants_pid=$!
 echo "ci: test"
 TIMEFORMAT="%R %U %S"
 { time CRN_BUILDS_DONE=$MUTANT_TOP_GATE scripts/run_tests.sh "$build" "$seed" 2>&1; } 2>"$build/results/test.time"
-# Open the gate also when a build failed before opening it
+# Open the gate in case the test step ended without opening it
 touch "$MUTANT_TOP_GATE"
 
 # Merge and judge the coverage data that the tests left

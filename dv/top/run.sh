@@ -64,7 +64,7 @@ build_dir() {
 
 # Defines and parameters of one build. A build with an option off also runs
 # at 64 lanes. The tests without the encoder and without the combiner share
-# one build, because each build costs about 1,000 s of CPU at 64 lanes and
+# one build, because each build costs 1,300 s of CPU or more at 64 lanes and
 # neither test's expected values depend on the other option.
 build_options() {
   case "$1" in

@@ -151,7 +151,7 @@ layout figures are in `doc/implementation.rst`.
 | encoder core (`crn_enc_core`) at 256 lanes, slow corner, ideal clock | no negative slack | 339,525 cells, 43,645 µm², +139.7 ps as synthesized and after `repair_design` | `make synth` (its encoder core block) |
 | mutants | 30 or more, every survivor killed, proved equivalent or one of at most two waivers | 199 rows, each with a targeted command; every row was killed or proved equivalent (M58, M85, M95, M134, M161, M171 to M173) when run on its own, except the two waivers M27 and M39 | `make mutants-ci` |
 | RTL coverage | at least 90% of lines and of branches in every unit, every cover point hit | unit and top-level suites together: every unit at 90% or more of lines and branches except `crn_code_table` (84% of branches); 127 of 178 cover points hit, the other 51 listed with their reasons as known misses | `make test`, then `make coverage` |
-| `bash .ci/run` | about 30 minutes wall on 8 cores, at most 150 CPU-minutes | fails the CPU target: in a clean run beside other work, `make test` alone took 1,544 s of wall time and 153 CPU-minutes (the top-level suite with coverage 114), lint 2, elaboration 5 and formal about 18 CPU-minutes, with the mutant step still to add, so a 2-core machine would need close to the 120-minute limit | `bash .ci/run` |
+| `bash .ci/run` | about 30 minutes wall on 8 cores, at most 150 CPU-minutes | fails the CPU target. In the last full run, on the release before the build changes below and beside other work, the unit suites took 2,118 CPU-seconds, the four top-level builds about 6,950 (the default build 2,565, each build with one option off about 1,460, one of them stopped by the machine's memory limit), the top-level suite 9,533 (58 tests 2,712 of it, `uc3_flips` alone 637), lint 139 and elaboration 256, and the mutant step about 24 s per baseline and 33 s per unit row. The tests without the encoder and without the combiner now share one build (1,293 s instead of about 2,930), and the baseline of the mutant rows M168 and M169 takes its objects from the test build's cache (219 s instead of 1,056, and 1,935 s instead of 2,353 with both rows), so the top-level suite costs about 1,400 s less (1,630 s saved by the merged build, 165 s added by the UNOPTFLAT check, which did not run before) and the mutant step about 420 s less. A whole run after these changes has not been measured | `bash .ci/run`; `dv/top/run.sh build no_encoder_arq`; `MUTANT_IDS="M168 M169" make mutants-ci` |
 | protocol models | no error, counterexamples where expected | 7 of 7 configurations as expected (not run on this release) | `make model` |
 | proofs | pass | 5 of 5 pass; the dispatch proof is unbounded by k-induction; `rob_progress` 2,502 s and `rob_order` 948 s of wall time on the loaded machine | `make formal` |
 
@@ -263,10 +263,13 @@ as KNOWN by `make test`.
   checks, but the subsystem test `tb_gls_top` has not run on a netlist,
   because the flat synthesis of `crn_top` at one core and 32 lanes did not
   finish. It passes 7 of 7 on the RTL. The `crn_ctrl` part was not run again.
-- The CPU time of `bash .ci/run` is over the 150 CPU-minute target and near
+- The CPU time of `bash .ci/run` is over the 150 CPU-minute target and over
   the 120-minute limit on a 2-core machine (see Measured results). The
-  top-level suite with coverage is the largest part. Sharing the code vectors
-  and their GF(2) check between tests is not done.
+  top-level builds are the largest part: each costs 1,300 s of CPU or more
+  even at 64 lanes, and about 40% of the C++ that Verilator generates for it
+  is the test program, whose tasks are inlined at each call. The mutant step is the next, with one
+  unit testbench build for each distinct command's baseline and each row.
+  Sharing the code vectors and their GF(2) check between tests is not done.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
   with the team's weight table and are reported DECODE_FAIL (`make
   montecarlo`).
