@@ -1911,6 +1911,14 @@ changed, run afterwards with at most two cores (``CRN_JOBS=2``).
      - before
      - after
      - measured by
+   * - ``make test`` as a whole
+     - 12,047
+     - about 10,700
+     - ``bash .ci/run``, then the sum of the changed pieces
+   * - unit suites
+     - 2,118
+     - unchanged
+     - ``bash .ci/run``
    * - ``dv/top/run.sh all`` as a whole
      - 9,533
      - about 8,200
@@ -1933,7 +1941,7 @@ changed, run afterwards with at most two cores (``CRN_JOBS=2``).
      - ``dv/top/run.sh TEST``
    * - UNOPTFLAT check (verilation only, 64 lanes)
      - did not run
-     - 165
+     - 165 and 189 in two runs, passing
      - the plain verilation of ``dv/top/run.sh``, run on its own
    * - the 58 top-level tests that ran, ``uc3_flips`` 637 of it
      - 2,712
@@ -1951,6 +1959,14 @@ changed, run afterwards with at most two cores (``CRN_JOBS=2``).
      - 253
      - 409, killed by ``cq_write_error``, 217 of 219 objects from the cache
      - same
+   * - mutant step as a whole
+     - 5,472 for 205 of its 268 rows and baselines when this was written
+     - not measured
+     - ``bash .ci/run``
+   * - formal, elaboration, lint, coverage
+     - 1,402, 256, 139 and 8
+     - unchanged
+     - ``bash .ci/run``
 
 Until this release, the UNOPTFLAT check passed without running: it wrote its
 time file into a log folder that the builds beside it had not made yet, and
