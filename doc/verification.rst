@@ -1930,14 +1930,16 @@ changed, run afterwards with at most two cores (``CRN_JOBS=2``).
    * - reduced top-level builds, 64 lanes, coverage, ``-O0``
      - three builds: ``no_stats`` 1,463, ``no_arq`` 1,463, ``no_encoder``
        stopped by the memory limit after 1,425
-     - two builds: ``no_encoder_arq`` 1,293 with an empty cache,
+     - two builds: ``no_encoder_arq`` 1,293 with an empty cache (1,182 on
+       the release with the TX abort fix, 214 of 219 objects compiled),
        ``no_stats`` unchanged
      - ``bash .ci/run``, then ``dv/top/run.sh build no_encoder_arq``
    * - tests of the merged build
      - ``arq_unsupported`` 21, ``tx_unsupported`` and ``cq_write_error`` not
        run (build stopped)
      - ``tx_unsupported`` 19, ``arq_unsupported`` 21, ``cq_write_error`` 8,
-       all passing
+       all passing, and passing again on the release with the TX abort fix
+       (18, 16 and 6)
      - ``dv/top/run.sh TEST``
    * - UNOPTFLAT check (verilation only, 64 lanes)
      - did not run
