@@ -3,7 +3,8 @@
 #
 # Usage: dv/top/run.sh TEST [SEED]    build if needed, run one test
 #        dv/top/run.sh all [SEED]     build, then run every test, several at a time
-#        dv/top/run.sh build [NAME]   build one testbench (default, no_encoder, no_arq, no_stats)
+#        dv/top/run.sh build [NAME]   build one testbench (default, no_encoder_arq, no_stats,
+#                                     no_encoder, no_arq)
 #        dv/top/run.sh list           print the test names
 #
 # Environment: CRN_JOBS (build jobs, 0 for all cores), CRN_TEST_JOBS (tests at
@@ -11,9 +12,11 @@
 # (CPU seconds per test), CRN_KNOWN_LIMIT (cycle watchdog of known failures),
 # CRN_COVERAGE=1 (line and user coverage, build in build/top_cov by default,
 # and "all" also verilates the default build once without coverage),
-# CRN_COVERAGE_LANES (lanes of the coverage build, default 256), CRN_TOP_OPT
+# CRN_COVERAGE_LANES (lanes of the coverage build, default 256), CRN_BUILDS_DONE
+# (a file that "all" makes once every build is done), CRN_TOP_OPT
 # (compiler optimisation of every build, default -O1 for the default build
-# and -O0 for the others)
+# and -O0 for the others), CRN_CCACHE_DIR (compiler cache folder, shared with
+# the mutant rows' top-level builds, none by default)
 
 set -u
 
@@ -60,10 +63,13 @@ build_dir() {
 }
 
 # Defines and parameters of one build. A build with an option off also runs
-# at 64 lanes, which cuts its compile time to a fraction of the default one.
+# at 64 lanes. The tests without the encoder and without the combiner share
+# one build, because each build costs 1,300 s of CPU or more at 64 lanes and
+# neither test's expected values depend on the other option.
 build_options() {
   case "$1" in
     default) echo "" ;;
+    no_encoder_arq) echo "+define+CRN_ENABLE_ENCODER=0 +define+CRN_ENABLE_ARQ=0 -GLANES=64" ;;
     no_encoder) echo "+define+CRN_ENABLE_ENCODER=0 -GLANES=64" ;;
     no_arq) echo "+define+CRN_ENABLE_ARQ=0 -GLANES=64" ;;
     no_stats) echo "+define+CRN_ENABLE_STATS=0 -GLANES=64" ;;
@@ -118,16 +124,26 @@ build() {
   fi
   echo "run.sh: building $name into ${dir#"$ROOT"/}"
   local start=$SECONDS TIMEFORMAT="%R %U %S"
+  # Compile through the shared cache when one is given. A mutant row's copy
+  # builds with the same options, so only the files its line changes miss.
+  local cache=()
+  if [ -n "${CRN_CCACHE_DIR:-}" ] && command -v ccache >/dev/null 2>&1; then
+    mkdir -p "$CRN_CCACHE_DIR"
+    cache=(OBJCACHE=ccache CCACHE_DIR="$CRN_CCACHE_DIR" CCACHE_NOHASHDIR=true CCACHE_MAXSIZE=8G
+      CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime)
+  fi
   # UNUSEDSIGNAL is waived inside the testbench files only, with its reason there.
   # Every generated file is compiled on its own, not grouped, so that
-  # dv/top/tb_build.mk can compile the test program at -O0.
+  # dv/top/tb_build.mk can compile the test program at -O0. The log's
+  # redirection stays inside the subshell, because bash writes the time of a
+  # redirected subshell into that redirection.
   # shellcheck disable=SC2086
-  { time (cd "$ROOT" && verilator --binary --timing --assert -Wall -j "${CRN_JOBS:-0}" \
+  { time (cd "$ROOT" && env "${cache[@]}" verilator --binary --timing --assert -Wall -j "${CRN_JOBS:-0}" \
       --output-groups 0 --output-split-cfuncs 2000 -MAKEFLAGS "OPT_FAST=$(build_opt "$name") -f $ROOT/dv/top/tb_build.mk" \
       --x-assign unique --x-initial unique --timescale 1ns/100ps \
       --top-module crn_tb_top -Idv/top -Idv/macros -Irtl $options \
-      rtl/lint/waivers.vlt dv/top/waivers.vlt --Mdir "$dir/obj" -o crn_tb $design $TB_FILES) \
-      >"$dir/logs/build.log" 2>&1; } 2>"$dir/logs/build.time"
+      rtl/lint/waivers.vlt dv/top/waivers.vlt --Mdir "$dir/obj" -o crn_tb $design $TB_FILES \
+      >"$dir/logs/build.log" 2>&1); } 2>"$dir/logs/build.time"
   local status=$?
   if [ $status -ne 0 ] || [ ! -x "$bin" ]; then
     grep -E '%(Error|Warning)' "$dir/logs/build.log" | head -40
@@ -145,13 +161,17 @@ plain_check() {
   local dir=$BUILD/plain_check design start=$SECONDS TIMEFORMAT="%R %U %S"
   design=$(design_files) || return 1
   rm -rf "$dir"
-  mkdir -p "$dir"
+  # Make the log folder here, because the builds that make it run beside
+  # this check. Bash takes a failed redirection of a negated group as a pass.
+  mkdir -p "$dir" "$BUILD/logs"
   # shellcheck disable=SC2086
-  if ! { time (cd "$ROOT" && verilator --cc --exe --main --timing --assert -Wall \
+  { time (cd "$ROOT" && verilator --cc --exe --main --timing --assert -Wall \
       --x-assign unique --x-initial unique --timescale 1ns/100ps \
       --top-module crn_tb_top -Idv/top -Idv/macros -Irtl -GLANES=64 \
-      rtl/lint/waivers.vlt dv/top/waivers.vlt --Mdir "$dir/obj" $design $TB_FILES) \
-      >"$dir/verilate.log" 2>&1; } 2>"$BUILD/logs/plain_check.time"; then
+      rtl/lint/waivers.vlt dv/top/waivers.vlt --Mdir "$dir/obj" $design $TB_FILES \
+      >"$dir/verilate.log" 2>&1); } 2>"$BUILD/logs/plain_check.time"
+  local status=$?
+  if [ $status -ne 0 ] || [ ! -s "$dir/verilate.log" ] || [ ! -s "$BUILD/logs/plain_check.time" ]; then
     grep -E '%(Error|Warning)' "$dir/verilate.log" | head -40
     echo "run.sh: plain verilation FAILED (see ${dir#"$ROOT"/}/verilate.log)"
     return 1
@@ -256,6 +276,7 @@ run_all() {
   for i in "${!pids[@]}"; do
     wait "${pids[$i]}" || bad="$bad ${names[$i]}"
   done
+  [ -n "${CRN_BUILDS_DONE:-}" ] && touch "$CRN_BUILDS_DONE"
 
   # Run the tests, $jobs at a time, in list order
   echo "run.sh: $(wc -w <<<"$TESTS") tests, $jobs at a time, seed $seed"
@@ -308,7 +329,7 @@ main() {
   local seed=${2:-1}
   case "$target" in
     "" | -h | --help)
-      sed -n 3,16p "$0"
+      sed -n 3,19p "$0"
       return 2
       ;;
     list)
