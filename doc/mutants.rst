@@ -1095,7 +1095,7 @@ them, two at a time, seed 1. Every baseline passed.
    * - M149
      - ``crn_disp_cores``
      - every core is killed unless a kill condition clears it
-     - killed
+     - killed when drawn, now ``LINE_GONE``: its line was rewritten since, so the row leaves the table
      - ``fault_first``
    * - M150
      - ``crn_disp_cores``
@@ -1105,7 +1105,7 @@ them, two at a time, seed 1. Every baseline passed.
    * - M151
      - ``crn_disp_cores``
      - an unload is never killed
-     - killed
+     - killed when drawn, now ``LINE_GONE``: its line was rewritten since, so the row leaves the table
      - ``abort_unload``
    * - M152
      - ``crn_disp_copy``
@@ -1140,17 +1140,17 @@ them, two at a time, seed 1. Every baseline passed.
    * - M158
      - ``crn_check_pipe``
      - a row state is pushed on any valid or end-of-layer entry
-     - killed
+     - killed when drawn, now ``LINE_GONE``: its line was rewritten since, so the row leaves the table
      - ``z16_mb3_et0:quick``, assertion of the check update checker
    * - M159
      - ``crn_check_pipe``
      - the zero-message flag is inverted
-     - killed
+     - killed when drawn, now ``LINE_GONE``: its line was rewritten since, so the row leaves the table
      - ``z16_mb3_et0:quick``, unsatisfied count differs from the model
    * - M160
      - ``crn_check_pipe``
      - an erased decision is zeroed for nonzero sums instead of zero sums
-     - killed
+     - killed when drawn, now ``LINE_GONE``: its line was rewritten since, so the row leaves the table
      - ``z16_mb3_et0:quick``, iteration count differs from the model
    * - M161, M171, M172
      - ``crn_core_mem``
