@@ -178,6 +178,14 @@ generator, then run it from the repository root:
      - 512
      - 0, 0, on
      - Z = 64 with a table build (512 entries) longer than a 128-beat frame
+   * - ``z16_kb5``
+     - 16
+     - 8 x 3
+     - 21
+     - 0, 0, off
+     - fewest information columns that the code rules allow (n_b = m_b + 5),
+       because layers 0 and m_b - 1 get only two parity entries and every
+       layer needs seven entries in distinct columns
 
 Every code has its own pool region, so all of them can be resident at once,
 and ``mb32_e640`` ends exactly at the last pool entry. Every code has the

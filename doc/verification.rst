@@ -626,6 +626,79 @@ These tests need a reduced build and are run on it:
        STATUS[4]. The test needs no option off and runs on this build because
        its 64-lane compile is the cheapest.
 
+Uncorrectable errors, fault statuses and reset points
+-----------------------------------------------------
+
+These tests live in ``dv/top/crn_tb_tests_faults2.svh`` with their vectors in
+``dv/top/gen_faults2_vectors.py``. A double error is made by flipping two bits
+of one SECDED word through the RAM wrapper's flip port, in the same 32-bit
+entry of a pool word or the same 64-bit slice of a record or buffer word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and checks
+   * - ``code_ecc_jobs``
+     - two bits of the first entry of code 0 are flipped after the commit.
+       A line job, a combined job, an RX_MEM job and a TX job on that code
+       must complete CODE_ECC_ERROR, the receive jobs with every decode
+       field and the generation 0 and no output written, the TX job with
+       the generation it took and no egress beat. The fault log must hold
+       an uncorrectable code record of the entry and no correction of it and
+       no core fault, CORE_FAULTS must stay 0 and every ring keep RUNNING
+       without its DMA error flag. Code 0 is then written and committed
+       again, and jobs of every type on it and on a clean code must match
+       the model with no further uncorrectable record.
+   * - ``rob_ecc_jobs``
+     - a line ring and an RX_MEM ring, each with a two-entry completion
+       queue that is not serviced, so that later records wait in the
+       reorder buffer. Bits 0 and 2 of the records of a line job, a
+       combined job and an RX_MEM job are flipped, and bit 1 of another
+       line job's record. The three jobs must complete ECC_ERROR with their
+       own descriptor index and ring, in order, each with one uncorrectable
+       reorder buffer record of its address. The single flip must be
+       logged once as corrected and its job must match the model. Every
+       flipped word must be read while corrupted.
+   * - ``dma_buffer_flips``
+     - 96 RX_MEM jobs of ``z64_crc``. Random words of the memory frame
+       return buffer are flipped while read beats arrive with 90% gaps,
+       first single bits until a corrected buffer record appears, then two
+       bits of one slice until an uncorrectable one does. The same follows
+       on the data staging buffer with ``axi_wready`` high 1% of the time.
+       Each uncorrectable buffer record must retire one job with ECC_ERROR,
+       every other job must match the model, and no core fault may be
+       logged.
+   * - ``fault_status_types``
+     - a long combined job (``z64_crc``, 120 iterations) is faulted on the
+       core that decodes it and again on the core of its re-decode, with
+       cores 0 and 1 in service, and must complete REPEAT_FAULT. Then core 2
+       alone is in service with FAULT_LIMIT 1, a combined job and an RX_MEM
+       job are loaded in it and its accumulators are flipped until it
+       faults. Both jobs must complete NO_CORE with every decode field 0,
+       one core fault record must name one of them, CORE_STATUS must read 0
+       in service and IRQ_STATUS[18] be set. Every core then returns and
+       short jobs of every receive type must match the model.
+   * - ``reset_tx_points``
+     - ``rst_n`` asserted three times in traffic of line, RX_MEM and TX jobs
+       with 40% ``tx_tready``: while idle after every job completed and was
+       checked, a few cycles into an unload, and with a TX frame on the
+       egress. The checks after each reset are those of ``reset_points``: no
+       port active in reset, an APB read of ID and a dropped line frame in
+       the first cycle after it, every register at its reset value and
+       nothing issued on the bus. The last life runs to completion and
+       every frame is checked.
+   * - ``bursts_in_flight``
+     - four combined ``uc1`` line frames, eight ``uc1`` RX_MEM frames on two
+       rings and four ``uc1`` TX jobs on two rings, every read and write
+       answered 700 to 900 cycles after its address. Every job must match
+       the model, the port must never hold more than 32 read or 16 write
+       bursts, and both limits must be reached.
+   * - ``kb5_code``
+     - line, RX_MEM, combined and TX jobs on ``z16_kb5`` (Z = 16, n_b = 8,
+       m_b = 3), the code with the fewest information columns that the
+       specification's rules allow, checked against the model
+
 Throughput tests
 ----------------
 
@@ -1011,9 +1084,11 @@ scripts/coverage.sh``, seed 1). The other rows are from the run above.
    * - ``cg_code.cp_layers``: ``three``, ``between``, ``thirty_two``
      - m_b at both limits
      - ``small_codes`` (``z16_mb3``, ``mb32_e640``)
-   * - ``cg_code.cp_columns_over_layers``: ``one``, ``more``
-     - n_b - m_b, where ``one`` is the smallest n_b for its m_b
-     - ``one``: none, no team code has n_b = m_b + 1
+   * - ``cg_code.cp_columns_over_layers``: ``fewest``, ``more``
+     - n_b - m_b, where ``fewest`` is 5, the smallest n_b for its m_b that
+       the code rules allow: every layer needs seven entries in distinct
+       columns, and the parity part gives layers 0 and m_b - 1 two each
+     - ``kb5_code``, ``small_codes``
    * - ``cg_code.cp_columns.max``, ``cg_code.cp_length.max``,
        ``cg_code.cp_circulants.max``
      - n_b = 128, N = 32,768 and 640 entries
@@ -1053,7 +1128,12 @@ scripts/coverage.sh``, seed 1). The other rows are from the run above.
        ``bad_descriptor``, ``code_invalid``, ``dma_errors``,
        ``repeat_fault``, ``dr3_no_core``, ``abort_restart``, ``rx_mem``,
        ``arq_uc4``, ``arq_read_errors``, ``arq_abort``,
-       ``arq_unsupported``), ``uc3_flips`` for the ECC statuses
+       ``arq_unsupported``), ``code_ecc_jobs``, ``rob_ecc_jobs`` and
+       ``dma_buffer_flips`` for the ECC statuses, ``fault_status_types`` for
+       the fault statuses of combined and RX_MEM jobs. No rule of the
+       specification leaves a job with CORE_FAULT: a core fault is decoded
+       once more, a second ends in REPEAT_FAULT and one with no other core
+       in service in NO_CORE, so the ``core_fault`` bins stay unhit
    * - ``cg_entry.cp_status``: ``tx_ok``, ``tx_bad_descriptor``,
        ``tx_code_invalid``, ``tx_code_ecc_error``, ``tx_dma_read_error``,
        ``tx_aborted``, ``tx_unsupported``
@@ -1088,7 +1168,11 @@ scripts/coverage.sh``, seed 1). The other rows are from the run above.
        once, and its ``_repeat`` record is the one that ended a re-decode
        with REPEAT_FAULT.
      - ``uc3_flips``, ``repeat_fault``, ``watchdog_expiry``,
-       ``fault_log_multi``, ``rob_flip``, ``scrub_flip``
+       ``fault_log_multi``, ``rob_flip``, ``scrub_flip``, ``code_ecc_jobs``,
+       ``rob_ecc_jobs``, ``dma_buffer_flips``. Both DMA engines log their
+       buffer errors with source MEM_STAGE, so ``dma_read_buffer`` and
+       ``dma_write_buffer`` are sampled by ``dma_buffer_flips`` for the
+       buffer it flipped when the record appears
    * - ``cg_abort.cp_abort``: ``line_``, ``mem_`` with ``idle``,
        ``waiting``, ``decode``, ``redecode``, ``unload``, then
        ``line_frame``, ``tx_idle``, ``tx_waiting``, ``tx_egress``
@@ -1100,7 +1184,8 @@ scripts/coverage.sh``, seed 1). The other rows are from the run above.
    * - ``cg_reset.cp_point``: ``idle``, ``line_frame``, ``decode``,
        ``unload``, ``egress``, ``axi_read``, ``axi_write``, ``apb``
      - what was in progress when ``rst_n`` fell
-     - ``reset_points``, ``reset_traffic``
+     - ``reset_points``, ``reset_traffic``, ``reset_tx_points`` (``idle``,
+       ``unload``, ``egress``)
    * - ``cg_read_response.x_client_resp``: ``descriptor``, ``frame``,
        ``arq``, ``payload``, each with ``okay``, ``slverr``, ``decerr``
      - every AXI read response per read client (by ARID)
@@ -1118,8 +1203,8 @@ scripts/coverage.sh``, seed 1). The other rows are from the run above.
      - 32 read and 16 write bursts in flight. 32 reads need 16 first-copy
        bursts beside 16 of the other clients, which share the slots that
        first copies do not keep. The DMA suite (phases 2 and 6) reaches
-       them and no top-level test does (``dv/coverage/known_misses.txt``)
-     - ``uc1_mem_throughput``, ``desc_wait`` (writes), DMA suite (reads)
+       them as well
+     - ``bursts_in_flight``, DMA suite
    * - ``crn_dma_rd_chk.c_frame_beside_copy``,
        ``crn_dma_rd_chk.c_copy_on_reserve``
      - a frame burst granted while first-copy bursts are in flight, and a

@@ -128,6 +128,16 @@ def z64_e512(rng):
     return code, True
 
 
+def z16_kb5(rng):
+    # Five information columns, the fewest that fill layers 0 and m_b - 1 to seven entries
+    mb, kb, z = 3, 5, 16
+    degrees = [3, 3, 3, 3, 2]
+    rows_of = construct.assign_rows(degrees, [5, 4, 5], rng)
+    code = construct.build_code("z16_kb5", z, mb, kb, rows_of, 1, 3, rng, avoid_cycles=False,
+                                weights=DEFAULT_WEIGHTS)
+    return code, True
+
+
 def rank_check(code):
     """GF(2) rank of H by galois; above N = 4,096 the parity part alone, which decides it."""
     h = code.parity_check_matrix()
@@ -142,7 +152,7 @@ def main():
     os.makedirs(args.out, exist_ok=True)
 
     builders = [use_case_1, z16_mb3, z20_shift19, mb32_e640, z24_adjacent, z32_family, z64_crc,
-                z64_e512]
+                z64_e512, z16_kb5]
     failures = 0
     next_base = 0
     for seed, builder in enumerate(builders, 1):

@@ -58,9 +58,11 @@ covergroup cg_code;
     bins between = {[4:31]};
     bins thirty_two = {32};
   }
+  // Every layer needs seven entries in distinct columns and the parity part
+  // gives layers 0 and m_b - 1 only two, so n_b - m_b is at least 5
   cp_columns_over_layers: coverpoint cov_nb_span {
-    bins one = {1};
-    bins more = {[2:125]};
+    bins fewest = {5};
+    bins more = {[6:125]};
   }
   cp_columns: coverpoint cov_nb {
     bins max = {128};

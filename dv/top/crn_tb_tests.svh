@@ -483,6 +483,7 @@ task automatic run_test(input string name);
       if (!found) run_test_perf(name, found);
       if (!found) run_test_unload(name, found);
       if (!found) run_test_held(name, found);
+      if (!found) run_test_faults2(name, found);
       if (!found) fail($sformatf("unknown test %s", name));
     end
   endcase

@@ -205,6 +205,7 @@ task automatic test_rob_flip();
     $display("[%0d] %s: log record kind %0d source %0d ring %0d index %0d address %0d", cycle,
              test_name, info[3:0], info[6:4], info[14:12], info[31:16], where[15:0]);
     if (info[3:0] == FK_RAM_CORRECTED && info[6:4] == MEM_ROB) found = 1'b1;
+    cov_fault(info[3:0], info[6:4], 1'b0);
     u_apb.write(REG_LOG_POP, 32'h1);
   end
   if (!found) fail("fault log holds no corrected-error record of the reorder buffer");

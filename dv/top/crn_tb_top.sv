@@ -315,6 +315,7 @@ module crn_tb_top
   `include "crn_tb_tests_tx.svh"
   `include "crn_tb_tests_perf.svh"
   `include "crn_tb_tests_held.svh"
+  `include "crn_tb_tests_faults2.svh"
 
   // Cycle watchdog
   logic [63:0] max_cycles = 64'd300000;

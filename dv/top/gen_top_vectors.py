@@ -455,12 +455,14 @@ def main():
     from gen_tx_vectors import TX_BUILDERS
     from gen_unload_vectors import UNLOAD_BUILDERS
     from gen_held_vectors import HELD_BUILDERS
+    from gen_faults2_vectors import FAULTS2_BUILDERS
     BUILDERS.update(REVIEW_BUILDERS)
     BUILDERS.update(RX_BUILDERS)
     BUILDERS.update(TX_BUILDERS)
     BUILDERS.update(PERF_BUILDERS)
     BUILDERS.update(UNLOAD_BUILDERS)
     BUILDERS.update(HELD_BUILDERS)
+    BUILDERS.update(FAULTS2_BUILDERS)
     if len(sys.argv) != 4 or sys.argv[1] not in BUILDERS:
         print(__doc__)
         print("tests: " + " ".join(BUILDERS))

@@ -181,6 +181,13 @@ as KNOWN by `make test`.
   specification says that job sends no beat. This happened in 9 of 16
   rounds, and an aborted job's data beat reaches the transmit framer, so it
   blocks a release.
+- Top-level test `rob_ecc_jobs` fails: when the held reorder buffer records
+  of two consecutive jobs of a ring both have an uncorrectable error, both
+  jobs complete ECC_ERROR in order, but the second entry carries the
+  descriptor index of the first (index 2 for the job at index 3), and so
+  does the second uncorrectable log record. Software then sees two entries
+  for one descriptor and none for the next. The tags of these entries read 0,
+  which the specification does not settle for a record that cannot be read.
 - Top-level test `arq_shared_reads` fails: with six combined use case 1 line
   frames and eight memory frames sharing the read channel, reads answered
   after 200 cycles, `rx_tready` is low for 301 cycles after the first L + 16
