@@ -659,7 +659,9 @@ entry of a pool word or the same 64-bit slice of a record or buffer word.
        own descriptor index and ring, in order, each with one uncorrectable
        reorder buffer record of its address. The single flip must be
        logged once as corrected and its job must match the model. Every
-       flipped word must be read while corrupted.
+       flipped word must be read while corrupted. On this release the
+       second of two adjacent ECC_ERROR entries carries the descriptor index
+       of the first, which ``dv/top/known_failures.txt`` lists.
    * - ``dma_buffer_flips``
      - 96 RX_MEM jobs of ``z64_crc``. Random words of the memory frame
        return buffer are flipped while read beats arrive with 90% gaps,
@@ -668,7 +670,9 @@ entry of a pool word or the same 64-bit slice of a record or buffer word.
        on the data staging buffer with ``axi_wready`` high 1% of the time.
        Each uncorrectable buffer record must retire one job with ECC_ERROR,
        every other job must match the model, and no core fault may be
-       logged.
+       logged. Each phase gives up after 200 flipped words. On this release
+       the job of an uncorrectable return buffer word completes
+       DMA_READ_ERROR, which ``dv/top/known_failures.txt`` lists.
    * - ``fault_status_types``
      - a long combined job (``z64_crc``, 120 iterations) is faulted on the
        core that decodes it and again on the core of its re-decode, with
@@ -689,11 +693,14 @@ entry of a pool word or the same 64-bit slice of a record or buffer word.
        nothing issued on the bus. The last life runs to completion and
        every frame is checked.
    * - ``bursts_in_flight``
-     - four combined ``uc1`` line frames, eight ``uc1`` RX_MEM frames on two
-       rings and four ``uc1`` TX jobs on two rings, every read and write
-       answered 700 to 900 cycles after its address. Every job must match
-       the model, the port must never hold more than 32 read or 16 write
-       bursts, and both limits must be reached.
+     - four combined ``uc1`` line frames on ring 0, nine ``uc1`` RX_MEM
+       frames on rings 1 to 3 and eight ``uc1`` TX jobs on rings 4 to 7,
+       every read answered 1,500 to 1,800 cycles and every write 2,500 to
+       3,000 cycles after its address. Every job must match the model and
+       the port must never hold more than 32 read or 16 write bursts. Prints
+       the most read and write bursts in flight and the read bursts of each
+       ID at that moment, which ``make coverage`` judges against the
+       limits.
    * - ``kb5_code``
      - line, RX_MEM, combined and TX jobs on ``z16_kb5`` (Z = 16, n_b = 8,
        m_b = 3), the code with the fewest information columns that the

@@ -206,7 +206,7 @@ def build_bursts_in_flight(vec):
     # beats, beside use case 1 memory frames of three rings, payload reads of
     # four TX rings and descriptor reads of all eight rings
     checker_line(vec)
-    code_id, code = vec.code("uc1")
+    vec.code("uc1")
     for index in range(max(BURST_COMBINED, BURST_MEMORY, BURST_TX)):
         if index < BURST_COMBINED:
             arq_job(vec, "uc1", LINE_RING, max_iter=10, flip_first=0.01)
