@@ -1210,8 +1210,9 @@ scripts/coverage.sh``, seed 1). The other rows are from the run above.
      - 32 read and 16 write bursts in flight. 32 reads need 16 first-copy
        bursts beside 16 of the other clients, which share the slots that
        first copies do not keep. The DMA suite (phases 2 and 6) reaches
-       them as well
-     - ``bursts_in_flight``, DMA suite
+       them, and ``bursts_in_flight`` reaches 31 reads and 11 writes at the
+       top level (``dv/coverage/known_misses.txt``)
+     - DMA suite, ``bursts_in_flight``
    * - ``crn_dma_rd_chk.c_frame_beside_copy``,
        ``crn_dma_rd_chk.c_copy_on_reserve``
      - a frame burst granted while first-copy bursts are in flight, and a

@@ -193,7 +193,8 @@ as KNOWN by `make test`.
   DMA_READ_ERROR, although the memory answered OKAY. The specification gives
   ECC_ERROR for an uncorrectable error in a shared RAM holding a job's data,
   and DMA_READ_ERROR only for SLVERR or DECERR, so software cannot tell a
-  bus error from a RAM error.
+  bus error from a RAM error. An uncorrectable word in the data staging
+  buffer of the write engine completes its job with ECC_ERROR as specified.
 - Top-level test `arq_shared_reads` fails: with six combined use case 1 line
   frames and eight memory frames sharing the read channel, reads answered
   after 200 cycles, `rx_tready` is low for 301 cycles after the first L + 16
