@@ -146,7 +146,7 @@ layout figures are in `doc/implementation.rst`.
 | cells of the builds without the encoder, the combiner or the statistics | counted | without the encoder 1,681,366 cells, 436,945 µm²; the builds without the combiner and without the statistics were not counted when these figures were written | `make synth` |
 | shared units on their own, slow corner, after `repair_design` | no negative slack | `crn_enc_table` 39,484 cells +406.3 ps, also as synthesized (39,235 cells, +398.8 ps and -755.0 ps as synthesized before its bank register became registered per-bank enables, +2.4 ps over 29 levels before its build was split into two stages), `crn_dma_rd` 34,599 cells +386.1 ps, `crn_dma_wr` 15,490 cells +550.7 ps, `crn_ctrl` 52,173 cells +338.3 ps (+229.9 ps before its completion queue and register decode were restructured), `crn_code_table` 37,199 cells +390.1 ps (+220.2 ps before), `crn_dispatch` 61,895 cells -188.7 ps on its port paths | `DESIGN=<unit> make synth` |
 | layout of each block at both corners with extracted parasitics | every net routed, no DRC violation, no negative setup or hold slack | `crn_irq` passes (3,928 cells, setup +548.0 ps at WC and +833.8 ps at BC, hold +28.7 and +11.5 ps, 0 DRC violations). `crn_arq_combine` and `crn_rob` were stopped in detailed routing for time, and the other blocks were not run | `make pnr` (one block per run, see `doc/implementation.rst`) |
-| gate-level runs from X with only the reset applied | every control output known after reset, one decode and one top-level test pass | 32-lane decoder core 4 of 4 (reset, decode, unload); `crn_ctrl` 5 of 5 on the earlier RTL; the subsystem test not run on a netlist (7 of 7 on the RTL) | `make gls` |
+| gate-level runs from X with only the reset applied | every control output known after reset, one decode and one top-level test pass | 32-lane decoder core 4 of 4 (reset, decode, unload); `crn_ctrl` 5 of 5 on the earlier RTL; the subsystem test `tb_gls_top` 3 of 7 on a netlist of `crn_top` at one core and 32 lanes synthesized with its hierarchy kept (see Known issues), 7 of 7 with two encoder egress faults fixed in a scratch copy | `make gls` (the top-level netlist by hand with the hierarchy kept) |
 | statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 32,334 cells, +374.4 ps after `repair_design` (31,938 cells and +292.8 ps before every single-event counter registered its event) | `DESIGN=crn_stats make synth` |
 | encoder core (`crn_enc_core`) at 256 lanes, slow corner, ideal clock | no negative slack | 339,525 cells, 43,645 µm², +139.7 ps as synthesized and after `repair_design` | `make synth` (its encoder core block) |
 | mutants | 30 or more, every survivor killed, proved equivalent or one of at most two waivers | 199 rows, each with a targeted command; every row was killed or proved equivalent (M58, M85, M95, M134, M161, M171 to M173) when run on its own, except the two waivers M27 and M39 | `make mutants-ci` |
@@ -279,9 +279,32 @@ as KNOWN by `make test`.
   started. Layouts of this list have now been attempted three times without
   finishing, so the misses stand with these figures.
 - `make gls`: the decoder core's netlist passes its reset, decode and unload
-  checks, but the subsystem test `tb_gls_top` has not run on a netlist,
-  because the flat synthesis of `crn_top` at one core and 32 lanes did not
-  finish. It passes 7 of 7 on the RTL. The `crn_ctrl` part was not run again.
+  checks. The flat synthesis of `crn_top` at one core and 32 lanes that `make
+  gls` runs for `tb_gls_top` does not finish in reasonable time, because with
+  `-noabc` ABC maps the flattened design (about 496,000 cells) as one network.
+  Synthesized with its hierarchy kept (495,706 cells, 2,826 s on a loaded
+  machine, not timed), the netlist ran the test's 964 cycles in Icarus in
+  about 450 s from X with only the reset applied and passed 3 of 7 checks
+  (reset values, code load, line decode). The other four fail on two RTL
+  faults of the encoder egress, both listed below. With both faults fixed in
+  a scratch copy the netlist passed 7 of 7. `make gls` does not yet keep the
+  hierarchy, and the `crn_ctrl` part was not run again.
+- `tx_tlast` and `tx_tuser` come straight from an egress queue entry that has
+  no reset, so they are unknown after reset until the first entry is written,
+  also in the RTL (a two-valued simulator hides it). They must be gated with
+  `tx_tvalid`.
+- At 32 lanes the encoder egress loses beats 1 and 2 of every TX frame: its
+  gearbox buffer is `LANES + 64` bits wide, narrower than the two beats of a
+  double push, and its fill count truncates 128 to 0. Widening the buffer to
+  the larger of `LANES` and 64, plus 64, fixed it in a scratch copy (the RTL
+  then passes `tb_gls_top` 7 of 7). CI runs the encoder suite at 64 lanes and
+  the top level at 64 and 256 lanes, so no CI test sees it. At 32 lanes the
+  encoder suite fails all 8 tests on its `a_two_after_one` assertion. This is
+  data loss on the transmit path and blocks a release.
+- The interface specification gives LOG_DATA1 [6:4] as the memory or source
+  of a fault record but not its encoding. The DMA engines log the errors of
+  their return and staging buffers with the staging source, so no record
+  uses the DMA source that the package defines.
 - The CPU time of `bash .ci/run` is over the 150 CPU-minute target and over
   the 120-minute limit on a 2-core machine (see Measured results). The
   top-level builds are the largest part: each costs 1,300 s of CPU or more
