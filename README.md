@@ -301,6 +301,11 @@ as KNOWN by `make test`.
   the top level at 64 and 256 lanes, so no CI test sees it. At 32 lanes the
   encoder suite fails all 8 tests on its `a_two_after_one` assertion. This is
   data loss on the transmit path and blocks a release.
+- When a TX ring is aborted while one of its jobs is on the egress, the
+  beats that job had already queued (up to seven, with the egress lead) still
+  leave before its discard beat. The specification says the discard beat
+  follows at once, which can be read as dropping those beats too, and no
+  test checks either reading.
 - The interface specification gives LOG_DATA1 [6:4] as the memory or source
   of a fault record but not its encoding. The DMA engines log the errors of
   their return and staging buffers with the staging source, so no record
