@@ -151,7 +151,7 @@ layout figures are in `doc/implementation.rst`.
 | encoder core (`crn_enc_core`) at 256 lanes, slow corner, ideal clock | no negative slack | 339,525 cells, 43,645 µm², +139.7 ps as synthesized and after `repair_design` | `make synth` (its encoder core block) |
 | mutants | 30 or more, every survivor killed, proved equivalent or one of at most two waivers | 199 rows, each with a targeted command; every row was killed or proved equivalent (M58, M85, M95, M134, M161, M171 to M173) when run on its own, except the two waivers M27 and M39 | `make mutants-ci` |
 | RTL coverage | at least 90% of lines and of branches in every unit, every cover point hit | unit and top-level suites together: every unit at 90% or more of lines and branches (lowest `crn_dma_rd` 92% of lines, `crn_enc_pack` 92% of branches); 181 of 188 cover points hit, the other 7 listed with their reasons as known misses | `make test`, then `make coverage` (both in `make ci`) |
-| `bash .ci/run` | about 30 minutes wall on 8 cores, at most 150 CPU-minutes | fails both. The last full run, on the release before the build changes below, took more than two hours of wall time on 8 cores shared with other work. In it `make test` took 12,047 CPU-seconds (the unit suites 2,118, the top-level suite 9,533, of which the four top-level builds about 6,950 and 58 tests 2,712, `uc3_flips` alone 637), formal 1,402, elaboration 256, lint 139 and coverage 8, and the mutant step had used 5,472 s for 205 of its 268 rows and baselines, so the whole run needs well over 300 CPU-minutes. The tests without the encoder and without the combiner now share one build (1,293 s instead of about 2,930), and the baseline of the mutant rows M168 and M169 takes its objects from the test build's cache (219 s instead of 1,056, and 1,935 s instead of 2,353 with both rows), so the top-level suite costs about 1,400 s less (1,630 s saved by the merged build, 165 to 189 s added by the UNOPTFLAT check, which did not run before) and the mutant step about 420 s less. A whole run after these changes has not been measured | `bash .ci/run`; `dv/top/run.sh build no_encoder_arq`; `MUTANT_IDS="M168 M169" make mutants-ci` |
+| `bash .ci/run` | about 30 minutes wall on 8 cores, at most 150 CPU-minutes | fails both. A clean run of this release in a fresh clone on 8 cores, which shared the machine with a full-design synthesis and a gate-level run for its first half, took about 100 minutes of wall time. `make test` took 2,914 s of wall time and 14,841 CPU-seconds (the top-level builds 7,174 and the top-level tests 3,870 of them), formal 1,201, elaboration 272, lint 140 and coverage 11, and the mutant step about 10,100 CPU-seconds over its 271 rows and baselines, so the whole run needs about 440 CPU-minutes. The three top-level test builds (256 lanes with coverage, and two 64-lane builds with options off) and the top-level mutant rows' builds are the largest part: one 313,000-line function of the test program takes gcc about 200 s and 3.2 GB of memory in each build | `bash .ci/run` |
 | protocol models | no error, counterexamples where expected | 7 of 7 configurations as expected (not run on this release) | `make model` |
 | proofs | pass | 6 of 6 pass; the dispatch proof is unbounded by k-induction; `rob_progress` 1,198 s and `rob_order` 578 s of wall time in a CI run | `make formal` |
 
