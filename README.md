@@ -149,9 +149,9 @@ layout figures are in `doc/implementation.rst`.
 | gate-level runs from X with only the reset applied | every control output known after reset, one decode and one top-level test pass | 32-lane decoder core 4 of 4 (reset, decode, unload); `crn_ctrl` 5 of 5 on the earlier RTL; the subsystem test `tb_gls_top` 3 of 7 on a netlist of `crn_top` at one core and 32 lanes synthesized with its hierarchy kept (see Known issues), 7 of 7 with two encoder egress faults fixed in a scratch copy | `make gls` (the top-level netlist by hand with the hierarchy kept) |
 | statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 32,334 cells, +374.4 ps after `repair_design` (31,938 cells and +292.8 ps before every single-event counter registered its event) | `DESIGN=crn_stats make synth` |
 | encoder core (`crn_enc_core`) at 256 lanes, slow corner, ideal clock | no negative slack | 339,525 cells, 43,645 µm², +139.7 ps as synthesized and after `repair_design` | `make synth` (its encoder core block) |
-| mutants | 30 or more, every survivor killed, proved equivalent or one of at most two waivers | 199 rows, each with a targeted command; every row was killed or proved equivalent (M58, M85, M95, M134, M161, M171 to M173) when run on its own, except the two waivers M27 and M39 | `make mutants-ci` |
+| mutants | 30 or more, every survivor killed, proved equivalent or one of at most two waivers | 211 rows, each with a targeted command; five leave the table because their lines were rewritten (M149, M151, M158 to M160) and five because they do not build (M82, M90, M92, M125, M163); every other row is killed or proved equivalent (M58, M85, M95, M134, M161, M171 to M173), except the two waivers M27 and M39 | `make mutants-ci` (in `make ci`) |
 | RTL coverage | at least 90% of lines and of branches in every unit, every cover point hit | unit and top-level suites together: every unit at 90% or more of lines and branches (lowest `crn_dma_rd` 92% of lines, `crn_enc_pack` 92% of branches); 181 of 188 cover points hit, the other 7 listed with their reasons as known misses | `make test`, then `make coverage` (both in `make ci`) |
-| `bash .ci/run` | about 30 minutes wall on 8 cores, at most 150 CPU-minutes | fails both. A clean run of this release in a fresh clone on 8 cores, which shared the machine with a full-design synthesis and a gate-level run for its first half, took about 100 minutes of wall time. `make test` took 2,914 s of wall time and 14,841 CPU-seconds (the top-level builds 7,174 and the top-level tests 3,870 of them), formal 1,201, elaboration 272, lint 140 and coverage 11, and the mutant step about 10,100 CPU-seconds over its 271 rows and baselines, so the whole run needs about 440 CPU-minutes. The three top-level test builds (256 lanes with coverage, and two 64-lane builds with options off) and the top-level mutant rows' builds are the largest part: one 313,000-line function of the test program takes gcc about 200 s and 3.2 GB of memory in each build | `bash .ci/run` |
+| `bash .ci/run` | about 30 minutes wall on 8 cores, at most 150 CPU-minutes | fails both. A clean run of this release in a fresh clone on 8 cores, which shared the machine with a full-design synthesis and a gate-level run for its first half, took 5,107 s (85 minutes) of wall time. `make test` took 2,914 s of wall time and 14,841 CPU-seconds (the top-level builds 7,174 and the top-level tests 3,870 of them), formal 1,201, elaboration 272, lint 140 and coverage 11, and the mutant step 12,014 CPU-seconds, 474 CPU-minutes in all. The three top-level test builds (256 lanes with coverage, and two 64-lane builds with options off) and the top-level mutant rows' builds are the largest part: one 313,000-line function of the test program takes gcc about 200 s and 3.2 GB of memory in each build | `bash .ci/run` |
 | protocol models | no error, counterexamples where expected | 7 of 7 configurations as expected (not run on this release) | `make model` |
 | proofs | pass | 6 of 6 pass; the dispatch proof is unbounded by k-induction; `rob_progress` 1,198 s and `rob_order` 578 s of wall time in a CI run | `make formal` |
 
