@@ -108,7 +108,36 @@ module crn_rob_formal
   logic                                chosen_retire;
   logic                                chosen_is_head;
 
+  // Chosen record as the RAM holds it
+  localparam int CHECK_W = $clog2(SLICE_W + $clog2(SLICE_W) + 1) + 1;
+  localparam int SLICES = (REC_W + SLICE_W - 1) / SLICE_W;
+  localparam int PAD_W = SLICES * SLICE_W;
+  localparam int WORD_W = SLICES * (SLICE_W + CHECK_W);
+
+  logic [INDEX_W-1:0]                  chosen_index;
+  logic [  PAD_W-1:0]                  chosen_pad;
+  logic [ WORD_W-1:0]                  chosen_word;
+
   always @(posedge clk) started <= 1'b1;
+
+  // Encode the chosen record
+  assign chosen_index = {chosen_ring_q, chosen_slot_q};
+  assign chosen_pad   = PAD_W'(chosen_rec_q);
+
+  for (genvar s = 0; s < SLICES; s++) begin : g_encode
+    logic [CHECK_W-1:0] slice_check;
+
+    crn_secded_enc #(
+        .DATA_W(SLICE_W)
+    ) u_enc (
+        .secded_data_in  (chosen_pad[s*SLICE_W+:SLICE_W]),
+        .secded_check_out(slice_check)
+    );
+
+    assign chosen_word[s*(SLICE_W+CHECK_W)+:SLICE_W+CHECK_W] = {
+      slice_check, chosen_pad[s*SLICE_W+:SLICE_W]
+    };
+  end
 
   always_comb begin
     alloc_any = '0;
@@ -223,6 +252,71 @@ module crn_rob_formal
 `ifdef ROB_PROGRESS
       assert (chosen_wait_q < 5'(RETIRE_BOUND));
 `endif
+    end
+  end
+
+  // Invariants of the design state. They are asserted like the properties
+  // above and make k-induction close within a few cycles.
+  always_comb begin
+    if (rst_n) begin
+      // Ring pointers and live window
+      for (int r = 0; r < RINGS; r++) begin
+        assert (u_rob.head_slot_q[r] == head_q[r]);
+        assert (head_q[r] == SLOT_BITS'(retire_seq_q[r]));
+        assert (u_rob.tail_slot_q[r] == SLOT_BITS'(alloc_seq_q[r]));
+        assert (SEQ_W'(alloc_seq_q[r] - retire_seq_q[r]) <= SEQ_W'(PER_RING));
+        for (int s = 0; s < PER_RING; s++) begin
+          assert (live_q[r][s] ==
+                  (COUNT_W'(SLOT_BITS'(SLOT_BITS'(s) - head_q[r])) < rob_ring_count[r]));
+          if (filled_q[r][s]) assert (live_q[r][s]);
+        end
+      end
+
+      // Filled flags trail the fill grant by the write stage
+      for (int r = 0; r < RINGS; r++) begin
+        for (int s = 0; s < PER_RING; s++) begin
+          assert (u_rob.entry_filled_q[r][s] == (filled_q[r][s] &&
+              !(u_rob.fill_valid_s1_q && u_rob.fill_index_s1_q == {RING_BITS'(r), SLOT_BITS'(s)})));
+        end
+      end
+      if (u_rob.fill_valid_s1_q) begin
+        assert (filled_q[u_rob.fill_index_s1_q[INDEX_W-1-:RING_BITS]]
+                        [u_rob.fill_index_s1_q[SLOT_BITS-1:0]]);
+      end
+
+      // One record in flight, always a filled head
+      assert (u_rob.retire_busy_q == (u_rob.read_valid_s1_q || u_rob.out_valid_q));
+      assert (!(u_rob.read_valid_s1_q && u_rob.out_valid_q));
+      if (u_rob.read_valid_s1_q) begin
+        assert (u_rob.read_index_s1_q[SLOT_BITS-1:0] ==
+                head_q[u_rob.read_index_s1_q[INDEX_W-1-:RING_BITS]]);
+        assert (u_rob.entry_filled_q[u_rob.read_index_s1_q[INDEX_W-1-:RING_BITS]]
+                                    [u_rob.read_index_s1_q[SLOT_BITS-1:0]]);
+      end
+      if (u_rob.out_valid_q) begin
+        assert (u_rob.entry_filled_q[u_rob.out_ring_q][head_q[u_rob.out_ring_q]]);
+      end
+
+      // Chosen job within its ring's window
+      assert (chosen_live_q == (SEQ_W'(chosen_seq_q - retire_seq_q[chosen_ring_q]) <
+                                SEQ_W'(rob_ring_count[chosen_ring_q])));
+      if (chosen_live_q) assert (chosen_slot_q == SLOT_BITS'(chosen_seq_q));
+      assert (chosen_filled_q == (chosen_live_q && filled_q[chosen_ring_q][chosen_slot_q]));
+
+      // Chosen record at each stage from fill to offer
+      if (chosen_filled_q) begin
+        if (u_rob.fill_valid_s1_q && u_rob.fill_index_s1_q == chosen_index) begin
+          assert (u_rob.fill_rec_s1_q == chosen_rec_q);
+        end else begin
+          assert (u_rob.u_records.g_flops.ram_array[chosen_index] == chosen_word);
+        end
+        if (u_rob.read_valid_s1_q && u_rob.read_index_s1_q == chosen_index) begin
+          assert (u_rob.ram_rdata == chosen_word);
+        end
+        if (u_rob.out_valid_q && u_rob.out_ring_q == chosen_ring_q && chosen_is_head) begin
+          assert (rob_cq_rec == chosen_rec_q);
+        end
+      end
     end
   end
 
