@@ -34,7 +34,15 @@ module crn_rob_chk
     input logic                                rob_log_valid,
     input logic                                log_rob_ready,
     input logic                                rob_fill_done,
-    input logic                                read_damaged
+    input logic [  INDEX_W-1:0]                rob_fill_index,
+    input logic                                read_damaged,
+
+    // Internal state for the invariants
+    input logic [    RINGS-1:0][SLOT_BITS-1:0] head_slot,
+    input logic [    RINGS-1:0][ PER_RING-1:0] entry_filled,
+    input logic                                retire_busy,
+    input logic                                read_valid,
+    input logic [  INDEX_W-1:0]                read_index
 );
 
   localparam int SEQ_W = SLOT_BITS + 2;
@@ -176,6 +184,45 @@ module crn_rob_chk
       rob_log_valid && !log_rob_ready |=> rob_log_valid)
   else $error("log event dropped before it was taken");
 
+  // State invariants, also asserted in the reorder buffer proofs
+  for (genvar r = 0; r < RINGS; r++) begin : g_ring_state
+    assert property (@(posedge clk) disable iff (!rst_n) head_slot[r] == head_q[r])
+    else $error("ring %0d head differs from the oldest live entry", r);
+
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head_q[r] == SLOT_BITS'(retire_seq_q[r]) && rob_tail_slot[r] == SLOT_BITS'(alloc_seq_q[r]))
+    else $error("ring %0d pointers differ from allocations and retirements", r);
+
+    for (genvar s = 0; s < PER_RING; s++) begin : g_slot
+      localparam logic [INDEX_W-1:0] INDEX = {RING_BITS'(r), SLOT_BITS'(s)};
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          live_q[r][s] == (COUNT_W'(SLOT_BITS'(SLOT_BITS'(s) - head_q[r])) < rob_ring_count[r]))
+      else $error("ring %0d entry %0d live outside the window of its ring", r, s);
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          entry_filled[r][s] == (filled_q[r][s] && !(rob_fill_done && rob_fill_index == INDEX)))
+      else $error("ring %0d entry %0d filled flag differs from the fills taken", r, s);
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_fill_done |-> filled_q[rob_fill_index[INDEX_W-1-:RING_BITS]][rob_fill_index[SLOT_BITS-1:0]])
+  else $error("record written for a fill that was not taken");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      retire_busy == (read_valid || rob_cq_valid) && !(read_valid && rob_cq_valid))
+  else $error("retirement pipeline holds other than one record");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid |-> read_index[SLOT_BITS-1:0] == head_q[read_index[INDEX_W-1-:RING_BITS]] &&
+      entry_filled[read_index[INDEX_W-1-:RING_BITS]][read_index[SLOT_BITS-1:0]])
+  else $error("record read that is not a filled head");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rob_cq_valid |-> entry_filled[rob_cq_ring][head_q[rob_cq_ring]])
+  else $error("record offered that is not a filled head");
+
   // Unused inputs kept for the bind
   logic unused;
   assign unused = ^{ring_rob_error, rob_fill_done, cq_rob_room};
@@ -221,5 +268,11 @@ bind crn_rob crn_rob_chk #(
     .rob_log_valid    (rob_log_valid),
     .log_rob_ready    (log_rob_ready),
     .rob_fill_done    (rob_fill_done),
-    .read_damaged     (read_valid_s1_q && (slice_uncorrectable != '0))
+    .rob_fill_index   (rob_fill_index),
+    .read_damaged     (read_valid_s1_q && (slice_uncorrectable != '0)),
+    .head_slot        (head_slot_q),
+    .entry_filled     (entry_filled_q),
+    .retire_busy      (retire_busy_q),
+    .read_valid       (read_valid_s1_q),
+    .read_index       (read_index_s1_q)
 );
