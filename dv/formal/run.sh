@@ -23,10 +23,12 @@ for proof in "${proofs[@]}"; do
   name=$(basename "$folder")_$(basename "$proof" .sby)
   echo "formal: $name"
   # Run from the proof's folder because the file lists are relative to it
-  # Limit each solver's CPU time, so that shared cores do not end a proof early
+  # Limit each solver's CPU time rather than the wall time alone, so that a
+  # loaded 2-core machine does not end a proof early. Every proof takes well
+  # under a minute of CPU, so a proof that reaches a limit has regressed.
   # Time the proof with its solvers, which sby waits for
-  (cd "$folder" && ulimit -t 3600 && /usr/bin/time -f '%e %U %S' -o "$out/$name.time" \
-    timeout 10800 sby -f -d "$out/$name" "$(basename "$proof")") \
+  (cd "$folder" && ulimit -t 600 && /usr/bin/time -f '%e %U %S' -o "$out/$name.time" \
+    timeout 1800 sby -f -d "$out/$name" "$(basename "$proof")") \
     >"$out/$name.log" 2>&1
   spent=$(awk 'END { printf "%.0f s wall, %.0f s CPU", $1, $2 + $3 }' "$out/$name.time" 2>/dev/null)
   if grep -q "DONE (PASS" "$out/$name.log"; then
