@@ -1933,9 +1933,10 @@ Proofs
 
 ``make formal`` runs every SymbiYosys proof under ``dv/formal`` at small
 sizes. A proof passes only on ``DONE (PASS)``. A failed or undecided proof, a
-missing ``sby`` and a proof that runs past its limit (one hour of CPU per
-solver, three hours of wall-clock time) all fail the target, and ``make ci``
-runs it.
+missing ``sby`` and a proof that runs past its limit (ten minutes of CPU per
+solver process, thirty minutes of wall-clock time per proof) all fail the
+target, and ``make ci`` runs it. The limits leave room for a loaded 2-core
+machine, because every proof needs well under a minute of CPU.
 
 .. list-table::
    :header-rows: 1
@@ -1948,12 +1949,12 @@ runs it.
      - every job leaves the reorder buffer once, in allocation order per ring,
        with the record it was filled with
      - 2 rings of 4 entries, 2 creators, 2 fillers
-     - unbounded, ``abc pdr``
+     - unbounded, k-induction (``smtbmc yices``, depth 4)
    * - ``rob_progress``
      - a filled head entry with room in its completion queue leaves within
        12 cycles
      - as ``rob_order``
-     - unbounded, ``abc pdr``
+     - unbounded, k-induction (``smtbmc yices``, depth 10)
    * - ``scoreboard``
      - no column is read while its write is pending, and the scoreboard's
        answers match a reference set of pending columns
@@ -1964,6 +1965,10 @@ runs it.
        Z, 0 included
      - 16 lanes
      - unbounded, ``abc pdr``
+   * - ``shift_one_stage``
+     - as ``shift``, for the shifter built as one stage
+     - 16 lanes
+     - unbounded, ``abc pdr``
    * - ``dispatch_start``
      - an idle core in service that holds a loaded frame starts it within one
        cycle, and a job waiting for a copy starts it, or completes NO_CORE, in
@@ -1971,45 +1976,73 @@ runs it.
      - 2 cores, rings 0 and 1, 2 reorder slots per ring
      - unbounded, k-induction (``smtbmc yices``, depth 4)
 
+The reorder buffer harness asserts, besides the properties in the table, the
+invariants that tie its shadow of the rings to the state of the design: the
+head and tail pointers, the window of live entries, the filled flags one
+write stage behind the fills taken, the single record in the retirement
+pipeline, and the chosen record at each stage from the write register to the
+offer, including its check bits in the RAM. They are proved together with
+the properties, so no behaviour of the environment is removed. With them the
+induction step closes at a length of 1 for ``rob_order`` and 8 for
+``rob_progress``, where ``abc pdr`` needed minutes to find such invariants
+itself. ``abc pdr`` proves the harness with the invariants as well, which
+was checked by hand with ``sby`` and is not part of ``make formal``.
+``rob_progress`` also proves every ``rob_order`` assertion, with the
+completion queue and the fault log always ready. The reorder buffer checker
+asserts the same invariants in simulation, except the ones on the chosen
+record, because the RAM fault tests flip stored bits there.
+
 ``dv/formal/run.sh`` prints the wall-clock and CPU time of each proof,
 measured with ``/usr/bin/time`` around ``sby`` and its solvers. The table
-gives the last full run of ``make formal``, on a shared machine whose load
-average stayed above 30 on 8 cores, so the wall-clock times are about three
-times the CPU times. Every proof ended in ``DONE (PASS)``, and no proof was
-changed for time. ``rob_order`` took 296 seconds of CPU, well inside the
-limit of one hour per solver.
+gives two runs of ``make formal`` on a shared machine whose load average
+stayed above 20 on 8 cores: one before the reorder buffer proofs moved from
+``abc pdr`` to k-induction, which called ``dv/formal/run.sh`` directly, and
+one after. Every proof ended in ``DONE (PASS)`` in both runs. The other
+proofs did not change, so their differences are noise of the load.
 
 .. list-table::
    :header-rows: 1
 
    * - proof
-     - result
-     - wall-clock time (s)
-     - CPU time (s)
+     - wall-clock time before (s)
+     - CPU time before (s)
+     - wall-clock time after (s)
+     - CPU time after (s)
    * - ``dispatch_start``
-     - pass
-     - 10
-     - 9
-   * - ``rob_order``
-     - pass
-     - 948
-     - 296
-   * - ``rob_progress``
-     - pass
-     - 2,502
-     - 747
-   * - ``scoreboard``
-     - pass
-     - 78
-     - 27
-   * - ``shift``
-     - pass
-     - 10
      - 5
-   * - total
-     - 5 passed, 0 failed
-     - 3,548
-     - 1,084
+     - 5
+     - 4
+     - 3
+   * - ``rob_order``
+     - 201
+     - 161
+     - 1
+     - 1
+   * - ``rob_progress``
+     - 623
+     - 383
+     - 2
+     - 2
+   * - ``scoreboard``
+     - 13
+     - 11
+     - 9
+     - 7
+   * - ``shift``
+     - 3
+     - 3
+     - 3
+     - 2
+   * - ``shift_one_stage``
+     - 3
+     - 2
+     - 3
+     - 2
+   * - total, 6 passed and 0 failed in each run
+     - 849
+     - 564
+     - 23
+     - 17
 
 The dispatch proof used to be a bounded check of 16 cycles from reset, and
 no argument showed that 16 cycles reach every buffer state of two cores with
@@ -2031,7 +2064,8 @@ testbenches that bind the checker.
      - ``crn_rob_chk``: allocation only into a free entry, fill of a live
        entry once, retirement of the oldest filled entry in allocation order
        with the record filled, ring count equal to allocations less
-       retirements
+       retirements, and the invariants of the ring pointers, live window,
+       filled flags and retirement pipeline that the proofs assert
    * - no read of a column with a write pending
      - ``crn_col_scoreboard_chk``: ``sb_read_not_pending``,
        ``sb_clear_pending``, ``sb_set_clear_apart``

@@ -153,7 +153,7 @@ layout figures are in `doc/implementation.rst`.
 | RTL coverage | at least 90% of lines and of branches in every unit, every cover point hit | unit and top-level suites together: every unit at 90% or more of lines and branches (lowest `crn_dma_rd` 92% of lines, `crn_enc_pack` 92% of branches); 181 of 188 cover points hit, the other 7 listed with their reasons as known misses | `make test`, then `make coverage` (both in `make ci`) |
 | `bash .ci/run` | about 30 minutes wall on 8 cores, at most 150 CPU-minutes | fails both. A clean run of this release in a fresh clone on 8 cores, which shared the machine with a full-design synthesis and a gate-level run for its first half, took 5,107 s (85 minutes) of wall time. `make test` took 2,914 s of wall time and 14,841 CPU-seconds (the top-level builds 7,174 and the top-level tests 3,870 of them), formal 1,201, elaboration 272, lint 140 and coverage 11, and the mutant step 12,014 CPU-seconds, 474 CPU-minutes in all. The three top-level test builds (256 lanes with coverage, and two 64-lane builds with options off) and the top-level mutant rows' builds are the largest part: one 313,000-line function of the test program takes gcc about 200 s and 3.2 GB of memory in each build | `bash .ci/run` |
 | protocol models | no error, counterexamples where expected | 7 of 7 configurations as expected (not run on this release) | `make model` |
-| proofs | pass | 6 of 6 pass; the dispatch proof is unbounded by k-induction; `rob_progress` 1,198 s and `rob_order` 578 s of wall time in a CI run | `make formal` |
+| proofs | pass | 6 of 6 pass, all unbounded; the dispatch and reorder buffer proofs by k-induction. On a shared machine with a load average above 20 on 8 cores, the six proofs took 23 s of wall time and 17 CPU-seconds, against 849 s and 564 CPU-seconds (`rob_progress` 383, `rob_order` 161) before the reorder buffer proofs asserted their state invariants | `make formal` |
 
 BSC Monte Carlo of the use case 1 code at ten iterations without early
 termination, 256 frames a point, information bits (`make montecarlo`):
