@@ -38,11 +38,11 @@ module crn_rob_chk
     input logic                                read_damaged,
 
     // Internal state for the invariants
-    input logic [    RINGS-1:0][SLOT_BITS-1:0] head_slot,
-    input logic [    RINGS-1:0][ PER_RING-1:0] entry_filled,
-    input logic                                retire_busy,
-    input logic                                read_valid,
-    input logic [  INDEX_W-1:0]                read_index
+    input logic [  RINGS-1:0][SLOT_BITS-1:0] head_slot,
+    input logic [  RINGS-1:0][ PER_RING-1:0] entry_filled,
+    input logic                              retire_busy,
+    input logic                              read_valid,
+    input logic [INDEX_W-1:0]                read_index
 );
 
   localparam int SEQ_W = SLOT_BITS + 2;

@@ -114,9 +114,9 @@ module crn_rob_formal
   localparam int PAD_W = SLICES * SLICE_W;
   localparam int WORD_W = SLICES * (SLICE_W + CHECK_W);
 
-  logic [INDEX_W-1:0]                  chosen_index;
-  logic [  PAD_W-1:0]                  chosen_pad;
-  logic [ WORD_W-1:0]                  chosen_word;
+  logic [INDEX_W-1:0] chosen_index;
+  logic [  PAD_W-1:0] chosen_pad;
+  logic [ WORD_W-1:0] chosen_word;
 
   always @(posedge clk) started <= 1'b1;
 
