@@ -6,7 +6,7 @@ module crn_enc_out_chk
 #(
     parameter int LANES = LANES_MAX,
     parameter int TX_DEPTH = 8,
-    localparam int BUF_W = LANES + STREAM_W,
+    parameter int BUF_W = ((LANES > STREAM_W) ? LANES : STREAM_W) + STREAM_W,
     localparam int FILL_W = $clog2(BUF_W + 1),
     localparam int TX_COUNT_W = $clog2(TX_DEPTH + 1),
     localparam int LEAD_W = $clog2(TX_DEPTH - 1),
@@ -40,7 +40,9 @@ module crn_enc_out_chk
     input logic     [           2:0] lasts_gone_q,
     input logic     [           1:0] cpl_count_q,
     input logic     [TX_COUNT_W-1:0] ahead_q,
-    input logic                      unsent_cut
+    input logic                      unsent_cut,
+    input logic                      any_take,
+    input logic     [       Z_W-1:0] core_out_keep
 );
 
   logic [STREAM_W-1:0] tail_mask;
@@ -113,6 +115,16 @@ module crn_enc_out_chk
   a_fill_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fill_q < FILL_W'(BUF_W));
 
+  // The buffer holds a double push and a column behind a partial beat
+  if (BUF_W < 2 * STREAM_W || BUF_W < LANES + STREAM_W) begin : g_buf_check
+    $error("the gearbox buffer must hold two beats and a column behind a partial beat");
+  end
+
+  // Count in 32 bits, so that a fill count that wraps cannot hide an overflow
+  a_take_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      any_take |-> 32'(fill_after) + 32'(core_out_keep) < BUF_W);
+
   a_beats_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       emit |-> beats_sent_q < beats_total && (!emit_two || beats_sent_q + 1'b1 < beats_total));
@@ -135,5 +147,6 @@ endmodule
 
 bind crn_enc_out crn_enc_out_chk #(
     .LANES(LANES),
+    .BUF_W(BUF_W),
     .TX_DEPTH(TX_DEPTH)
 ) u_enc_out_chk (.*);

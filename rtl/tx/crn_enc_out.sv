@@ -41,7 +41,8 @@ module crn_enc_out
     output cpl_rec_t                  out_rob_rec
 );
 
-  localparam int BUF_W = LANES + STREAM_W;
+  // A column lands behind up to one beat, and a double push reads two beats
+  localparam int BUF_W = ((LANES > STREAM_W) ? LANES : STREAM_W) + STREAM_W;
   localparam int FILL_W = $clog2(BUF_W + 1);
   localparam int JOB_DEPTH = 4;
   localparam int JOB_PTR_W = $clog2(JOB_DEPTH);
