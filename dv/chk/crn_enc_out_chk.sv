@@ -125,6 +125,11 @@ module crn_enc_out_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       any_take |-> 32'(fill_after) + 32'(core_out_keep) < BUF_W);
 
+  // Port fields are low while no beat is offered
+  a_tx_idle_low :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !tx_tvalid |-> !tx_tlast && !tx_tuser && tx_tdata == '0 && tx_tdest == '0);
+
   a_beats_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       emit |-> beats_sent_q < beats_total && (!emit_two || beats_sent_q + 1'b1 < beats_total));

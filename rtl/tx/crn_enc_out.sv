@@ -143,6 +143,7 @@ module crn_enc_out
   logic                         unsent_cut;
   tx_beat_t                     tx_in;
   tx_beat_t                     tx_in_two;
+  tx_beat_t                     tx_head;
 
   // Completion queue
   cpl_entry_t [  CPL_DEPTH-1:0] cpl_fifo_q;
@@ -274,7 +275,8 @@ module crn_enc_out
         OUT_RUN: begin
           if (cut_now) begin
             state_q     <= OUT_CUT;
-            status_q    <= aborting ? ST_ABORTED : ST_DMA_READ_ERROR;
+            if (aborting) status_q <= ST_ABORTED;
+            else status_q <= ST_DMA_READ_ERROR;
             last_seen_q <= last_seen_q || (!aborting && core_out_last);
             if (unsent_cut) beats_sent_q <= '0;
           end else begin
@@ -399,11 +401,14 @@ module crn_enc_out
     if (emit_two) tx_fifo_q[tx_wr_q+1'b1] <= tx_in_two;
   end
 
+  // Gate the head entry with the valid, because queue entries have no reset
+  // and the port must be known from reset. This adds one gate to the port.
   assign tx_tvalid = tx_count_q != '0;
-  assign tx_tdata  = tx_fifo_q[tx_rd_q].data;
-  assign tx_tlast  = tx_fifo_q[tx_rd_q].last;
-  assign tx_tuser  = tx_fifo_q[tx_rd_q].user;
-  assign tx_tdest  = tx_fifo_q[tx_rd_q].dest;
+  assign tx_head   = tx_tvalid ? tx_fifo_q[tx_rd_q] : '0;
+  assign tx_tdata  = tx_head.data;
+  assign tx_tlast  = tx_head.last;
+  assign tx_tuser  = tx_head.user;
+  assign tx_tdest  = tx_head.dest;
 
   // Completion record of a frame, or of a job that was not encoded
   always_comb begin
@@ -421,8 +426,10 @@ module crn_enc_out
       cpl_push = 1'b1;
       cpl_in.index = {next_q.ring, next_q.slot};
       cpl_in.beat = 1'b0;
-      cpl_in.rec.status     = (next_q.status == ST_CODE_ECC_ERROR &&
-                               ring_aborting[next_q.ring]) ? ST_ABORTED : next_q.status;
+      cpl_in.rec.status = next_q.status;
+      if (next_q.status == ST_CODE_ECC_ERROR && ring_aborting[next_q.ring]) begin
+        cpl_in.rec.status = ST_ABORTED;
+      end
       cpl_in.rec.code_id = next_q.code_id;
       cpl_in.rec.generation = next_q.generation;
       cpl_in.rec.tag = next_q.tag;
