@@ -67,7 +67,20 @@ TESTS = {
 }
 
 # Puncturing that ends inside a block column, per test and code
-PUNCTURE = {"partial": {"z64_crc": 40, "z20_shift19": 7, "z24_adjacent": 13}}
+PUNCTURE = {"partial": {"z64_crc": 40, "z20_shift19": 7, "z24_adjacent": 13,
+                        "z32_short_crc": 40}}
+
+# Codes of Z = 32 with CRC that stand in for the Z = 64 code below 64 lanes
+NARROW = {"z64_crc": "z32_short_crc", "z64_e512": "z32_short_crc"}
+
+
+def fitted(name, lanes):
+    """The code to run in place of name on a testbench built with lanes."""
+    if name is None or lanes is None or read_code(os.path.join(CASES, name + ".code")).z <= lanes:
+        return name
+    if name not in NARROW:
+        raise SystemExit(f"code {name} does not fit {lanes} lanes and has no stand-in")
+    return NARROW[name]
 
 
 def main():
@@ -75,13 +88,15 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--test", required=True, choices=sorted(TESTS))
     parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--lanes", type=int, help="width of the testbench, every code as listed when not given")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
+    jobs = [(ring, fitted(name, args.lanes), status) for ring, name, status in TESTS[args.test]]
 
     lines = []
     codes = {}
     base = 0
-    for _, name, status in TESTS[args.test]:
+    for _, name, status in jobs:
         if name is None or name in codes:
             continue
         code = read_code(os.path.join(CASES, name + ".code"))
@@ -95,7 +110,7 @@ def main():
                      f"{code.count // 2 if status == ST_CODE_ECC_ERROR else -1}")
         lines.extend(f"e {word:07x}" for word in code.words())
 
-    for ring, name, status in TESTS[args.test]:
+    for ring, name, status in jobs:
         tag = int(rng.integers(0, 1 << 32))
         dest = int(rng.integers(0, 4)) + (4 if ring == 5 else 0)
         if name is None:
@@ -119,7 +134,7 @@ def main():
 
     with open(args.out, "w") as out:
         out.write("\n".join(lines) + "\nend\n")
-    print(f"{args.test}: {len(TESTS[args.test])} jobs, {len(codes)} codes")
+    print(f"{args.test}: {len(jobs)} jobs, {len(codes)} codes")
     return 0
 
 

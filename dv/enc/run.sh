@@ -4,7 +4,7 @@ set -u
 build=${1:-build/enc}
 seed=${2:-1}
 only=${3:-}
-parts=${4:-core encoder}
+parts=${4:-core encoder encoder32 reset}
 mkdir -p "$build"
 root=$(cd "$(dirname "$0")/../.." && pwd)
 # Coverage build with CRN_COVERAGE=1, one data file per run. Its counters keep
@@ -40,19 +40,37 @@ else
   failed=1
 fi
 
-# Transmit path around the core
-line="0 passed, 0 failed"
+# Add the result line of a part's log to the counts
+count_part() {
+  local name=$1 log=$2 line
+  line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$log" | tail -1)
+  if [ -z "$line" ]; then
+    echo "FAIL $name (no result line)"
+    failed=$((failed + 1))
+  else
+    passed=$((passed + $(cut -d' ' -f1 <<<"$line")))
+    failed=$((failed + $(cut -d' ' -f3 <<<"$line")))
+  fi
+}
+
+# Transmit path around the core, at 64 lanes and at the smallest build
 if [[ " $parts " == *" encoder "* ]]; then
   echo "enc: transmit path"
   "$root/dv/enc/run_encoder.sh" "$build/encoder" "$seed" | tee "$build/encoder.log"
-  line=$(grep -E '^[0-9]+ passed, [0-9]+ failed' "$build/encoder.log" | tail -1)
+  count_part tb_crn_encoder "$build/encoder.log"
 fi
-if [ -z "$line" ]; then
-  echo "FAIL tb_crn_encoder (no result line)"
-  failed=$((failed + 1))
-else
-  passed=$((passed + $(cut -d' ' -f1 <<<"$line")))
-  failed=$((failed + $(cut -d' ' -f3 <<<"$line")))
+if [[ " $parts " == *" encoder32 "* ]]; then
+  echo "enc: transmit path at 32 lanes"
+  CRN_ENC_LANES=32 "$root/dv/enc/run_encoder.sh" "$build/encoder32" "$seed" |
+    sed -u 's/^\(PASS\|FAIL\) tb_crn_encoder /\1 tb_crn_encoder lanes32 /' | tee "$build/encoder32.log"
+  count_part "tb_crn_encoder lanes32" "$build/encoder32.log"
+fi
+
+# Egress outputs from X after reset, in a four-state simulator
+if [[ " $parts " == *" reset "* ]]; then
+  echo "enc: egress from reset"
+  "$root/dv/enc/run_reset.sh" "$build/reset" | tee "$build/reset.log"
+  count_part tb_crn_enc_out_reset "$build/reset.log"
 fi
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

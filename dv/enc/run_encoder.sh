@@ -31,7 +31,7 @@ failed=0
 for test in $tests; do
   echo "encoder: running $test"
   if ! python3 "$root/dv/enc/gen_encoder_vectors.py" --out "$build/$test.txt" --test "$test" \
-      --seed "$seed" >"$build/$test.log" 2>&1; then
+      --seed "$seed" --lanes "$lanes" >"$build/$test.log" 2>&1; then
     echo "FAIL tb_crn_encoder $test (vector generation)"
     failed=$((failed + 1))
     continue
