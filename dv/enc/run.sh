@@ -61,7 +61,10 @@ if [[ " $parts " == *" encoder "* ]]; then
 fi
 if [[ " $parts " == *" encoder32 "* ]]; then
   echo "enc: transmit path at 32 lanes"
-  CRN_ENC_LANES=32 "$root/dv/enc/run_encoder.sh" "$build/encoder32" "$seed" |
+  # Compile this build without optimization, because its tests run for about
+  # two seconds and the C++ compile is most of its cost
+  CRN_ENC_LANES=32 MAKEFLAGS="OPT_FAST=-O0 OPT_GLOBAL=-O0" \
+    "$root/dv/enc/run_encoder.sh" "$build/encoder32" "$seed" |
     sed -u 's/^\(PASS\|FAIL\) tb_crn_encoder /\1 tb_crn_encoder lanes32 /' | tee "$build/encoder32.log"
   count_part "tb_crn_encoder lanes32" "$build/encoder32.log"
 fi
