@@ -1028,7 +1028,8 @@ CRC), appends the CRC when the code has one, encodes, and sends the E
 transmitted positions on the egress as ceil(E/64) beats with TLAST on the last
 and zero bits past E. The completion entry is written after the last beat.
 ``tx_tdest`` carries the descriptor's egress TDEST. The egress can idle inside
-a frame when Z is below 64.
+a frame when Z is below 64. While ``tx_tvalid`` is low, TDATA, TLAST,
+``tx_tuser`` and ``tx_tdest`` are zero, from the first cycle after reset.
 
 The payload occupies ceil((K - S - 32c)/256) 32-byte beats at ``addr_in``,
 where c is 1 with CRC and 0 without. Information bit b is bit b mod 8 of byte

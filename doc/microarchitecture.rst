@@ -1057,32 +1057,36 @@ the shortened zeros follow. Columns are cut from a window of two queued beats
 with a bit offset that advances by Z per column. The last column of a job
 takes every beat of the job, so the next job starts at offset 0.
 
-The egress stage packs the kept lanes of each column into a 320-bit buffer
-behind the bits it holds and sends a 64-bit beat whenever 64 bits are ready or
-the job's last bits are in. TLAST goes on beat ceil(E/64) - 1, counted from 0,
-and bits past E are zero because the buffer is zero past its fill. The last
-beat empties the buffer, and in the same cycle the next job's first column is
-taken from a staging register, so the next frame's first beat follows at once.
-Beats are queued in front of the port, each with its TDEST, so
-``tx_tready`` reaches only the queue. The queue holds eight beats but takes
-one only while it holds fewer than two plus a lead. When the gearbox holds two
-beats or more of a frame it queues two in one cycle, which happens only with
-columns wider than a beat, and each such cycle adds one to the lead, up to
-six. A beat held waiting by the port drops the lead to 0. So while the port
-takes every beat, a frame of Z above 64 runs up to seven beats ahead of it,
-and a frame of Z = 64 keeps that lead, one column a cycle against one beat a
-cycle. The lead covers the start of a frame of narrow columns: the core sends
-one column a cycle, so a frame of Z = 16 needs four cycles for its first beat,
-and with a queue of two beats the egress idled three cycles before each such
-frame in the rotation of the use case 1 code, a code of Z = 64 and one of
-Z = 16 (``tx_b2b_rotate``). The table builds were no longer the cause there,
-because with four banks only the first job of each code builds, behind the
-first frame. Once the port holds a beat waiting, the queue takes a beat only while it
-holds fewer than two, as before, so under back pressure an abort cuts a frame
-as early as before.
-Sending narrow columns several at a time from the core would also close the
-gap, without the lead, but it needs a multi-entry read and shifters on the
-core's information queue.
+The egress stage packs the kept lanes of each column into a buffer behind the
+bits it holds and sends a 64-bit beat whenever 64 bits are ready or the job's
+last bits are in. A column is taken only while fewer than 64 bits are held, and
+two beats can be queued in one cycle, so the buffer is the larger of ``LANES``
+and 64 bits, plus 64 (320 bits at 256 lanes, 128 bits at 32 and 64 lanes), with
+a fill count that reaches the full width. TLAST goes on beat ceil(E/64) - 1,
+counted from 0, and bits past E are zero because the buffer is zero past its
+fill. The last beat empties the buffer, and in the same cycle the next job's
+first column is taken from a staging register, so the next frame's first beat
+follows at once. Beats are queued in front of the port, each with its TDEST, so
+``tx_tready`` reaches only the queue. The queue entries have no reset, so the
+port fields are gated with ``tx_tvalid`` and read zero while no beat is
+offered, which keeps them known from reset at the cost of one gate. The queue
+holds eight beats but takes one only while it holds fewer than two plus a lead.
+When the gearbox holds two beats or more of a frame it queues two in one cycle,
+which happens only with columns wider than a beat, and each such cycle adds one
+to the lead, up to six. A beat held waiting by the port drops the lead to 0. So
+while the port takes every beat, a frame of Z above 64 runs up to seven beats
+ahead of it, and a frame of Z = 64 keeps that lead, one column a cycle against
+one beat a cycle. The lead covers the start of a frame of narrow columns: the
+core sends one column a cycle, so a frame of Z = 16 needs four cycles for its
+first beat, and with a queue of two beats the egress idled three cycles before
+each such frame in the rotation of the use case 1 code, a code of Z = 64 and
+one of Z = 16 (``tx_b2b_rotate``). The table builds were no longer the cause
+there, because with four banks only the first job of each code builds, behind
+the first frame. Once the port holds a beat waiting, the queue takes a beat
+only while it holds fewer than two, as before, so under back pressure an abort
+cuts a frame as early as before. Sending narrow columns several at a time from
+the core would also close the gap, without the lead, but it needs a multi-entry
+read and shifters on the core's information queue.
 
 An abort of the job's ring, or a column flagged with a read error, cuts the
 frame: held bits are dropped and the job's remaining columns are drained from

@@ -285,22 +285,13 @@ as KNOWN by `make test`.
   Synthesized with its hierarchy kept (495,706 cells, 2,826 s on a loaded
   machine, not timed), the netlist ran the test's 964 cycles in Icarus in
   about 450 s from X with only the reset applied and passed 3 of 7 checks
-  (reset values, code load, line decode). The other four fail on two RTL
-  faults of the encoder egress, both listed below. With both faults fixed in
-  a scratch copy the netlist passed 7 of 7. `make gls` does not yet keep the
-  hierarchy, and the `crn_ctrl` part was not run again.
-- `tx_tlast` and `tx_tuser` come straight from an egress queue entry that has
-  no reset, so they are unknown after reset until the first entry is written,
-  also in the RTL (a two-valued simulator hides it). They must be gated with
-  `tx_tvalid`.
-- At 32 lanes the encoder egress loses beats 1 and 2 of every TX frame: its
-  gearbox buffer is `LANES + 64` bits wide, narrower than the two beats of a
-  double push, and its fill count truncates 128 to 0. Widening the buffer to
-  the larger of `LANES` and 64, plus 64, fixed it in a scratch copy (the RTL
-  then passes `tb_gls_top` 7 of 7). CI runs the encoder suite at 64 lanes and
-  the top level at 64 and 256 lanes, so no CI test sees it. At 32 lanes the
-  encoder suite fails all 8 tests on its `a_two_after_one` assertion. This is
-  data loss on the transmit path and blocks a release.
+  (reset values, code load, line decode). The other four failed on two RTL
+  faults of the encoder egress (beats lost at 32 lanes, and `tx_tlast` and
+  `tx_tuser` unknown after reset). With both faults fixed in a scratch copy
+  the netlist passed 7 of 7. Both are now fixed in the RTL, and the encoder
+  suite runs the transmit path at 32 lanes and the egress from X in Icarus,
+  but the netlist was not synthesized or run again. `make gls` does not yet
+  keep the hierarchy, and the `crn_ctrl` part was not run again.
 - When a TX ring is aborted while one of its jobs is on the egress, the
   beats that job had already queued (up to seven, with the egress lead) still
   leave before its discard beat. The specification says the discard beat
