@@ -11,32 +11,32 @@ module tb_crn_enc_out_reset
   localparam int CYCLE_LIMIT = 100;
 
   // Every register starts unknown, only the reset is applied
-  logic                       clk;
-  logic                       rst_n;
-  int                         cycle;
-  int                         errors;
+  logic                      clk;
+  logic                      rst_n;
+  int                        cycle;
+  int                        errors;
 
   // Design ports
-  logic                       in_out_job_valid;
-  logic                       out_in_job_ready;
-  enc_job_t                   in_out_job;
-  logic                       core_out_valid;
-  logic                       out_core_ready;
-  logic     [    LANES-1:0]   core_out_col;
-  logic     [      Z_W-1:0]   core_out_keep;
-  logic                       core_out_last;
-  logic                       core_out_error;
-  logic     [NUM_RINGS-1:0]   ring_aborting;
-  logic                       tx_tvalid;
-  logic                       tx_tready;
-  logic     [ STREAM_W-1:0]   tx_tdata;
-  logic                       tx_tuser;
-  logic     [   RING_W-1:0]   tx_tdest;
-  logic                       tx_tlast;
-  logic                       out_rob_valid;
-  logic                       rob_out_ready;
-  logic     [ROB_ADDR_W-1:0]  out_rob_index;
-  cpl_rec_t                   out_rob_rec;
+  logic                      in_out_job_valid;
+  logic                      out_in_job_ready;
+  enc_job_t                  in_out_job;
+  logic                      core_out_valid;
+  logic                      out_core_ready;
+  logic     [     LANES-1:0] core_out_col;
+  logic     [       Z_W-1:0] core_out_keep;
+  logic                      core_out_last;
+  logic                      core_out_error;
+  logic     [ NUM_RINGS-1:0] ring_aborting;
+  logic                      tx_tvalid;
+  logic                      tx_tready;
+  logic     [  STREAM_W-1:0] tx_tdata;
+  logic                      tx_tuser;
+  logic     [    RING_W-1:0] tx_tdest;
+  logic                      tx_tlast;
+  logic                      out_rob_valid;
+  logic                      rob_out_ready;
+  logic     [ROB_ADDR_W-1:0] out_rob_index;
+  cpl_rec_t                  out_rob_rec;
 
   crn_enc_out #(
       .LANES(LANES)

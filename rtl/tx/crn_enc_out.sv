@@ -275,8 +275,8 @@ module crn_enc_out
         OUT_RUN: begin
           if (cut_now) begin
             state_q     <= OUT_CUT;
-            if (aborting) status_q <= ST_ABORTED;
-            else status_q <= ST_DMA_READ_ERROR;
+            // Cast the enum conditional, which Icarus types as its base type
+            status_q    <= status_e'(aborting ? ST_ABORTED : ST_DMA_READ_ERROR);
             last_seen_q <= last_seen_q || (!aborting && core_out_last);
             if (unsent_cut) beats_sent_q <= '0;
           end else begin
@@ -426,10 +426,8 @@ module crn_enc_out
       cpl_push = 1'b1;
       cpl_in.index = {next_q.ring, next_q.slot};
       cpl_in.beat = 1'b0;
-      cpl_in.rec.status = next_q.status;
-      if (next_q.status == ST_CODE_ECC_ERROR && ring_aborting[next_q.ring]) begin
-        cpl_in.rec.status = ST_ABORTED;
-      end
+      cpl_in.rec.status     = status_e'((next_q.status == ST_CODE_ECC_ERROR &&
+                                        ring_aborting[next_q.ring]) ? ST_ABORTED : next_q.status);
       cpl_in.rec.code_id = next_q.code_id;
       cpl_in.rec.generation = next_q.generation;
       cpl_in.rec.tag = next_q.tag;
