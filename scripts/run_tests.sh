@@ -79,46 +79,90 @@ run_core_chain() {
   run_suite core dv/core/run.sh "$build/core" "$build/vectors" "$seed"
 }
 
-# Run a suite at a slightly lower priority. The top-level suite is the
-# longest chain, and the other suites fill the cores it leaves idle.
-low() {
-  renice -n 3 -p "$BASHPID" >/dev/null 2>&1
-  "$@"
+# Run one unit suite by name
+run_unit() {
+  case "$1" in
+    core) run_core_chain ;;
+    model) run_suite model python3 dv/model/selftest.py ;;
+    ram) run_suite ram dv/common_tb/run.sh "$build/common_tb" "$seed" ;;
+    secded_code) run_suite secded_code dv/code/run.sh "$build/code" "$seed" ;;
+    regs_header) run_suite regs_header python3 scripts/gen_regs.py --check ;;
+    ctrl) run_suite ctrl dv/ctrl/run.sh "$build/ctrl" "$seed" ;;
+    stats) run_suite stats dv/stats/run.sh "$build/stats" "$seed" ;;
+    crc) run_suite crc dv/crc/run.sh "$build/crc" "$seed" ;;
+    dma) run_suite dma dv/dma/run.sh "$build/dma" "$seed" ;;
+    unload) run_suite unload dv/dma/run_unload.sh "$build/unload" "$seed" ;;
+    rx) run_suite rx dv/rx/run.sh "$build/rx" "$seed" ;;
+    recovery) run_suite recovery dv/rx/run_recovery.sh "$build/recovery" "$seed" ;;
+    arq) run_suite arq dv/rx/run_arq.sh "$build/arq" "$seed" ;;
+    enc) run_suite enc dv/enc/run.sh "$build/enc" "$seed" ;;
+  esac
 }
 
+# Run a unit suite at a slightly lower priority, with its own share of build
+# jobs. The top-level suite is the longest chain, and the unit suites fill
+# the cores it leaves idle.
+low_unit() {
+  renice -n 3 -p "$BASHPID" >/dev/null 2>&1
+  export CRN_JOBS=$unit_jobs
+  run_unit "$1"
+}
+
+# Give the unit builds one compiler cache. Every unit testbench compiles the
+# same Verilator runtime with the same options, so only the first build
+# compiles it. Depend mode takes the headers from the compiler's dependency
+# files, so that a miss costs no extra preprocessor run.
+unit_cache() {
+  if ! command -v ccache >/dev/null 2>&1; then
+    echo "test: ccache not found, every unit build compiles the Verilator runtime"
+    return
+  fi
+  export OBJCACHE=ccache CCACHE_DIR=$build/ccache_unit CCACHE_DEPEND=true CCACHE_NOHASHDIR=true
+  mkdir -p "$CCACHE_DIR"
+  local warm=$build/runtime_warm coverage=""
+  [ "$CRN_COVERAGE" = 1 ] && coverage="--coverage-line --coverage-user"
+  rm -rf "$warm"
+  mkdir -p "$warm"
+  # Compile the runtime once before the suites start side by side. The delay
+  # makes Verilator link its timing runtime, as every testbench does.
+  printf 'module crn_runtime_warm;\n  initial begin\n    #1;\n    $finish;\n  end\nendmodule\n' \
+    >"$warm/crn_runtime_warm.sv"
+  # shellcheck disable=SC2086
+  if ! nice -n 3 verilator $coverage --binary --timing -j "$unit_jobs" --Mdir "$warm/obj" \
+      "$warm/crn_runtime_warm.sv" >"$warm/build.log" 2>&1; then
+    echo "test: the Verilator runtime did not compile ahead of the suites, see $warm/build.log"
+  fi
+}
+
+# Running unit suites among the given process IDs
+running() {
+  local pid count=0
+  for pid in "$@"; do
+    kill -0 "$pid" 2>/dev/null && count=$((count + 1))
+  done
+  echo "$count"
+}
+
+# Unit suites, the longest first
+units="core secded_code ctrl enc rx arq recovery dma stats unload ram crc model regs_header"
+cores=$(nproc 2>/dev/null || echo 2)
+slots=${CRN_SUITE_JOBS:-$cores}
+unit_jobs=${CRN_UNIT_JOBS:-2}
+
 echo "test: starting every suite, seed $seed, coverage $([ "$CRN_COVERAGE" = 1 ] && echo on || echo off)"
-pids=()
+echo "test: top level first, then the unit suites $slots at a time with $unit_jobs build jobs each"
 run_suite --progress top dv/top/run.sh all "$seed" &
-pids+=($!)
-run_core_chain &
-pids+=($!)
-low run_suite model python3 dv/model/selftest.py &
-pids+=($!)
-low run_suite ram dv/common_tb/run.sh "$build/common_tb" "$seed" &
-pids+=($!)
-low run_suite secded_code dv/code/run.sh "$build/code" "$seed" &
-pids+=($!)
-low run_suite regs_header python3 scripts/gen_regs.py --check &
-pids+=($!)
-low run_suite ctrl dv/ctrl/run.sh "$build/ctrl" "$seed" &
-pids+=($!)
-low run_suite stats dv/stats/run.sh "$build/stats" "$seed" &
-pids+=($!)
-low run_suite crc dv/crc/run.sh "$build/crc" "$seed" &
-pids+=($!)
-low run_suite dma dv/dma/run.sh "$build/dma" "$seed" &
-pids+=($!)
-low run_suite unload dv/dma/run_unload.sh "$build/unload" "$seed" &
-pids+=($!)
-low run_suite rx dv/rx/run.sh "$build/rx" "$seed" &
-pids+=($!)
-low run_suite recovery dv/rx/run_recovery.sh "$build/recovery" "$seed" &
-pids+=($!)
-low run_suite arq dv/rx/run_arq.sh "$build/arq" "$seed" &
-pids+=($!)
-low run_suite enc dv/enc/run.sh "$build/enc" "$seed" &
-pids+=($!)
-for pid in "${pids[@]}"; do
+top_pid=$!
+unit_cache
+unit_pids=()
+for name in $units; do
+  while [ "$(running "${unit_pids[@]}")" -ge "$slots" ]; do
+    sleep 1
+  done
+  low_unit "$name" &
+  unit_pids+=($!)
+done
+for pid in "$top_pid" "${unit_pids[@]}"; do
   wait "$pid" || status=1
 done
 
