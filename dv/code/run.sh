@@ -18,7 +18,8 @@ coverage=""
 [ "${CRN_COVERAGE:-0}" = 1 ] && coverage="--coverage-line --coverage-user -Wno-UNOPTFLAT"
 covfile() { [ -n "$coverage" ] && echo "+verilator+coverage+file+$1"; }
 
-FLAGS=($coverage --binary --timing --assert -Wall -j 0 --x-assign unique --x-initial unique)
+FLAGS=($coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-0}" -MAKEFLAGS OPT_FAST=-O0
+  --x-assign unique --x-initial unique)
 COMMON=(rtl/lint/waivers.vlt dv/code/lint.vlt rtl/crn_pkg.sv rtl/common/crn_secded_enc.sv
   rtl/common/crn_secded_dec.sv)
 status=0

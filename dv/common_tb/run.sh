@@ -18,7 +18,7 @@ echo "common_tb: building in $build"
 # shellcheck disable=SC2086
 if ! verilator $coverage --binary --timing --assert -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL \
     -Wno-INITIALDLY -Wno-BLKSEQ -Wno-UNUSEDPARAM \
-    --x-assign unique --x-initial unique -j "${CRN_JOBS:-0}" --timescale 1ns/100ps \
+    --x-assign unique --x-initial unique -j "${CRN_JOBS:-0}" -MAKEFLAGS OPT_FAST=-O0 --timescale 1ns/100ps \
     --top-module crn_ram_tb --Mdir "$build/obj" -o crn_ram_tb \
     -f "$root/dv/macros/macros.f" -f "$root/dv/macros/flip.f" \
     "$root/rtl/common/crn_ram_1p.sv" "$root/rtl/common/crn_ram_1r1w.sv" \

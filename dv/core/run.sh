@@ -56,8 +56,12 @@ tally() {
 build_tb() {
   local name=$1
   shift
+  # Compile the unit benches at -O0, because they simulate for seconds. The
+  # core bench keeps Verilator's default, because -O0 slows its runs ninefold.
+  local opt=(-MAKEFLAGS OPT_FAST=-O0)
+  [ "$name" = crn_core_tb ] && opt=()
   echo "core: building $name"
-  if ! verilator "${tb_flags[@]}" --top-module "$name" --Mdir "$build/$name" -o tb "$@" \
+  if ! verilator "${tb_flags[@]}" "${opt[@]}" --top-module "$name" --Mdir "$build/$name" -o tb "$@" \
       >"$build/$name.build.log" 2>&1; then
     grep -E '^%' "$build/$name.build.log" | head -20
     echo "FAIL build $name (see $build/$name.build.log)"

@@ -16,7 +16,8 @@ python3 "$root/dv/crc/gen_crc_vectors.py" --out "$build/crc_vectors.txt" --seed 
   echo "FAIL tb_crn_crc32 (vector generation)"; exit 1; }
 echo "crc: building"
 # shellcheck disable=SC2086
-if ! verilator $coverage --binary --timing --assert -Wall -j 0 --x-assign unique --x-initial unique \
+if ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-0}" -MAKEFLAGS OPT_FAST=-O0 \
+    --x-assign unique --x-initial unique \
     -Wno-fatal --top-module tb_crn_crc32 --Mdir "$build/obj" \
     "$root/rtl/crn_pkg.sv" "$root/rtl/rx/crn_crc32.sv" "$root/dv/crc/tb_crn_crc32.sv" \
     >"$build/build.log" 2>&1; then

@@ -15,7 +15,8 @@ coverage=""
 covfile() { [ -n "$coverage" ] && echo "+verilator+coverage+file+$1"; }
 echo "dma: building"
 # shellcheck disable=SC2086
-if ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-0}" --x-assign unique --x-initial unique --timescale 1ns/1ps \
+if ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-0}" -MAKEFLAGS OPT_FAST=-O0 \
+    --x-assign unique --x-initial unique --timescale 1ns/1ps \
     --top-module tb_crn_dma --Mdir "$build/obj" \
     rtl/lint/waivers.vlt dv/dma/waivers.vlt \
     rtl/crn_pkg.sv rtl/common/crn_secded_enc.sv rtl/common/crn_secded_dec.sv \

@@ -18,7 +18,8 @@ python3 dv/dma/gen_unload_vectors.py --out "$build/unload_vectors.txt" --seed "$
   echo "FAIL tb_crn_unload (vector generation)"; exit 1; }
 echo "unload: building"
 # shellcheck disable=SC2086
-if ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" --x-assign unique --x-initial unique \
+if ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" -MAKEFLAGS OPT_FAST=-O0 \
+    --x-assign unique --x-initial unique \
     --timescale 1ns/1ps --top-module tb_crn_unload --Mdir "$build/obj" \
     rtl/lint/waivers.vlt dv/dma/waivers.vlt \
     rtl/crn_pkg.sv rtl/rx/crn_crc32.sv rtl/rx/crn_unload.sv rtl/rx/crn_unload_pack.sv dv/chk/crn_unload_chk.sv \

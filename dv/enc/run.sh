@@ -18,8 +18,8 @@ python3 "$root/dv/enc/gen_enc_vectors.py" --out "$build/enc_vectors.txt" --seed 
     --only "$only" || { echo "FAIL tb_crn_enc_core (vector generation)"; echo "0 passed, 1 failed"; exit 1; }
 echo "enc: building"
 # shellcheck disable=SC2086
-if ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" --x-assign unique \
-    --x-initial unique -Wno-fatal --top-module tb_crn_enc_core --Mdir "$build/obj" \
+if ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" -MAKEFLAGS OPT_FAST=-O0 \
+    --x-assign unique --x-initial unique -Wno-fatal --top-module tb_crn_enc_core --Mdir "$build/obj" \
     "$root/rtl/crn_pkg.sv" "$root/rtl/tx/crn_enc_pkg.sv" "$root/rtl/core/crn_shift.sv" \
     "$root/rtl/tx/crn_enc_core.sv" "$root/dv/chk/crn_shift_chk.sv" \
     "$root/dv/chk/crn_enc_core_chk.sv" "$root/dv/enc/tb_crn_enc_core.sv" \

@@ -53,7 +53,7 @@ build_tb() {
   shift
   echo "rx: building $top"
   # shellcheck disable=SC2086
-  if ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" \
+  if ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" -MAKEFLAGS OPT_FAST=-O0 \
       --x-assign unique --x-initial unique --timescale 1ns/1ps \
       --top-module "$top" --Mdir "$build/$top" \
       rtl/lint/waivers.vlt dv/rx/waivers.vlt \

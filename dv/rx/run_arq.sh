@@ -51,7 +51,7 @@ fi
 # Build once, fail on any warning
 echo "arq: building tb_crn_arq"
 # shellcheck disable=SC2086
-if ! verilator $coverage --binary --timing --assert -Wall -j "$jobs" \
+if ! verilator $coverage --binary --timing --assert -Wall -j "$jobs" -MAKEFLAGS OPT_FAST=-O0 \
     --x-assign unique --x-initial unique --timescale 1ns/1ps \
     --top-module tb_crn_arq --Mdir "$build/tb_crn_arq" \
     rtl/lint/waivers.vlt dv/rx/waivers.vlt dv/rx/arq_waivers.vlt dv/dma/waivers.vlt \

@@ -30,7 +30,7 @@ fi
 grep -v '^rtl/crn_top\.sv$' rtl/crn_top.f >"$build/rtl.f"
 echo "recovery: building tb_crn_recovery"
 # shellcheck disable=SC2086
-if ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" \
+if ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" -MAKEFLAGS OPT_FAST=-O0 \
     --x-assign unique --x-initial unique --timescale 1ns/1ps \
     --top-module tb_crn_recovery --Mdir "$build/obj" \
     rtl/lint/waivers.vlt dv/rx/waivers.vlt -f dv/macros/macros.f -f "$build/rtl.f" \

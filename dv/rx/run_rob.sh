@@ -11,7 +11,7 @@ seed=${2:-1}
 cd "$root"
 
 echo "rob: building tb_crn_rob"
-if ! verilator --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" \
+if ! verilator --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" -MAKEFLAGS OPT_FAST=-O0 \
     --x-assign unique --x-initial unique --timescale 1ns/1ps \
     --top-module tb_crn_rob --Mdir "$build/obj" \
     rtl/lint/waivers.vlt dv/rx/waivers.vlt -f dv/macros/macros.f \

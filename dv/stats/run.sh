@@ -18,7 +18,7 @@ echo "stats: building in $build"
 # process, and the package holds parameters of other units
 # shellcheck disable=SC2086
 if ! verilator $coverage --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
-    --x-assign unique --x-initial unique -j "${CRN_JOBS:-2}" \
+    --x-assign unique --x-initial unique -j "${CRN_JOBS:-2}" -MAKEFLAGS OPT_FAST=-O0 \
     --top-module tb_crn_stats --Mdir "$build/obj" -o tb_crn_stats \
     dv/stats/waivers.vlt rtl/crn_pkg.sv rtl/ctrl/crn_stats_counter.sv rtl/ctrl/crn_stats.sv \
     dv/chk/crn_stats_counter_chk.sv dv/stats/crn_stats_binds.sv \
