@@ -56,10 +56,15 @@ YS
   fi
 }
 
-# Run every build at once, each Yosys run is single-threaded
-echo "elab: $builds"
+# Run the builds side by side, one per core, because each Yosys run is
+# single-threaded
+slots=${CRN_ELAB_JOBS:-$(nproc 2>/dev/null || echo 2)}
+echo "elab: $builds, $slots at a time"
 for name in $builds; do
   rm -f "$out/elab_$name.txt"
+  while [ "$(jobs -rp | wc -l)" -ge "$slots" ]; do
+    wait -n
+  done
   elab_one "$name" &
 done
 wait

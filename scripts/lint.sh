@@ -35,11 +35,21 @@ lint_slang() {
   fi
 }
 
-# Run every check at once, they are single-threaded
-echo "lint: verilator and slang on $builds"
+# Wait for a free core
+free_slot() {
+  while [ "$(jobs -rp | wc -l)" -ge "$slots" ]; do
+    wait -n
+  done
+}
+
+# Run the checks side by side, one per core, because each is single-threaded
+slots=${CRN_LINT_JOBS:-$(nproc 2>/dev/null || echo 2)}
+echo "lint: verilator and slang on $builds, $slots at a time"
 for name in $builds; do
   rm -f "$out/verilator_$name.txt" "$out/slang_$name.txt"
+  free_slot
   lint_verilator "$name" &
+  free_slot
   lint_slang "$name" &
 done
 wait
