@@ -56,10 +56,12 @@ tally() {
 build_tb() {
   local name=$1
   shift
-  # Compile the unit benches at -O0, because they simulate for seconds. The
-  # core bench keeps Verilator's default, because -O0 slows its runs ninefold.
+  # Compile the unit benches at -O0, because they simulate for seconds, and
+  # the core bench at -O1, because -O0 slows its many runs ninefold. A
+  # caller's own choice in MAKEFLAGS, such as the mutant runner's, stands.
   local opt=(-MAKEFLAGS OPT_FAST=-O0)
-  [ "$name" = crn_core_tb ] && opt=()
+  [ "$name" = crn_core_tb ] && opt=(-MAKEFLAGS OPT_FAST=-O1)
+  [[ ${MAKEFLAGS:-} == *OPT_FAST=* ]] && opt=()
   echo "core: building $name"
   if ! verilator "${tb_flags[@]}" "${opt[@]}" --top-module "$name" --Mdir "$build/$name" -o tb "$@" \
       >"$build/$name.build.log" 2>&1; then
