@@ -2056,17 +2056,51 @@ survivors may be waived with a reason.
 Continuous integration
 ----------------------
 
-``make ci`` runs six steps and closes with one ``N passed, M failed`` line:
-``make test`` in the foreground followed by ``make coverage`` on the data the
-tests left, and lint, elaboration, the proofs and the mutants' targeted tests
-in the background. Lint and the mutants run at a lower priority. Elaboration
-and the proofs are limited in CPU time, with a wall-clock limit only as a
-backstop, because on a machine with two cores every step shares them with the
-tests. Each step writes its log to ``build/results``, and the run ends with
-each step's wall and CPU time, measured by the shell's ``time``, and their
-sum. The coverage step prints the report without the lines of cover points
-that were hit, and a miss listed in ``dv/coverage/known_misses.txt`` is
-printed as ``KNOWN`` without failing the run.
+``make ci`` runs six steps and closes with one ``N passed, M failed`` line.
+The proofs start first, because they run one after another on one core and
+take the longest of the background steps. Elaboration, lint and the mutants'
+targeted tests start beside them, and ``make test`` runs in the foreground,
+followed by ``make coverage`` on the data the tests left. Lint runs at nice
+5, the unit suites at nice 3 and the mutants at nice 10, so that the
+top-level build and its tests, which are the longest chain, and the proofs
+keep the cores they wait on. Each step writes its log to ``build/results``.
+The run ends with one line per step that gives its wall time, its CPU time
+and the peak memory of its largest process, all measured by GNU time
+(``/usr/bin/time``), and one line with their sum and the CPU time of the
+whole run, which the shell counts over every process it waited for. The
+coverage step prints the report without the lines of cover points that were
+hit, and a miss listed in ``dv/coverage/known_misses.txt`` is printed as
+``KNOWN`` without failing the run.
+
+``make test`` starts ``dv/top/run.sh all`` first. It then compiles the
+Verilator runtime once into a compiler cache for the unit builds
+(``build/ccache_unit``), and the unit suites follow, the longest first, as
+many at a time as the machine has cores (``CRN_SUITE_JOBS``), each with two
+build jobs (``CRN_UNIT_JOBS``, passed on as ``CRN_JOBS``). On two cores the
+unit suites therefore add at most four compiler processes to the top-level
+builds. Every unit testbench compiles the same runtime files with the same
+options, and these took 16 s of CPU in each of the 20 unit builds before the
+cache. The cache runs in depend mode, so that a miss costs no extra
+preprocessor run. The unit testbenches compile their design at ``-O0``,
+because each simulates for less than a second and its build takes nearly all
+of the suite's time. The decoder-core testbench (``crn_core_tb``) compiles at
+``-O1``, because it runs 56 simulations that take nine times as long at
+``-O0``. The mutant runner compiles its rows at ``-O0`` through
+``MAKEFLAGS``, and the decoder-core script leaves that choice to it.
+
+Every time limit must hold on a machine with two cores that every step
+shares. The limits of the top-level tests (``CRN_TOP_TIME_LIMIT``, 3,600 s),
+the mutant rows (``MUTANT_TIMEOUT``, 1,500 s in CI), elaboration (1,800 s)
+and each proof's solvers (3,600 s) are CPU time. Their wall-clock limits, four
+times the CPU limit for the top-level tests, eight times for the mutant rows
+in CI, 7,200 s for elaboration and 10,800 s for a proof, only end a process
+that stops using CPU, and all of them lie past CI's own limit. The unit
+scripts limit wall-clock time, 300 to 600 s for a receive-path simulation,
+600 and 1,200 s for the two code-memory testbenches and 3,000 s for a
+decoder-core run. The longest of those simulations takes 26 s of CPU (the
+fault set of the decoder core) and the others less than 10 s, so a
+simulation would have to get less than a tenth of a core for the whole
+limit to end it.
 
 The budget is CPU time, because CI must finish on a machine with two cores
 within two hours, and the whole run, coverage included, is held to 150

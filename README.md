@@ -95,13 +95,22 @@ The test command is:
 bash .ci/run
 ```
 
-It installs ccache and the Python packages of `dv/model/requirements.txt`,
-checks that Verilator, slang, Yosys, SymbiYosys and Python are present, and
-runs `make ci`. That runs `make lint`, `make test`, `make elab`, `make
-formal` and the mutants' targeted tests side by side, prints one result line
-with the wall and CPU time of each step, and ends with one line
-`N passed, M failed`. The test suites also run side by side, and the
-top-level tests run one per core on a testbench built once. Other targets:
+It installs ccache, GNU time and the Python packages of
+`dv/model/requirements.txt`, checks that Verilator, slang, Yosys, SymbiYosys
+and Python are present, and runs `make ci`. That starts `make formal`, `make
+elab`, `make lint` and the mutants' targeted tests in the background, runs
+`make test` and then `make coverage` in the foreground, and ends with one line
+`N passed, M failed`. Before it, one line per step gives the step's wall time,
+CPU time and the memory of its largest process, and a last line gives the CPU
+time of the whole run.
+
+CI is planned for a machine with two cores. In `make test` the top-level
+suite starts first, because its build and its tests are the longest chain.
+The unit suites fill the other cores, the longest first and as many at a time
+as there are cores, each with two build jobs at a lower priority. The
+top-level tests then run one per core on testbenches built once. Every time
+limit in the scripts allows for two shared cores, as the Continuous
+integration section of Top-level verification describes. Other targets:
 
 | target | what it runs |
 |---|---|
