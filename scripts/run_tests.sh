@@ -144,7 +144,7 @@ running() {
 }
 
 # Unit suites, the longest first
-units="core secded_code ctrl enc rx arq recovery dma stats unload ram crc model regs_header"
+units="core enc ctrl secded_code dma arq rx ram recovery stats unload model crc regs_header"
 cores=$(nproc 2>/dev/null || echo 2)
 slots=${CRN_SUITE_JOBS:-$cores}
 unit_jobs=${CRN_UNIT_JOBS:-2}
