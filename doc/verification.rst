@@ -2097,10 +2097,10 @@ in CI, 7,200 s for elaboration and 10,800 s for a proof, only end a process
 that stops using CPU, and all of them lie past CI's own limit. The unit
 scripts limit wall-clock time, 300 to 600 s for a receive-path simulation,
 600 and 1,200 s for the two code-memory testbenches and 3,000 s for a
-decoder-core run. The longest of those simulations takes 26 s of CPU (the
-fault set of the decoder core) and the others less than 10 s, so a
-simulation would have to get less than a tenth of a core for the whole
-limit to end it.
+decoder-core run. The longest of those simulations, the decoder core's fault
+set, took 14 s of CPU in the runs under Unit suite cost (26 s at ``-Os``),
+and every other one less than 2 s, so a simulation would have to get less
+than a hundredth of a core for its limit to end it.
 
 The budget is CPU time, because CI must finish on a machine with two cores
 within two hours, and the whole run, coverage included, is held to 150
@@ -2121,6 +2121,123 @@ builds, coverage included, and wait until ``dv/top/run.sh all`` has finished
 its builds (the file ``build/top_builds_done``), so that their baselines
 take every object from the cache and a row compiles only the files that its
 line changes. Outside ``make ci`` the rows build with a cache of their own.
+
+Unit suite cost
+~~~~~~~~~~~~~~~
+
+The table gives the CPU seconds, user and system, of each unit suite as
+``make test`` runs it, with coverage on, two suites at a time and two build
+jobs each (``CRN_JOBS=2``). The first pair of columns comes from the suites
+before this change, with every testbench compiled at Verilator's default ``-Os``
+and without the runtime cache. The second pair is ``scripts/run_tests.sh``
+as it is now, with the top-level suite left out. Build is the CPU time of the
+Verilator commands, and the rest of a suite is its simulations and vector
+scripts. Both runs shared an 8-core machine with other work, its load
+average between 20 and 34 during the first run and between 13 and 30 during
+the second, so their wall-clock times are not given and the CPU times carry
+some of that load. Every suite passed with the same counts in both runs and
+left the same coverage data files. The decoder-core row of the second run
+comes from the core suite run again on its own, with the runtime cache filled
+first, once its testbench had moved to ``-O1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - suite
+     - before
+     - before, build
+     - after
+     - after, build
+   * - decoder core, with its vectors
+     - 380
+     - 264
+     - 168
+     - 90
+   * - code memory (``secded_code``)
+     - 83
+     - 82
+     - 35
+     - 33
+   * - control block (``ctrl``)
+     - 154
+     - 154
+     - 39
+     - 39
+   * - encoder and transmit path (``enc``)
+     - 118
+     - 111
+     - 69
+     - 63
+   * - receive path (``rx``)
+     - 93
+     - 92
+     - 25
+     - 24
+   * - ARQ combiner (``arq``)
+     - 63
+     - 62
+     - 28
+     - 27
+   * - fault recovery (``recovery``)
+     - 62
+     - 62
+     - 19
+     - 18
+   * - DMA engine (``dma``)
+     - 84
+     - 84
+     - 35
+     - 31
+   * - statistics (``stats``)
+     - 51
+     - 50
+     - 19
+     - 18
+   * - unload (``unload``)
+     - 34
+     - 34
+     - 19
+     - 18
+   * - RAM wrappers (``ram``)
+     - 60
+     - 60
+     - 24
+     - 23
+   * - CRC-32 (``crc``)
+     - 21
+     - 21
+     - 4
+     - 3
+   * - model self-test and register header
+     - 6
+     - 0
+     - 7
+     - 0
+   * - Verilator runtime, compiled once
+     - none
+     - none
+     - 17
+     - 17
+   * - all unit suites
+     - 1,209
+     - 980
+     - 508
+     - 404
+
+Before the cache, the Verilator runtime took 16 s of CPU in every unit
+build, and the smaller testbenches now build in 2 to 4 s. The decoder-core
+testbench was measured at four levels, without the cache. Its build took 136,
+114 and 159 s of CPU and its 56 runs 99, 80 and 53 s at ``-Os``, ``-O1`` and
+``-O2``. At ``-O0`` the build took 61 s, but nine runs took 23 s instead of
+2.6 s, so ``-O1`` costs least.
+
+In the same shared conditions, with every check started at once, lint took
+87 s of CPU and 154 s of wall time and elaboration 138 s of CPU and 304 s of
+wall time (``make lint`` and ``make elab``). With two checks at a time
+(``CRN_LINT_JOBS=2`` and ``CRN_ELAB_JOBS=2``), lint took 71 s of CPU and 50 s
+of wall time and elaboration 134 s of CPU and 97 s of wall time, on a less
+loaded machine. The largest elaboration process used 2.4 GB. No step of
+``make ci`` as a whole was run for these figures.
 
 CPU time
 ~~~~~~~~
@@ -2143,7 +2260,7 @@ changed, run afterwards with at most two cores (``CRN_JOBS=2``).
      - ``bash .ci/run``, then the sum of the changed pieces
    * - unit suites
      - 2,118
-     - unchanged
+     - see Unit suite cost
      - ``bash .ci/run``
    * - ``dv/top/run.sh all`` as a whole
      - 9,533
