@@ -2058,12 +2058,14 @@ Continuous integration
 
 ``make ci`` runs six steps and closes with one ``N passed, M failed`` line.
 The proofs start first, because they run one after another on one core and
-take the longest of the background steps. Elaboration, lint and the mutants'
-targeted tests start beside them, and ``make test`` runs in the foreground,
-followed by ``make coverage`` on the data the tests left. Lint runs at nice
-5, the unit suites at nice 3 and the mutants at nice 10, so that the
-top-level build and its tests, which are the longest chain, and the proofs
-keep the cores they wait on. Each step writes its log to ``build/results``.
+form the longest single-threaded chain of the run. Elaboration, lint and the
+mutants' targeted tests start beside them, and ``make test`` runs in the
+foreground, followed by ``make coverage`` on the data the tests left. Lint
+runs at nice 5, the unit suites at nice 3 and the mutants at nice 10, so that
+the top-level build and its tests, which are the longest chain, and the
+proofs keep the cores they wait on. Lint and elaboration run one check per
+core (``CRN_LINT_JOBS``, ``CRN_ELAB_JOBS``), which keeps their memory down on
+a small machine. Each step writes its log to ``build/results``.
 The run ends with one line per step that gives its wall time, its CPU time
 and the peak memory of its largest process, all measured by GNU time
 (``/usr/bin/time``), and one line with their sum and the CPU time of the
@@ -2078,9 +2080,9 @@ Verilator runtime once into a compiler cache for the unit builds
 many at a time as the machine has cores (``CRN_SUITE_JOBS``), each with two
 build jobs (``CRN_UNIT_JOBS``, passed on as ``CRN_JOBS``). On two cores the
 unit suites therefore add at most four compiler processes to the top-level
-builds. Every unit testbench compiles the same runtime files with the same
-options, and these took 16 s of CPU in each of the 20 unit builds before the
-cache. The cache runs in depend mode, so that a miss costs no extra
+builds. Of the 20 unit builds, 18 compile the same runtime files with the
+same options and the two without coverage share another set, and the runtime
+took 16 s of CPU in each build before the cache. The cache runs in depend mode, so that a miss costs no extra
 preprocessor run. The unit testbenches compile their design at ``-O0``,
 because each simulates for less than a second and its build takes nearly all
 of the suite's time. The decoder-core testbench (``crn_core_tb``) compiles at

@@ -29,9 +29,9 @@ timed() {
   /usr/bin/time -o "$build/results/$step.time" -f '%e %U %S %M' "$@" >"$build/results/$step.log" 2>&1
 }
 
-# Start the proofs first, because they run one after another on one core and
-# take longest of the background steps. Lint and the mutants run at a lower
-# priority, so that the top-level testbench build, its tests, the
+# Start the proofs first, because they run one after another on one core,
+# the longest single-threaded chain of the run. Lint and the mutants run at
+# a lower priority, so that the top-level testbench build, its tests, the
 # elaboration and the proofs keep the cores they wait on.
 cores=$(nproc 2>/dev/null || echo 2)
 echo "ci: formal, elab, lint and mutants in the background on $cores cores"
