@@ -100,17 +100,22 @@ It installs ccache, GNU time and the Python packages of
 and Python are present, and runs `make ci`. That starts `make formal`, `make
 elab`, `make lint` and the mutants' targeted tests in the background, runs
 `make test` and then `make coverage` in the foreground, and ends with one line
-`N passed, M failed`. Before it, one line per step gives the step's wall time,
-CPU time and the memory of its largest process, and a last line gives the CPU
-time of the whole run.
+`N passed, M failed`. Before that line, one line per step gives the step's
+wall time, CPU time and the memory of its largest process, and one more line
+gives the CPU time of the whole run.
 
 CI is planned for a machine with two cores. In `make test` the top-level
 suite starts first, because its build and its tests are the longest chain.
 The unit suites fill the other cores, the longest first and as many at a time
 as there are cores, each with two build jobs at a lower priority. The
-top-level tests then run one per core on testbenches built once. Every time
-limit in the scripts allows for two shared cores, as the Continuous
-integration section of Top-level verification describes. Other targets:
+top-level tests then run one per core on testbenches built once. The unit
+testbenches compile at `-O0` except the decoder core's, which runs long
+enough to need `-O1`, and they share one compiled Verilator runtime. On an
+8-core machine shared with other work, the unit suites of `make test` took
+508 CPU-seconds in all with two suites at a time, against 1,209 before these
+two changes. Every time limit in the scripts allows for two shared cores, as
+the Continuous integration section of Top-level verification describes.
+Other targets:
 
 | target | what it runs |
 |---|---|
