@@ -2090,17 +2090,53 @@ survivors may be waived with a reason.
 Continuous integration
 ----------------------
 
-``make ci`` runs six steps and closes with one ``N passed, M failed`` line:
-``make test`` in the foreground followed by ``make coverage`` on the data the
-tests left, and lint, elaboration, the proofs and the mutants' targeted tests
-in the background. Lint and the mutants run at a lower priority. Elaboration
-and the proofs are limited in CPU time, with a wall-clock limit only as a
-backstop, because on a machine with two cores every step shares them with the
-tests. Each step writes its log to ``build/results``, and the run ends with
-each step's wall and CPU time, measured by the shell's ``time``, and their
-sum. The coverage step prints the report without the lines of cover points
-that were hit, and a miss listed in ``dv/coverage/known_misses.txt`` is
-printed as ``KNOWN`` without failing the run.
+``make ci`` runs six steps and closes with one ``N passed, M failed`` line.
+The proofs start first, because they run one after another on one core and
+form the longest single-threaded chain of the run. Elaboration, lint and the
+mutants' targeted tests start beside them, and ``make test`` runs in the
+foreground, followed by ``make coverage`` on the data the tests left. Lint
+runs at nice 5, the unit suites at nice 3 and the mutants at nice 10, so that
+the top-level build and its tests, which are the longest chain, and the
+proofs keep the cores they wait on. Lint and elaboration run one check per
+core (``CRN_LINT_JOBS``, ``CRN_ELAB_JOBS``), which keeps their memory down on
+a small machine. Each step writes its log to ``build/results``.
+The run ends with one line per step that gives its wall time, its CPU time
+and the peak memory of its largest process, all measured by GNU time
+(``/usr/bin/time``), and one line with their sum and the CPU time of the
+whole run, which the shell counts over every process it waited for. The
+coverage step prints the report without the lines of cover points that were
+hit, and a miss listed in ``dv/coverage/known_misses.txt`` is printed as
+``KNOWN`` without failing the run.
+
+``make test`` starts ``dv/top/run.sh all`` first. It then compiles the
+Verilator runtime once into a compiler cache for the unit builds
+(``build/ccache_unit``), and the unit suites follow, the longest first, as
+many at a time as the machine has cores (``CRN_SUITE_JOBS``), each with two
+build jobs (``CRN_UNIT_JOBS``, passed on as ``CRN_JOBS``). On two cores the
+unit suites therefore add at most four compiler processes to the top-level
+builds. Of the 20 unit builds, 18 compile the same runtime files with the
+same options and the two without coverage share another set, and the runtime
+took 16 s of CPU in each build before the cache. The cache runs in depend mode, so that a miss costs no extra
+preprocessor run. The unit testbenches compile their design at ``-O0``,
+because each simulates for less than a second and its build takes nearly all
+of the suite's time. The decoder-core testbench (``crn_core_tb``) compiles at
+``-O1``, because it runs 56 simulations that take nine times as long at
+``-O0``. The mutant runner compiles its rows at ``-O0`` through
+``MAKEFLAGS``, and the decoder-core script leaves that choice to it.
+
+Every time limit must hold on a machine with two cores that every step
+shares. The limits of the top-level tests (``CRN_TOP_TIME_LIMIT``, 3,600 s),
+the mutant rows (``MUTANT_TIMEOUT``, 1,500 s in CI), elaboration (1,800 s)
+and each proof's solvers (3,600 s) are CPU time. Their wall-clock limits, four
+times the CPU limit for the top-level tests, eight times for the mutant rows
+in CI, 7,200 s for elaboration and 10,800 s for a proof, only end a process
+that stops using CPU, and all of them lie past CI's own limit. The unit
+scripts limit wall-clock time, 300 to 600 s for a receive-path simulation,
+600 and 1,200 s for the two code-memory testbenches and 3,000 s for a
+decoder-core run. The longest of those simulations, the decoder core's fault
+set, took 14 s of CPU in the runs under Unit suite cost (26 s at ``-Os``),
+and every other one less than 2 s, so a simulation would have to get less
+than a hundredth of a core for its limit to end it.
 
 The budget is CPU time, because CI must finish on a machine with two cores
 within two hours, and the whole run, coverage included, is held to 150
@@ -2121,6 +2157,123 @@ builds, coverage included, and wait until ``dv/top/run.sh all`` has finished
 its builds (the file ``build/top_builds_done``), so that their baselines
 take every object from the cache and a row compiles only the files that its
 line changes. Outside ``make ci`` the rows build with a cache of their own.
+
+Unit suite cost
+~~~~~~~~~~~~~~~
+
+The table gives the CPU seconds, user and system, of each unit suite as
+``make test`` runs it, with coverage on, two suites at a time and two build
+jobs each (``CRN_JOBS=2``). The first pair of columns comes from the suites
+before this change, with every testbench compiled at Verilator's default ``-Os``
+and without the runtime cache. The second pair is ``scripts/run_tests.sh``
+as it is now, with the top-level suite left out. Build is the CPU time of the
+Verilator commands, and the rest of a suite is its simulations and vector
+scripts. Both runs shared an 8-core machine with other work, its load
+average between 20 and 34 during the first run and between 13 and 30 during
+the second, so their wall-clock times are not given and the CPU times carry
+some of that load. Every suite passed with the same counts in both runs and
+left the same coverage data files. The decoder-core row of the second run
+comes from the core suite run again on its own, with the runtime cache filled
+first, once its testbench had moved to ``-O1``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - suite
+     - before
+     - before, build
+     - after
+     - after, build
+   * - decoder core, with its vectors
+     - 380
+     - 264
+     - 168
+     - 90
+   * - code memory (``secded_code``)
+     - 83
+     - 82
+     - 35
+     - 33
+   * - control block (``ctrl``)
+     - 154
+     - 154
+     - 39
+     - 39
+   * - encoder and transmit path (``enc``)
+     - 118
+     - 111
+     - 69
+     - 63
+   * - receive path (``rx``)
+     - 93
+     - 92
+     - 25
+     - 24
+   * - ARQ combiner (``arq``)
+     - 63
+     - 62
+     - 28
+     - 27
+   * - fault recovery (``recovery``)
+     - 62
+     - 62
+     - 19
+     - 18
+   * - DMA engine (``dma``)
+     - 84
+     - 84
+     - 35
+     - 31
+   * - statistics (``stats``)
+     - 51
+     - 50
+     - 19
+     - 18
+   * - unload (``unload``)
+     - 34
+     - 34
+     - 19
+     - 18
+   * - RAM wrappers (``ram``)
+     - 60
+     - 60
+     - 24
+     - 23
+   * - CRC-32 (``crc``)
+     - 21
+     - 21
+     - 4
+     - 3
+   * - model self-test and register header
+     - 6
+     - 0
+     - 7
+     - 0
+   * - Verilator runtime, compiled once
+     - none
+     - none
+     - 17
+     - 17
+   * - all unit suites
+     - 1,209
+     - 980
+     - 508
+     - 404
+
+Before the cache, the Verilator runtime took 16 s of CPU in every unit
+build, and the smaller testbenches now build in 2 to 4 s. The decoder-core
+testbench was measured at four levels, without the cache. Its build took 136,
+114 and 159 s of CPU and its 56 runs 99, 80 and 53 s at ``-Os``, ``-O1`` and
+``-O2``. At ``-O0`` the build took 61 s, but nine runs took 23 s instead of
+2.6 s, so ``-O1`` costs least.
+
+In the same shared conditions, with every check started at once, lint took
+87 s of CPU and 154 s of wall time and elaboration 138 s of CPU and 304 s of
+wall time (``make lint`` and ``make elab``). With two checks at a time
+(``CRN_LINT_JOBS=2`` and ``CRN_ELAB_JOBS=2``), lint took 71 s of CPU and 50 s
+of wall time and elaboration 134 s of CPU and 97 s of wall time, on a less
+loaded machine. The largest elaboration process used 2.4 GB. No step of
+``make ci`` as a whole was run for these figures.
 
 CPU time
 ~~~~~~~~
@@ -2143,7 +2296,7 @@ changed, run afterwards with at most two cores (``CRN_JOBS=2``).
      - ``bash .ci/run``, then the sum of the changed pieces
    * - unit suites
      - 2,118
-     - unchanged
+     - see Unit suite cost
      - ``bash .ci/run``
    * - ``dv/top/run.sh all`` as a whole
      - 9,533
