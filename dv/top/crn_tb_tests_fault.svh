@@ -3,6 +3,37 @@
 // Lint sees partly read register words as unused
 /* verilator lint_off UNUSEDSIGNAL */
 
+// Classes of a flip at the end of use case 3
+localparam int CLASS_CORRECTED = 0;
+localparam int CLASS_REDECODED = 1;
+localparam int CLASS_REPEAT = 2;
+localparam int CLASS_ERASED = 3;
+localparam int CLASS_OVERWRITTEN = 4;
+localparam int CLASS_UNREAD = 5;
+localparam int CLASS_UNEXPLAINED = 6;
+localparam int CLASSES = 7;
+
+// Tie one log record to exactly one flipped word
+//
+// The record names a word by its fields and is stamped at or after the flip
+// (record_names_flip). Several flips of one word are one flipped word. When
+// the record names several words, the flip times, the first corrupted read of
+// each word and the record's stamp, all in testbench cycles, decide:
+//   1. the words read while corrupted at or before the stamp stay candidates;
+//      if one remains, it is the record's word;
+//   2. among several, the record takes the word with the earliest such read
+//      that no earlier record took, because the log takes events in order;
+//      when every one was taken already, the word with the latest read;
+//   3. when no word was read before the stamp, the word flipped last before
+//      it.
+// A tie at the deciding step leaves the record tied to more than one word.
+localparam int TIE_NONE = 0;
+localparam int TIE_ONE = 1;
+localparam int TIE_RESOLVED = 2;
+localparam int TIE_AMBIGUOUS = 3;
+
+bit tie_claimed[string];
+
 // Flip one bit without waiting for the word's fate
 task automatic flip_only(input int wrapper, input int address, input int bit_index);
   flip_record_t record;
@@ -83,16 +114,6 @@ task automatic finish_group(input tb_job job_list[$]);
   wait_cycles(200);
 endtask
 
-// Classes of a flip at the end of use case 3
-localparam int CLASS_CORRECTED = 0;
-localparam int CLASS_REDECODED = 1;
-localparam int CLASS_REPEAT = 2;
-localparam int CLASS_ERASED = 3;
-localparam int CLASS_OVERWRITTEN = 4;
-localparam int CLASS_UNREAD = 5;
-localparam int CLASS_UNEXPLAINED = 6;
-localparam int CLASSES = 7;
-
 function automatic string class_name(input int class_id);
   case (class_id)
     CLASS_CORRECTED: return "corrected";
@@ -147,30 +168,9 @@ function automatic int record_of_flip(input flip_record_t flip, input longint re
   return -1;
 endfunction
 
-// Tie one log record to exactly one flipped word
-//
-// The record names a word by its fields and is stamped at or after the flip
-// (record_names_flip). Several flips of one word are one flipped word. When
-// the record names several words, the flip times, the first corrupted read of
-// each word and the record's stamp, all in testbench cycles, decide:
-//   1. the words read while corrupted at or before the stamp stay candidates;
-//      if one remains, it is the record's word;
-//   2. among several, the record takes the word with the earliest such read
-//      that no earlier record took, because the log takes events in order;
-//      when every one was taken already, the word with the latest read;
-//   3. when no word was read before the stamp, the word flipped last before
-//      it.
-// A tie at the deciding step leaves the record tied to more than one word.
-localparam int TIE_NONE = 0;
-localparam int TIE_ONE = 1;
-localparam int TIE_RESOLVED = 2;
-localparam int TIE_AMBIGUOUS = 3;
-
 function automatic string flip_word(input int f);
   return $sformatf("%0d:%0d", flips[f].wrapper, flips[f].address);
 endfunction
-
-bit tie_claimed[string];
 
 function automatic int tie_record(input int index);
   log_record_t r = log_records[index];

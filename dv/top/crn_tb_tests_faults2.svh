@@ -3,34 +3,6 @@
 // Lint sees partly read register words as unused
 /* verilator lint_off UNUSEDSIGNAL */
 
-localparam int F2_LINE_RING = 0;
-localparam int F2_MEM_RING = 1;
-localparam int F2_TX_RING = 4;
-localparam int F2_POINT_LIMIT = 200000;
-localparam int F2_FLIP_TRIES = 200;
-localparam int F2_SETTLE_CYCLES = 3000;
-localparam int F2_SLICE_BITS = 64;
-
-// Track bursts in flight at the port
-int f2_reads_max = 0;
-int f2_writes_max = 0;
-int f2_reads_by_id[1 << AXI_ID_W];
-int f2_reads_by_id_at_max[1 << AXI_ID_W];
-
-always @(posedge clk or negedge rst_n) begin
-  if (!rst_n) begin
-    foreach (f2_reads_by_id[id]) f2_reads_by_id[id] = 0;
-  end else begin
-    if (axi_arvalid && axi_arready) f2_reads_by_id[axi_arid]++;
-    if (axi_rvalid && axi_rready && axi_rlast) f2_reads_by_id[axi_rid]--;
-    if (cov_reads_in_flight > f2_reads_max) begin
-      f2_reads_max = cov_reads_in_flight;
-      f2_reads_by_id_at_max = f2_reads_by_id;
-    end
-    if (cov_writes_in_flight > f2_writes_max) f2_writes_max = cov_writes_in_flight;
-  end
-end
-
 // Count log records of one kind, source and address (-1 for any)
 function automatic int f2_records(input logic [3:0] kind, input int source, input int address,
                                   input int first = 0);
@@ -707,65 +679,16 @@ task automatic test_kb5_code();
 endtask
 
 // Run one test of this group if the name is one of its tests
-//
-// Each test runs in its own initial block, started by number, as the receive
-// tests do, so that Verilator does not inline them all into one coroutine.
-int f2_test_go = 0;
-bit f2_test_done = 1'b0;
-
 task automatic run_test_faults2(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "code_ecc_jobs": f2_test_go = 1;
-    "rob_ecc_jobs": f2_test_go = 2;
-    "dma_buffer_flips": f2_test_go = 3;
-    "fault_status_types": f2_test_go = 4;
-    "reset_tx_points": f2_test_go = 5;
-    "bursts_in_flight": f2_test_go = 6;
-    "kb5_code": f2_test_go = 7;
+    "code_ecc_jobs": test_code_ecc_jobs();
+    "rob_ecc_jobs": test_rob_ecc_jobs();
+    "dma_buffer_flips": test_dma_buffer_flips();
+    "fault_status_types": test_fault_status_types();
+    "reset_tx_points": test_reset_tx_points();
+    "bursts_in_flight": test_bursts_in_flight();
+    "kb5_code": test_kb5_code();
     default: found = 1'b0;
   endcase
-  if (found) wait (f2_test_done);
 endtask
-
-initial begin
-  wait (f2_test_go == 1);
-  test_code_ecc_jobs();
-  f2_test_done = 1'b1;
-end
-
-initial begin
-  wait (f2_test_go == 2);
-  test_rob_ecc_jobs();
-  f2_test_done = 1'b1;
-end
-
-initial begin
-  wait (f2_test_go == 3);
-  test_dma_buffer_flips();
-  f2_test_done = 1'b1;
-end
-
-initial begin
-  wait (f2_test_go == 4);
-  test_fault_status_types();
-  f2_test_done = 1'b1;
-end
-
-initial begin
-  wait (f2_test_go == 5);
-  test_reset_tx_points();
-  f2_test_done = 1'b1;
-end
-
-initial begin
-  wait (f2_test_go == 6);
-  test_bursts_in_flight();
-  f2_test_done = 1'b1;
-end
-
-initial begin
-  wait (f2_test_go == 7);
-  test_kb5_code();
-  f2_test_done = 1'b1;
-end

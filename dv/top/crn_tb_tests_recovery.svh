@@ -173,6 +173,3 @@ task automatic test_redecode_line_rate();
   check_ring_counts(0);
   check_all_drops();
 endtask
-
-// Tests that use the flip helpers and the probes
-`include "crn_tb_tests_unload.svh"

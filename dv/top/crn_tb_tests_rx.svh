@@ -304,108 +304,22 @@ task automatic test_abort_unload();
 endtask
 
 // Run one test of this group if the name is one of its tests
-//
-// Each test runs in its own initial block, started by number. Called from one
-// task, Verilator inlines every test into one coroutine, which the C++
-// compiler then takes very long to build.
-int rx_test_go = 0;
-bit rx_test_done = 1'b0;
-
 task automatic run_test_rx(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "line_pauses": rx_test_go = 1;
-    "reset_points": rx_test_go = 2;
-    "abort_unload": rx_test_go = 3;
-    "uc3_flips": rx_test_go = 4;
-    "repeat_fault": rx_test_go = 5;
-    "watchdog_expiry": rx_test_go = 6;
-    "dr3_no_core": rx_test_go = 7;
-    "dr2_oldest_fault": rx_test_go = 8;
-    "core_remove": rx_test_go = 9;
-    "abort_redecode": rx_test_go = 10;
-    "fault_log_multi": rx_test_go = 11;
-    "all_buffers_faulted": rx_test_go = 12;
-    "redecode_line_rate": rx_test_go = 13;
+    "line_pauses": test_line_pauses();
+    "reset_points": test_reset_points();
+    "abort_unload": test_abort_unload();
+    "uc3_flips": test_uc3_flips();
+    "repeat_fault": test_repeat_fault();
+    "watchdog_expiry": test_watchdog_expiry();
+    "dr3_no_core": test_dr3_no_core();
+    "dr2_oldest_fault": test_dr2_oldest_fault();
+    "core_remove": test_core_remove();
+    "abort_redecode": test_abort_redecode();
+    "fault_log_multi": test_fault_log_multi();
+    "all_buffers_faulted": test_all_buffers_faulted();
+    "redecode_line_rate": test_redecode_line_rate();
     default: found = 1'b0;
   endcase
-  if (found) wait (rx_test_done);
 endtask
-
-initial begin
-  wait (rx_test_go == 1);
-  test_line_pauses();
-  rx_test_done = 1'b1;
-end
-
-initial begin
-  wait (rx_test_go == 2);
-  test_reset_points();
-  rx_test_done = 1'b1;
-end
-
-initial begin
-  wait (rx_test_go == 3);
-  test_abort_unload();
-  rx_test_done = 1'b1;
-end
-
-initial begin
-  wait (rx_test_go == 4);
-  test_uc3_flips();
-  rx_test_done = 1'b1;
-end
-
-initial begin
-  wait (rx_test_go == 5);
-  test_repeat_fault();
-  rx_test_done = 1'b1;
-end
-
-initial begin
-  wait (rx_test_go == 6);
-  test_watchdog_expiry();
-  rx_test_done = 1'b1;
-end
-
-initial begin
-  wait (rx_test_go == 7);
-  test_dr3_no_core();
-  rx_test_done = 1'b1;
-end
-
-initial begin
-  wait (rx_test_go == 8);
-  test_dr2_oldest_fault();
-  rx_test_done = 1'b1;
-end
-
-initial begin
-  wait (rx_test_go == 9);
-  test_core_remove();
-  rx_test_done = 1'b1;
-end
-
-initial begin
-  wait (rx_test_go == 10);
-  test_abort_redecode();
-  rx_test_done = 1'b1;
-end
-
-initial begin
-  wait (rx_test_go == 11);
-  test_fault_log_multi();
-  rx_test_done = 1'b1;
-end
-
-initial begin
-  wait (rx_test_go == 12);
-  test_all_buffers_faulted();
-  rx_test_done = 1'b1;
-end
-
-initial begin
-  wait (rx_test_go == 13);
-  test_redecode_line_rate();
-  rx_test_done = 1'b1;
-end

@@ -3,61 +3,6 @@
 // Lint sees partly read register words as unused
 /* verilator lint_off UNUSEDSIGNAL */
 
-localparam int SWEEP_LINE_RING = 0;
-localparam int SWEEP_MEM_RING = 1;
-localparam int SWEEP_TX_RING = 4;
-localparam int SWEEP_STATE_WAIT = 100000;
-localparam int SWEEP_PHASE_WAIT = 100000;
-localparam int SWEEP_DESC_SETTLE = 400;
-localparam int SWEEP_SERVICE_SETTLE = 200;
-localparam logic [31:0] SWEEP_RING_BITS = 32'h0000_FFFF;
-
-// Abort phases seen at the APB port, classified as the abort cover group does
-bit          sweep_watch = 1'b0;
-int unsigned sweep_phase_hits[string];
-bit          sweep_discarded[int];
-int unsigned sweep_completed_at_arm[NUM_RINGS];
-int unsigned sweep_desc_errors = 0;
-int unsigned sweep_cpl_errors = 0;
-
-function automatic void sweep_note_abort(input int ring);
-  string kind;
-  string phases[$];
-  string text = "";
-  case (ring_kind[ring])
-    int'(RING_RX_LINE): kind = "line";
-    int'(RING_RX_MEM): kind = "mem";
-    default: kind = "tx";
-  endcase
-  if (ring_pending[ring].size() == 0) begin
-    phases.push_back("idle");
-  end else begin
-    if (kind == "tx" && cov_tx_in_frame) phases.push_back("egress");
-    if (kind == "line" && !u_rx.frame_start && rx_tdest == RING_W'(ring)) phases.push_back("frame");
-    if (kind != "tx" && cov_core_busy(ring, 1'b0, 1'b0)) phases.push_back("decode");
-    if (kind != "tx" && cov_core_busy(ring, 1'b0, 1'b1)) phases.push_back("redecode");
-    if (kind != "tx" && cov_core_busy(ring, 1'b1, 1'b0)) phases.push_back("unload");
-    if (phases.size() == 0) phases.push_back("waiting");
-  end
-  foreach (phases[i]) begin
-    string key;
-    key = {kind, "_", phases[i]};
-    sweep_phase_hits[key] = sweep_phase_hits.exists(key) ? sweep_phase_hits[key] + 1 : 1;
-    text = {text, " ", phases[i]};
-  end
-  $display("[%0d] %s: abort of ring %0d (%s) with %0d jobs pending, phase:%s", cycle, test_name,
-           ring, kind, ring_pending[ring].size(), text);
-endfunction
-
-always @(posedge clk) begin
-  automatic int offset = int'(apb_paddr) - int'(REG_RING_BASE);
-  if (sweep_watch && rst_n && apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr
-      && apb_pwdata[1] && offset >= 0 && offset < int'(REG_RING_STRIDE) * NUM_RINGS
-      && offset % int'(REG_RING_STRIDE) == int'(RING_CONTROL)) begin
-    sweep_note_abort(offset / int'(REG_RING_STRIDE));
-  end
-end
-
 function automatic void require_phase(input string key);
   if (!sweep_phase_hits.exists(key)) fail($sformatf("cover: no abort in phase %s", key));
 endfunction
@@ -578,35 +523,13 @@ task automatic test_abort_phases();
   require_count("TX frame checked", tx_frames_checked);
 endtask
 
-// Run one test of this group in its own initial block, as the other groups do
-int sweep_test_go = 0;
-bit sweep_test_done = 1'b0;
-
+// Run one test of this group if the name is one of its tests
 task automatic run_test_sweep(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "status_sweep": sweep_test_go = 1;
-    "bus_error_sweep": sweep_test_go = 2;
-    "abort_phases": sweep_test_go = 3;
+    "status_sweep": test_status_sweep();
+    "bus_error_sweep": test_bus_error_sweep();
+    "abort_phases": test_abort_phases();
     default: found = 1'b0;
   endcase
-  if (found) wait (sweep_test_done);
 endtask
-
-initial begin
-  wait (sweep_test_go == 1);
-  test_status_sweep();
-  sweep_test_done = 1'b1;
-end
-
-initial begin
-  wait (sweep_test_go == 2);
-  test_bus_error_sweep();
-  sweep_test_done = 1'b1;
-end
-
-initial begin
-  wait (sweep_test_go == 3);
-  test_abort_phases();
-  sweep_test_done = 1'b1;
-end

@@ -11,6 +11,9 @@
 
 // The reset mirror flops on rst_n, and the checks sample it
 /* verilator lint_off SYNCASYNCNET */
+
+// The test program is a class declared inside the module
+/* verilator lint_off DECLFILENAME */
 module crn_tb_top
   import crn_pkg::*;
 #(
@@ -299,24 +302,45 @@ module crn_tb_top
     end
   end
 
-  // Interrupt observed high since the flag was cleared
+  // Interrupt observed high since the flag was cleared. The flag is set with a
+  // blocking assignment, because Verilator rejects a variable that a class
+  // method writes blocking and a process writes nonblocking.
   bit irq_seen = 1'b0;
 
-  always @(posedge clk) if (irq === 1'b1) irq_seen <= 1'b1;
+  always @(posedge clk) if (irq === 1'b1) irq_seen = 1'b1;
 
-  `include "crn_tb_env.svh"
-  `include "crn_tb_tests.svh"
-  `include "crn_tb_tests_review.svh"
-  `include "crn_tb_fault.svh"
+  `include "crn_tb_env_state.svh"
+  `include "crn_tb_fault_state.svh"
   `include "crn_tb_cov.svh"
-  `include "crn_tb_tests_fault.svh"
-  `include "crn_tb_tests_recovery.svh"
-  `include "crn_tb_tests_rx.svh"
-  `include "crn_tb_tests_tx.svh"
-  `include "crn_tb_tests_perf.svh"
-  `include "crn_tb_tests_held.svh"
-  `include "crn_tb_tests_sweep.svh"
-  `include "crn_tb_tests_faults2.svh"
+  `include "crn_tb_tests_unload_state.svh"
+  `include "crn_tb_tests_tx_state.svh"
+  `include "crn_tb_tests_perf_state.svh"
+  `include "crn_tb_tests_held_state.svh"
+  `include "crn_tb_tests_sweep_state.svh"
+  `include "crn_tb_tests_faults2_state.svh"
+
+  // Test program
+  //
+  // Every test and shared sequence is a method of this class. Verilator never
+  // inlines a class method, so each compiles to a C++ function of its own,
+  // whereas module tasks are expanded at every call into one coroutine.
+  class crn_tb_program;
+    `include "crn_tb_env.svh"
+    `include "crn_tb_tests.svh"
+    `include "crn_tb_tests_review.svh"
+    `include "crn_tb_fault.svh"
+    `include "crn_tb_tests_fault.svh"
+    `include "crn_tb_tests_recovery.svh"
+    `include "crn_tb_tests_unload.svh"
+    `include "crn_tb_tests_rx.svh"
+    `include "crn_tb_tests_tx.svh"
+    `include "crn_tb_tests_perf.svh"
+    `include "crn_tb_tests_held.svh"
+    `include "crn_tb_tests_sweep.svh"
+    `include "crn_tb_tests_faults2.svh"
+  endclass
+
+  crn_tb_program bench = new();
 
   // Cycle watchdog
   logic [63:0] max_cycles = 64'd300000;
@@ -324,7 +348,7 @@ module crn_tb_top
   always @(posedge clk) begin
     if (cycle == max_cycles) begin
       fail($sformatf("watchdog: test still running after %0d cycles", max_cycles));
-      report_pending();
+      bench.report_pending();
       end_test();
     end
   end
@@ -336,11 +360,11 @@ module crn_tb_top
     $assertoff;
     if (!$value$plusargs("test=%s", test_name)) test_name = "reset_regs";
     if ($value$plusargs("max_cycles=%d", limit)) max_cycles = limit;
-    else max_cycles = default_cycle_limit(test_name);
-    if ($value$plusargs("vec=%s", vec_path)) load_vectors(vec_path);
+    else max_cycles = bench.default_cycle_limit(test_name);
+    if ($value$plusargs("vec=%s", vec_path)) bench.load_vectors(vec_path);
     $display("[%0d] %s: start, cycle limit %0d", cycle, test_name, max_cycles);
-    run_test(test_name);
-    check_all_drops();
+    bench.run_test(test_name);
+    bench.check_all_drops();
     end_test();
   end
 
