@@ -3,6 +3,24 @@
 // Lint sees class members and partly read register words as unused
 /* verilator lint_off UNUSEDSIGNAL */
 
+// APB accesses of the test program. Verilator expands a module task at every
+// call, so the methods wrap the manager's tasks to expand each of them once.
+task automatic apb_write(input logic [APB_ADDR_W-1:0] addr, input logic [APB_DATA_W-1:0] data,
+                         input int expect_err = 0, input logic [3:0] strb = 4'hF);
+  u_apb.write(addr, data, expect_err, strb);
+endtask
+
+task automatic apb_read(input logic [APB_ADDR_W-1:0] addr, output logic [APB_DATA_W-1:0] data,
+                        input int expect_err = 0);
+  u_apb.read(addr, data, expect_err);
+endtask
+
+task automatic apb_expect_read(input logic [APB_ADDR_W-1:0] addr,
+                               input logic [APB_DATA_W-1:0] value,
+                               input logic [APB_DATA_W-1:0] mask = '1, input int expect_err = 0);
+  u_apb.expect_read(addr, value, mask, expect_err);
+endtask
+
 // Jobs still pending and the DROPS of every ring, for a test its watchdog stopped
 task automatic report_pending();
   for (int r = 0; r < NUM_RINGS; r++) begin
@@ -153,7 +171,7 @@ task automatic apply_reset(input int low_cycles = 10);
   #0.4 rst_n = 1'b1;
   repeat (2) @(posedge clk);
   reset_release_cycle = cycle;
-  u_apb.expect_read(REG_ID, CRN_ID_VALUE);
+  apb_expect_read(REG_ID, CRN_ID_VALUE);
   $display("[%0d] %s: reset done, ID read in the first cycle after reset", cycle, test_name);
 endtask
 
@@ -176,23 +194,23 @@ endfunction
 task automatic program_code(input tb_code code, input bit read_back = 1'b1);
   logic [31:0] data;
   int polls;
-  u_apb.write(REG_CODE_SEL, 32'(code.id));
-  u_apb.write(REG_POOL_ADDR, 32'h8000_0000 | 32'(code.base));
-  foreach (code.entries[i]) u_apb.write(REG_POOL_DATA, 32'(code.entries[i]));
+  apb_write(REG_CODE_SEL, 32'(code.id));
+  apb_write(REG_POOL_ADDR, 32'h8000_0000 | 32'(code.base));
+  foreach (code.entries[i]) apb_write(REG_POOL_DATA, 32'(code.entries[i]));
   if (read_back) begin
-    u_apb.write(REG_POOL_ADDR, 32'h8000_0000 | 32'(code.base));
-    foreach (code.entries[i]) u_apb.expect_read(REG_POOL_DATA, 32'(code.entries[i]), 32'h03FF_FFFF);
+    apb_write(REG_POOL_ADDR, 32'h8000_0000 | 32'(code.base));
+    foreach (code.entries[i]) apb_expect_read(REG_POOL_DATA, 32'(code.entries[i]), 32'h03FF_FFFF);
   end
-  u_apb.write(REG_CODE_GEOM, 32'(code.z) | 32'(code.nb) << 16 | 32'(code.mb) << 24);
-  u_apb.write(REG_CODE_REGION, 32'(code.base) | 32'(code.count) << 16);
-  u_apb.write(REG_CODE_SHORTEN, 32'(code.shorten));
-  u_apb.write(REG_CODE_PUNCTURE, 32'(code.puncture));
-  u_apb.write(REG_CODE_FLAGS, 32'(code.crc));
-  u_apb.write(REG_CODE_WEIGHTS, code.weights);
-  u_apb.write(REG_CODE_COMMIT, 32'h1);
+  apb_write(REG_CODE_GEOM, 32'(code.z) | 32'(code.nb) << 16 | 32'(code.mb) << 24);
+  apb_write(REG_CODE_REGION, 32'(code.base) | 32'(code.count) << 16);
+  apb_write(REG_CODE_SHORTEN, 32'(code.shorten));
+  apb_write(REG_CODE_PUNCTURE, 32'(code.puncture));
+  apb_write(REG_CODE_FLAGS, 32'(code.crc));
+  apb_write(REG_CODE_WEIGHTS, code.weights);
+  apb_write(REG_CODE_COMMIT, 32'h1);
   polls = 0;
   do begin
-    u_apb.read(REG_CODE_STATUS, data);
+    apb_read(REG_CODE_STATUS, data);
     polls++;
   end while (data[0] && polls < 2000);
   if (data[0]) fail($sformatf("code %0d: validation still running", code.id));
@@ -200,9 +218,9 @@ task automatic program_code(input tb_code code, input bit read_back = 1'b1);
     fail($sformatf("code %0d: commit result %0d at entry %0d, expected 0", code.id, data[7:4],
                    data[25:16]));
   end
-  u_apb.read(REG_CODE_VALID, data);
+  apb_read(REG_CODE_VALID, data);
   if (!data[code.id]) fail($sformatf("code %0d: CODE_VALID bit clear after commit", code.id));
-  u_apb.read(REG_CODE_INFO, data);
+  apb_read(REG_CODE_INFO, data);
   if (data[7:0] == 0) fail($sformatf("code %0d: generation 0 after commit", code.id));
   if (code_gen.exists(code.id) && code_gen[code.id] == data[7:0]) begin
     fail($sformatf("code %0d: generation %0d unchanged by commit", code.id, data[7:0]));
@@ -230,18 +248,18 @@ task automatic setup_ring(input int ring, input int kind, input int log2_ring,
   // Zero the completion queue
   for (int i = 0; i < (1 << log2_cq); i++) u_mem.poke(ring_cq_base[ring] + 48'(i * 32), '0);
 
-  u_apb.write(ring_reg(ring, RING_DESC_BASE_LO), ring_desc_base[ring][31:0]);
-  u_apb.write(ring_reg(ring, RING_DESC_BASE_HI), 32'(ring_desc_base[ring][47:32]));
-  u_apb.write(ring_reg(ring, RING_CQ_BASE_LO), ring_cq_base[ring][31:0]);
-  u_apb.write(ring_reg(ring, RING_CQ_BASE_HI), 32'(ring_cq_base[ring][47:32]));
-  u_apb.write(ring_reg(ring, RING_CONFIG), 32'(kind) | 32'(log2_ring) << 8 | 32'(log2_cq) << 16);
-  u_apb.write(ring_reg(ring, RING_COALESCE), 32'h0);
+  apb_write(ring_reg(ring, RING_DESC_BASE_LO), ring_desc_base[ring][31:0]);
+  apb_write(ring_reg(ring, RING_DESC_BASE_HI), 32'(ring_desc_base[ring][47:32]));
+  apb_write(ring_reg(ring, RING_CQ_BASE_LO), ring_cq_base[ring][31:0]);
+  apb_write(ring_reg(ring, RING_CQ_BASE_HI), 32'(ring_cq_base[ring][47:32]));
+  apb_write(ring_reg(ring, RING_CONFIG), 32'(kind) | 32'(log2_ring) << 8 | 32'(log2_cq) << 16);
+  apb_write(ring_reg(ring, RING_COALESCE), 32'h0);
   if (enable) enable_ring(ring);
 endtask
 
 task automatic enable_ring(input int ring);
-  u_apb.write(ring_reg(ring, RING_CONTROL), 32'h1);
-  u_apb.expect_read(ring_reg(ring, RING_STATUS), 32'(RING_RUNNING), 32'h7);
+  apb_write(ring_reg(ring, RING_CONTROL), 32'h1);
+  apb_expect_read(ring_reg(ring, RING_STATUS), 32'(RING_RUNNING), 32'h7);
   ring_on[ring] = 1'b1;
   ring_serviced[ring] = 1'b1;
 endtask
@@ -251,7 +269,7 @@ task automatic wait_ring_state(input int ring, input ring_state_e state, input i
   logic [31:0] data;
   int waited = 0;
   do begin
-    u_apb.read(ring_reg(ring, RING_STATUS), data);
+    apb_read(ring_reg(ring, RING_STATUS), data);
     if (data[2:0] != state) wait_cycles(16);
     waited += 16;
   end while (data[2:0] != state && waited < limit);
@@ -274,7 +292,7 @@ task automatic post_jobs(input tb_job batch[$]);
     logic [47:0] slot;
     while (ring_prod[ring] - ring_completed[ring] >= (1 << ring_log2[ring])) begin
       if (touched[ring]) begin
-        u_apb.write(ring_reg(ring, RING_PRODUCER), ring_prod[ring] & 32'hFFFF);
+        apb_write(ring_reg(ring, RING_PRODUCER), ring_prod[ring] & 32'hFFFF);
         touched[ring] = 1'b0;
         foreach (unannounced[ring][k]) unannounced[ring][k].posted = 1'b1;
         unannounced[ring].delete();
@@ -291,14 +309,14 @@ task automatic post_jobs(input tb_job batch[$]);
     touched[ring] = 1'b1;
     unannounced[ring].push_back(job);
     if (i == batch.size() - 1 || batch[i + 1].ring != ring || (ring_prod[ring] % 8) == 0) begin
-      u_apb.write(ring_reg(ring, RING_PRODUCER), ring_prod[ring] & 32'hFFFF);
+      apb_write(ring_reg(ring, RING_PRODUCER), ring_prod[ring] & 32'hFFFF);
       touched[ring] = 1'b0;
       foreach (unannounced[ring][k]) unannounced[ring][k].posted = 1'b1;
       unannounced[ring].delete();
     end
   end
   for (int r = 0; r < NUM_RINGS; r++) begin
-    if (touched[r]) u_apb.write(ring_reg(r, RING_PRODUCER), ring_prod[r] & 32'hFFFF);
+    if (touched[r]) apb_write(ring_reg(r, RING_PRODUCER), ring_prod[r] & 32'hFFFF);
   end
   foreach (batch[i]) batch[i].posted = 1'b1;
 endtask
@@ -506,7 +524,7 @@ task automatic service_ring(input int ring);
     end
   end
   if (taken > 0) begin
-    u_apb.write(ring_reg(ring, RING_CQ_HEAD), cq_head[ring] & 32'hFFFF);
+    apb_write(ring_reg(ring, RING_CQ_HEAD), cq_head[ring] & 32'hFFFF);
     check_tail(ring);
   end
 endtask
@@ -522,7 +540,7 @@ task automatic check_tail(input int ring);
   logic [63:0] read_cycle;
   logic [15:0] lead;
   int size = 1 << cq_log2[ring];
-  u_apb.read(ring_reg(ring, RING_CQ_TAIL), data);
+  apb_read(ring_reg(ring, RING_CQ_TAIL), data);
   read_cycle = cycle;
   lead = data[15:0] - 16'(cq_head[ring]);
   if (!lead[15] && lead > 16'(size)) begin
@@ -582,17 +600,17 @@ endtask
 // End-of-test register checks of a ring
 task automatic check_ring_counts(input int ring);
   logic [31:0] data;
-  u_apb.expect_read(ring_reg(ring, RING_CONSUMER), ring_completed[ring] & 32'hFFFF, 32'hFFFF);
+  apb_expect_read(ring_reg(ring, RING_CONSUMER), ring_completed[ring] & 32'hFFFF, 32'hFFFF);
   // CQ_TAIL moves after the last entry's B response, so it can trail the
   // entries already seen in memory for a short time
   for (int tries = 0; tries < 64; tries++) begin
-    u_apb.read(ring_reg(ring, RING_CQ_TAIL), data);
+    apb_read(ring_reg(ring, RING_CQ_TAIL), data);
     if (data[15:0] == 16'(cq_head[ring])) break;
     wait_cycles(16);
   end
-  u_apb.expect_read(ring_reg(ring, RING_CQ_TAIL), cq_head[ring] & 32'hFFFF, 32'hFFFF);
-  u_apb.expect_read(ring_reg(ring, RING_DROPS), ring_drops_expected[ring]);
-  u_apb.read(ring_reg(ring, RING_STATUS), data);
+  apb_expect_read(ring_reg(ring, RING_CQ_TAIL), cq_head[ring] & 32'hFFFF, 32'hFFFF);
+  apb_expect_read(ring_reg(ring, RING_DROPS), ring_drops_expected[ring]);
+  apb_read(ring_reg(ring, RING_STATUS), data);
   if (data[13:8] != 0) fail($sformatf("ring %0d: %0d jobs in flight at the end", ring, data[13:8]));
   if (data[4] && test_name != "dma_errors") fail($sformatf("ring %0d: DMA error flag set", ring));
 endtask
@@ -608,7 +626,7 @@ task automatic check_all_drops();
   fork
     begin
       for (int r = 0; r < NUM_RINGS; r++) begin
-        u_apb.read(ring_reg(r, RING_DROPS), data);
+        apb_read(ring_reg(r, RING_DROPS), data);
         text = {text, $sformatf(" %0d/%0d", data, ring_drops_expected[r])};
         if (data != ring_drops_expected[r]) begin
           fail($sformatf("ring %0d: DROPS %0d, the model drops %0d frames", r, data,

@@ -7,8 +7,8 @@ task automatic reg_server();
   forever begin
     logic [31:0] data;
     wait (reg_issued != reg_served);
-    if (reg_write_q[0]) u_apb.write(reg_addr_q[0], reg_data_q[0], reg_err_q[0]);
-    else u_apb.read(reg_addr_q[0], data, reg_err_q[0]);
+    if (reg_write_q[0]) apb_write(reg_addr_q[0], reg_data_q[0], reg_err_q[0]);
+    else apb_read(reg_addr_q[0], data, reg_err_q[0]);
     reg_result = data;
     void'(reg_write_q.pop_front());
     void'(reg_addr_q.pop_front());

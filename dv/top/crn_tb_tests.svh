@@ -88,176 +88,176 @@ task automatic test_reset_regs();
   apply_reset();
 
   // Identification
-  u_apb.expect_read(REG_VERSION, CRN_VERSION_VALUE);
-  u_apb.expect_read(REG_CAPABILITY, CAPABILITY_VALUE);
+  apb_expect_read(REG_VERSION, CRN_VERSION_VALUE);
+  apb_expect_read(REG_CAPABILITY, CAPABILITY_VALUE);
 
   // Global reset values
-  u_apb.expect_read(REG_IRQ_STATUS, 32'h0);
-  u_apb.expect_read(REG_IRQ_ENABLE, 32'h0);
-  u_apb.expect_read(REG_CORE_STATUS, 32'h0000_000F);
-  u_apb.expect_read(REG_FAULT_LIMIT, 32'h4);
-  u_apb.expect_read(REG_WATCHDOG, 32'h0004_0000);
-  u_apb.expect_read(REG_CORE_FAULTS, 32'h0);
-  u_apb.expect_read(REG_LOG_STATUS, 32'h0);
-  u_apb.expect_read(REG_LOG_DATA0, 32'h0);
-  u_apb.expect_read(REG_LOG_DATA1, 32'h0);
-  u_apb.expect_read(REG_LOG_DATA2, 32'h0);
-  u_apb.expect_read(REG_LOG_DATA3, 32'h0);
-  u_apb.expect_read(REG_STATS_SEL, 32'h0);
-  u_apb.expect_read(REG_STATS_LO, 32'h0);
-  u_apb.expect_read(REG_STATS_HI, 32'h0);
-  u_apb.expect_read(REG_CODE_SEL, 32'h0);
-  u_apb.expect_read(REG_CODE_GEOM, 32'h0);
-  u_apb.expect_read(REG_CODE_REGION, 32'h0);
-  u_apb.expect_read(REG_CODE_SHORTEN, 32'h0);
-  u_apb.expect_read(REG_CODE_PUNCTURE, 32'h0);
-  u_apb.expect_read(REG_CODE_FLAGS, 32'h0);
-  u_apb.expect_read(REG_CODE_WEIGHTS, 32'h0);
-  u_apb.expect_read(REG_CODE_STATUS, 32'h0);
-  u_apb.expect_read(REG_CODE_VALID, 32'h0);
-  u_apb.expect_read(REG_CODE_INFO, 32'h0);
-  u_apb.expect_read(REG_POOL_ADDR, 32'h0);
-  u_apb.expect_read(REG_POOL_STATUS, 32'h0);
+  apb_expect_read(REG_IRQ_STATUS, 32'h0);
+  apb_expect_read(REG_IRQ_ENABLE, 32'h0);
+  apb_expect_read(REG_CORE_STATUS, 32'h0000_000F);
+  apb_expect_read(REG_FAULT_LIMIT, 32'h4);
+  apb_expect_read(REG_WATCHDOG, 32'h0004_0000);
+  apb_expect_read(REG_CORE_FAULTS, 32'h0);
+  apb_expect_read(REG_LOG_STATUS, 32'h0);
+  apb_expect_read(REG_LOG_DATA0, 32'h0);
+  apb_expect_read(REG_LOG_DATA1, 32'h0);
+  apb_expect_read(REG_LOG_DATA2, 32'h0);
+  apb_expect_read(REG_LOG_DATA3, 32'h0);
+  apb_expect_read(REG_STATS_SEL, 32'h0);
+  apb_expect_read(REG_STATS_LO, 32'h0);
+  apb_expect_read(REG_STATS_HI, 32'h0);
+  apb_expect_read(REG_CODE_SEL, 32'h0);
+  apb_expect_read(REG_CODE_GEOM, 32'h0);
+  apb_expect_read(REG_CODE_REGION, 32'h0);
+  apb_expect_read(REG_CODE_SHORTEN, 32'h0);
+  apb_expect_read(REG_CODE_PUNCTURE, 32'h0);
+  apb_expect_read(REG_CODE_FLAGS, 32'h0);
+  apb_expect_read(REG_CODE_WEIGHTS, 32'h0);
+  apb_expect_read(REG_CODE_STATUS, 32'h0);
+  apb_expect_read(REG_CODE_VALID, 32'h0);
+  apb_expect_read(REG_CODE_INFO, 32'h0);
+  apb_expect_read(REG_POOL_ADDR, 32'h0);
+  apb_expect_read(REG_POOL_STATUS, 32'h0);
 
   // Write-only registers read 0
-  u_apb.expect_read(REG_CORE_CMD, 32'h0);
-  u_apb.expect_read(REG_LOG_POP, 32'h0);
-  u_apb.expect_read(REG_STATS_SNAP, 32'h0);
-  u_apb.expect_read(REG_CODE_COMMIT, 32'h0);
+  apb_expect_read(REG_CORE_CMD, 32'h0);
+  apb_expect_read(REG_LOG_POP, 32'h0);
+  apb_expect_read(REG_STATS_SNAP, 32'h0);
+  apb_expect_read(REG_CODE_COMMIT, 32'h0);
 
   // Ring reset values
   for (int r = 0; r < NUM_RINGS; r++) begin
     for (int offset = 0; offset <= 'h30; offset += 4) begin
-      u_apb.expect_read(ring_reg(r, 6'(offset)), 32'h0);
+      apb_expect_read(ring_reg(r, 6'(offset)), 32'h0);
     end
   end
   $display("[%0d] %s: reset values checked", cycle, test_name);
 
   // Read-write fields and reserved bits
-  u_apb.write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
-  u_apb.expect_read(REG_IRQ_ENABLE, 32'h000F_FFFF);
-  u_apb.write(REG_IRQ_ENABLE, 32'h0);
-  u_apb.write(REG_FAULT_LIMIT, 32'hFFFF_FFFF);
-  u_apb.expect_read(REG_FAULT_LIMIT, 32'h0000_00FF);
-  u_apb.write(REG_FAULT_LIMIT, 32'h4);
-  u_apb.write(REG_WATCHDOG, 32'hFFFF_FFFF);
-  u_apb.expect_read(REG_WATCHDOG, 32'h00FF_FFFF);
-  u_apb.write(REG_WATCHDOG, 32'h0004_0000);
-  u_apb.write(REG_STATS_SEL, 32'hFFFF_FFFF);
-  u_apb.expect_read(REG_STATS_SEL, 32'h0000_00FF);
-  u_apb.write(REG_CODE_SEL, 32'hFFFF_FFFF);
-  u_apb.expect_read(REG_CODE_SEL, 32'h0000_000F);
-  u_apb.write(REG_CODE_GEOM, 32'hFFFF_FFFF);
-  u_apb.expect_read(REG_CODE_GEOM, 32'h3FFF_01FF);
-  u_apb.write(REG_CODE_REGION, 32'hFFFF_FFFF);
-  u_apb.expect_read(REG_CODE_REGION, 32'h03FF_3FFF);
-  u_apb.write(REG_CODE_SHORTEN, 32'hFFFF_FFFF);
-  u_apb.expect_read(REG_CODE_SHORTEN, 32'h0000_FFFF);
-  u_apb.write(REG_CODE_PUNCTURE, 32'hFFFF_FFFF);
-  u_apb.expect_read(REG_CODE_PUNCTURE, 32'h0000_FFFF);
-  u_apb.write(REG_CODE_FLAGS, 32'hFFFF_FFFF);
-  u_apb.expect_read(REG_CODE_FLAGS, 32'h0000_0001);
-  u_apb.write(REG_CODE_WEIGHTS, 32'hA5A5_5A5A);
-  u_apb.expect_read(REG_CODE_WEIGHTS, 32'hA5A5_5A5A);
-  u_apb.write(REG_POOL_ADDR, 32'hFFFF_FFFF);
-  u_apb.expect_read(REG_POOL_ADDR, 32'h8000_3FFF);
-  u_apb.write(REG_POOL_ADDR, 32'h0);
-  u_apb.write(ring_reg(2, RING_DESC_BASE_LO), 32'hFFFF_FFFF);
-  u_apb.expect_read(ring_reg(2, RING_DESC_BASE_LO), 32'hFFFF_FFE0);
-  u_apb.write(ring_reg(2, RING_DESC_BASE_HI), 32'hFFFF_FFFF);
-  u_apb.expect_read(ring_reg(2, RING_DESC_BASE_HI), 32'h0000_FFFF);
-  u_apb.write(ring_reg(2, RING_CQ_BASE_LO), 32'hFFFF_FFFF);
-  u_apb.expect_read(ring_reg(2, RING_CQ_BASE_LO), 32'hFFFF_FFE0, 32'hFFFF_FFE0);
-  u_apb.write(ring_reg(2, RING_CQ_BASE_HI), 32'hFFFF_FFFF);
-  u_apb.expect_read(ring_reg(2, RING_CQ_BASE_HI), 32'h0000_FFFF);
-  u_apb.write(ring_reg(2, RING_CONFIG), 32'hFFFC_FCFD);
-  u_apb.expect_read(ring_reg(2, RING_CONFIG), 32'h000C_0C01);
-  u_apb.write(ring_reg(2, RING_COALESCE), 32'hFFFF_FFFF);
-  u_apb.expect_read(ring_reg(2, RING_COALESCE), 32'hFFFF_FFFF);
-  u_apb.write(ring_reg(2, RING_COALESCE), 32'h0);
-  u_apb.write(ring_reg(2, RING_CQ_HEAD), 32'hFFFF_1234);
-  u_apb.expect_read(ring_reg(2, RING_CQ_HEAD), 32'h0000_1234);
-  u_apb.write(ring_reg(2, RING_CQ_TAIL), 32'h0000_0007);
-  u_apb.expect_read(ring_reg(2, RING_CQ_TAIL), 32'h0000_0007);
-  u_apb.write(ring_reg(2, RING_CQ_TAIL), 32'h0);
-  u_apb.write(ring_reg(2, RING_CQ_HEAD), 32'h0);
+  apb_write(REG_IRQ_ENABLE, 32'hFFFF_FFFF);
+  apb_expect_read(REG_IRQ_ENABLE, 32'h000F_FFFF);
+  apb_write(REG_IRQ_ENABLE, 32'h0);
+  apb_write(REG_FAULT_LIMIT, 32'hFFFF_FFFF);
+  apb_expect_read(REG_FAULT_LIMIT, 32'h0000_00FF);
+  apb_write(REG_FAULT_LIMIT, 32'h4);
+  apb_write(REG_WATCHDOG, 32'hFFFF_FFFF);
+  apb_expect_read(REG_WATCHDOG, 32'h00FF_FFFF);
+  apb_write(REG_WATCHDOG, 32'h0004_0000);
+  apb_write(REG_STATS_SEL, 32'hFFFF_FFFF);
+  apb_expect_read(REG_STATS_SEL, 32'h0000_00FF);
+  apb_write(REG_CODE_SEL, 32'hFFFF_FFFF);
+  apb_expect_read(REG_CODE_SEL, 32'h0000_000F);
+  apb_write(REG_CODE_GEOM, 32'hFFFF_FFFF);
+  apb_expect_read(REG_CODE_GEOM, 32'h3FFF_01FF);
+  apb_write(REG_CODE_REGION, 32'hFFFF_FFFF);
+  apb_expect_read(REG_CODE_REGION, 32'h03FF_3FFF);
+  apb_write(REG_CODE_SHORTEN, 32'hFFFF_FFFF);
+  apb_expect_read(REG_CODE_SHORTEN, 32'h0000_FFFF);
+  apb_write(REG_CODE_PUNCTURE, 32'hFFFF_FFFF);
+  apb_expect_read(REG_CODE_PUNCTURE, 32'h0000_FFFF);
+  apb_write(REG_CODE_FLAGS, 32'hFFFF_FFFF);
+  apb_expect_read(REG_CODE_FLAGS, 32'h0000_0001);
+  apb_write(REG_CODE_WEIGHTS, 32'hA5A5_5A5A);
+  apb_expect_read(REG_CODE_WEIGHTS, 32'hA5A5_5A5A);
+  apb_write(REG_POOL_ADDR, 32'hFFFF_FFFF);
+  apb_expect_read(REG_POOL_ADDR, 32'h8000_3FFF);
+  apb_write(REG_POOL_ADDR, 32'h0);
+  apb_write(ring_reg(2, RING_DESC_BASE_LO), 32'hFFFF_FFFF);
+  apb_expect_read(ring_reg(2, RING_DESC_BASE_LO), 32'hFFFF_FFE0);
+  apb_write(ring_reg(2, RING_DESC_BASE_HI), 32'hFFFF_FFFF);
+  apb_expect_read(ring_reg(2, RING_DESC_BASE_HI), 32'h0000_FFFF);
+  apb_write(ring_reg(2, RING_CQ_BASE_LO), 32'hFFFF_FFFF);
+  apb_expect_read(ring_reg(2, RING_CQ_BASE_LO), 32'hFFFF_FFE0, 32'hFFFF_FFE0);
+  apb_write(ring_reg(2, RING_CQ_BASE_HI), 32'hFFFF_FFFF);
+  apb_expect_read(ring_reg(2, RING_CQ_BASE_HI), 32'h0000_FFFF);
+  apb_write(ring_reg(2, RING_CONFIG), 32'hFFFC_FCFD);
+  apb_expect_read(ring_reg(2, RING_CONFIG), 32'h000C_0C01);
+  apb_write(ring_reg(2, RING_COALESCE), 32'hFFFF_FFFF);
+  apb_expect_read(ring_reg(2, RING_COALESCE), 32'hFFFF_FFFF);
+  apb_write(ring_reg(2, RING_COALESCE), 32'h0);
+  apb_write(ring_reg(2, RING_CQ_HEAD), 32'hFFFF_1234);
+  apb_expect_read(ring_reg(2, RING_CQ_HEAD), 32'h0000_1234);
+  apb_write(ring_reg(2, RING_CQ_TAIL), 32'h0000_0007);
+  apb_expect_read(ring_reg(2, RING_CQ_TAIL), 32'h0000_0007);
+  apb_write(ring_reg(2, RING_CQ_TAIL), 32'h0);
+  apb_write(ring_reg(2, RING_CQ_HEAD), 32'h0);
 
   // Producer limit on a four-entry ring
-  u_apb.write(ring_reg(2, RING_CONFIG), 32'h0001_0200);
-  u_apb.write(ring_reg(2, RING_CONSUMER), 32'h0000_FFFE);
-  u_apb.expect_read(ring_reg(2, RING_CONSUMER), 32'h0000_FFFE);
-  u_apb.write(ring_reg(2, RING_PRODUCER), 32'h0000_0002);
-  u_apb.expect_read(ring_reg(2, RING_PRODUCER), 32'h0000_0002);
-  u_apb.write(ring_reg(2, RING_PRODUCER), 32'h0000_0003, 1);
-  u_apb.expect_read(ring_reg(2, RING_PRODUCER), 32'h0000_0002);
-  u_apb.write(ring_reg(2, RING_CONSUMER), 32'h0);
-  u_apb.write(ring_reg(2, RING_PRODUCER), 32'h0);
+  apb_write(ring_reg(2, RING_CONFIG), 32'h0001_0200);
+  apb_write(ring_reg(2, RING_CONSUMER), 32'h0000_FFFE);
+  apb_expect_read(ring_reg(2, RING_CONSUMER), 32'h0000_FFFE);
+  apb_write(ring_reg(2, RING_PRODUCER), 32'h0000_0002);
+  apb_expect_read(ring_reg(2, RING_PRODUCER), 32'h0000_0002);
+  apb_write(ring_reg(2, RING_PRODUCER), 32'h0000_0003, 1);
+  apb_expect_read(ring_reg(2, RING_PRODUCER), 32'h0000_0002);
+  apb_write(ring_reg(2, RING_CONSUMER), 32'h0);
+  apb_write(ring_reg(2, RING_PRODUCER), 32'h0);
   $display("[%0d] %s: field masks and producer limit checked", cycle, test_name);
 
   // Read-only writes are ignored without error
-  u_apb.write(REG_ID, 32'h0);
-  u_apb.expect_read(REG_ID, CRN_ID_VALUE);
-  u_apb.write(REG_CAPABILITY, 32'h0);
-  u_apb.expect_read(REG_CAPABILITY, CAPABILITY_VALUE);
-  u_apb.write(ring_reg(0, RING_STATUS), 32'hFFFF_FFFF);
-  u_apb.expect_read(ring_reg(0, RING_STATUS), 32'h0);
+  apb_write(REG_ID, 32'h0);
+  apb_expect_read(REG_ID, CRN_ID_VALUE);
+  apb_write(REG_CAPABILITY, 32'h0);
+  apb_expect_read(REG_CAPABILITY, CAPABILITY_VALUE);
+  apb_write(ring_reg(0, RING_STATUS), 32'hFFFF_FFFF);
+  apb_expect_read(ring_reg(0, RING_STATUS), 32'h0);
 
   // Error responses
-  u_apb.expect_read(16'h000C, 32'h0, '1, 1);
-  u_apb.expect_read(16'h0070, 32'h0, '1, 1);
-  u_apb.expect_read(16'h00CC, 32'h0, '1, 1);
-  u_apb.expect_read(16'h0800, 32'h0, '1, 1);
-  u_apb.expect_read(ring_reg(3, 6'h34), 32'h0, '1, 1);
-  u_apb.expect_read(16'h1200, 32'h0, '1, 1);
-  u_apb.expect_read(16'hFFFC, 32'h0, '1, 1);
-  u_apb.write(16'h0018, 32'h1, 1);
-  u_apb.write(REG_IRQ_ENABLE, 32'h0000_FFFF, 1, 4'b0111);
-  u_apb.expect_read(REG_IRQ_ENABLE, 32'h0);
-  u_apb.write(REG_FAULT_LIMIT, 32'h0000_0009, 1, 4'b0000);
-  u_apb.expect_read(REG_FAULT_LIMIT, 32'h4);
+  apb_expect_read(16'h000C, 32'h0, '1, 1);
+  apb_expect_read(16'h0070, 32'h0, '1, 1);
+  apb_expect_read(16'h00CC, 32'h0, '1, 1);
+  apb_expect_read(16'h0800, 32'h0, '1, 1);
+  apb_expect_read(ring_reg(3, 6'h34), 32'h0, '1, 1);
+  apb_expect_read(16'h1200, 32'h0, '1, 1);
+  apb_expect_read(16'hFFFC, 32'h0, '1, 1);
+  apb_write(16'h0018, 32'h1, 1);
+  apb_write(REG_IRQ_ENABLE, 32'h0000_FFFF, 1, 4'b0111);
+  apb_expect_read(REG_IRQ_ENABLE, 32'h0);
+  apb_write(REG_FAULT_LIMIT, 32'h0000_0009, 1, 4'b0000);
+  apb_expect_read(REG_FAULT_LIMIT, 32'h4);
   $display("[%0d] %s: PSLVERR cases checked", cycle, test_name);
 
   // Writes refused while a ring runs
   setup_ring(3, 0, 4, 4);
-  u_apb.write(ring_reg(3, RING_CONFIG), 32'h0004_0401, 1);
-  u_apb.expect_read(ring_reg(3, RING_CONFIG), 32'h0004_0400);
-  u_apb.write(ring_reg(3, RING_DESC_BASE_LO), 32'h0000_1000, 1);
-  u_apb.expect_read(ring_reg(3, RING_DESC_BASE_LO), ring_desc_base[3][31:0]);
-  u_apb.write(ring_reg(3, RING_CQ_BASE_HI), 32'h0000_0001, 1);
-  u_apb.write(ring_reg(3, RING_CONSUMER), 32'h0000_0001, 1);
-  u_apb.write(ring_reg(3, RING_CQ_TAIL), 32'h0000_0001, 1);
-  u_apb.expect_read(ring_reg(3, RING_CONSUMER), 32'h0);
-  u_apb.expect_read(ring_reg(3, RING_CQ_TAIL), 32'h0);
-  u_apb.write(ring_reg(3, RING_CONTROL), 32'h0);
+  apb_write(ring_reg(3, RING_CONFIG), 32'h0004_0401, 1);
+  apb_expect_read(ring_reg(3, RING_CONFIG), 32'h0004_0400);
+  apb_write(ring_reg(3, RING_DESC_BASE_LO), 32'h0000_1000, 1);
+  apb_expect_read(ring_reg(3, RING_DESC_BASE_LO), ring_desc_base[3][31:0]);
+  apb_write(ring_reg(3, RING_CQ_BASE_HI), 32'h0000_0001, 1);
+  apb_write(ring_reg(3, RING_CONSUMER), 32'h0000_0001, 1);
+  apb_write(ring_reg(3, RING_CQ_TAIL), 32'h0000_0001, 1);
+  apb_expect_read(ring_reg(3, RING_CONSUMER), 32'h0);
+  apb_expect_read(ring_reg(3, RING_CQ_TAIL), 32'h0);
+  apb_write(ring_reg(3, RING_CONTROL), 32'h0);
   wait_ring_state(3, RING_STOPPED);
-  u_apb.write(ring_reg(3, RING_CONFIG), 32'h0004_0401);
-  u_apb.expect_read(ring_reg(3, RING_CONFIG), 32'h0004_0401);
+  apb_write(ring_reg(3, RING_CONFIG), 32'h0004_0401);
+  apb_expect_read(ring_reg(3, RING_CONFIG), 32'h0004_0401);
   ring_on[3] = 1'b0;
   ring_serviced[3] = 1'b0;
   $display("[%0d] %s: running-ring write refusals checked", cycle, test_name);
 
   // Failed commit reports the first broken rule and raises commit done
-  u_apb.write(REG_CODE_SEL, 32'h5);
-  u_apb.write(REG_CODE_GEOM, 32'(15) | 32'(10) << 16 | 32'(3) << 24);
-  u_apb.write(REG_CODE_REGION, 32'(0) | 32'(24) << 16);
-  u_apb.write(REG_CODE_COMMIT, 32'h1);
-  do u_apb.read(REG_CODE_STATUS, data); while (data[0]);
+  apb_write(REG_CODE_SEL, 32'h5);
+  apb_write(REG_CODE_GEOM, 32'(15) | 32'(10) << 16 | 32'(3) << 24);
+  apb_write(REG_CODE_REGION, 32'(0) | 32'(24) << 16);
+  apb_write(REG_CODE_COMMIT, 32'h1);
+  do apb_read(REG_CODE_STATUS, data); while (data[0]);
   if (data[7:4] != CHK_Z) fail($sformatf("commit with Z 15: result %0d, expected 1", data[7:4]));
-  u_apb.expect_read(REG_CODE_VALID, 32'h0);
-  u_apb.expect_read(REG_IRQ_STATUS, 32'h0008_0000, 32'h0008_0000);
-  u_apb.write(REG_IRQ_STATUS, 32'h0008_0000);
-  u_apb.expect_read(REG_IRQ_STATUS, 32'h0);
+  apb_expect_read(REG_CODE_VALID, 32'h0);
+  apb_expect_read(REG_IRQ_STATUS, 32'h0008_0000, 32'h0008_0000);
+  apb_write(REG_IRQ_STATUS, 32'h0008_0000);
+  apb_expect_read(REG_IRQ_STATUS, 32'h0);
 endtask
 
 // One frame with the interrupt path
 task automatic test_single_line();
   bring_up();
-  u_apb.write(REG_IRQ_ENABLE, 32'h1);
+  apb_write(REG_IRQ_ENABLE, 32'h1);
   irq_seen = 1'b0;
   run_group(0);
   if (!irq_seen) fail("irq never rose for the ring 0 completion");
-  u_apb.expect_read(REG_IRQ_STATUS, 32'h1, 32'h1);
-  u_apb.write(REG_IRQ_STATUS, 32'h1);
+  apb_expect_read(REG_IRQ_STATUS, 32'h1, 32'h1);
+  apb_write(REG_IRQ_STATUS, 32'h1);
   wait_cycles(4);
   if (irq !== 1'b0) fail("irq still high after IRQ_STATUS was cleared");
 endtask
@@ -286,11 +286,11 @@ task automatic test_dr1_full_cq();
   while (!u_rx.idle()) wait_cycles(8);
   wait_cycles(500);
   $display("[%0d] %s: ring 2 finished %0d frames", cycle, test_name, ring_completed[2]);
-  u_apb.expect_read(ring_reg(2, RING_DROPS), 32'h0);
+  apb_expect_read(ring_reg(2, RING_DROPS), 32'h0);
 
   // Every ring 0 and 1 frame past the reorder buffer and queue room is dropped
   for (int r = 0; r < 2; r++) begin
-    u_apb.read(ring_reg(r, RING_CONSUMER), data);
+    apb_read(ring_reg(r, RING_CONSUMER), data);
     accepted[r] = int'(data[15:0]);
     $display("[%0d] %s: ring %0d accepted %0d frames", cycle, test_name, r, accepted[r]);
     if (accepted[r] != ROB_PER_RING + 2) begin
@@ -330,11 +330,11 @@ task automatic test_reset_traffic();
   apply_reset(7);
 
   // Everything back at reset values
-  u_apb.expect_read(REG_CODE_VALID, 32'h0);
-  u_apb.expect_read(REG_IRQ_STATUS, 32'h0);
+  apb_expect_read(REG_CODE_VALID, 32'h0);
+  apb_expect_read(REG_IRQ_STATUS, 32'h0);
   for (int r = 0; r < 2; r++) begin
     for (int offset = 0; offset <= 'h30; offset += 4) begin
-      u_apb.expect_read(ring_reg(r, 6'(offset)), 32'h0);
+      apb_expect_read(ring_reg(r, 6'(offset)), 32'h0);
     end
   end
   clear_software_state();
@@ -357,8 +357,8 @@ task automatic test_abort_restart();
   post_jobs(job_list);
   send_frames(frame_list);
   while (ring_completed[0] < 2 || ring_completed[1] < 2) wait_cycles(8);
-  u_apb.write(ring_reg(0, RING_CONTROL), 32'h2);
-  u_apb.write(ring_reg(1, RING_CONTROL), 32'h2);
+  apb_write(ring_reg(0, RING_CONTROL), 32'h2);
+  apb_write(ring_reg(1, RING_CONTROL), 32'h2);
   $display("[%0d] %s: rings 0 and 1 aborted", cycle, test_name);
   wait_ring_state(0, RING_STOPPED);
   wait_ring_state(1, RING_STOPPED);
@@ -367,7 +367,7 @@ task automatic test_abort_restart();
 
   // Every consumed descriptor completed once, the rest are discarded
   for (int r = 0; r < 2; r++) begin
-    u_apb.read(ring_reg(r, RING_CONSUMER), data);
+    apb_read(ring_reg(r, RING_CONSUMER), data);
     consumed = int'(data[15:0]);
     if (ring_completed[r] != consumed) begin
       fail($sformatf("ring %0d: %0d descriptors consumed but %0d completed after abort", r,
@@ -376,8 +376,8 @@ task automatic test_abort_restart();
     if (r == 0) ring_drops_expected[0] = 12 - consumed;
     while (ring_pending[r].size() > 0) void'(ring_pending[r].pop_back());
     ring_prod[r] = consumed;
-    u_apb.write(ring_reg(r, RING_PRODUCER), 32'(consumed));
-    u_apb.expect_read(ring_reg(r, RING_DROPS), 32'(ring_drops_expected[r]));
+    apb_write(ring_reg(r, RING_PRODUCER), 32'(consumed));
+    apb_expect_read(ring_reg(r, RING_DROPS), 32'(ring_drops_expected[r]));
     $display("[%0d] %s: ring %0d stopped after %0d jobs", cycle, test_name, r, consumed);
     enable_ring(r);
   end
@@ -443,10 +443,10 @@ task automatic test_drops();
   bring_up();
   setup_ring(1, 1, 4, 4);
   ring_serviced[1] = 1'b1;
-  u_apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  apb_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
   run_group(0);
-  u_apb.expect_read(ring_reg(5, RING_DROPS), 32'h1);
-  u_apb.expect_read(REG_IRQ_STATUS, 32'h0002_0000, 32'h0002_0000);
+  apb_expect_read(ring_reg(5, RING_DROPS), 32'h1);
+  apb_expect_read(REG_IRQ_STATUS, 32'h0002_0000, 32'h0002_0000);
 endtask
 
 task automatic run_test(input string name);

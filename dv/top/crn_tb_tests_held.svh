@@ -9,7 +9,7 @@ endfunction
 
 // Abort ring 4 with one APB write; the monitor takes the cycle it completes
 task automatic held_abort();
-  u_apb.write(ring_reg(HELD_TX_RING, RING_CONTROL), 32'h2);
+  apb_write(ring_reg(HELD_TX_RING, RING_CONTROL), 32'h2);
 endtask
 
 // One round: A and B on ring 4, C on ring 5, the abort at the mode's point

@@ -201,10 +201,10 @@ task automatic test_tx_abort_overlap();
   $display("[%0d] %s: aborting TX ring at beat %0d of frame %0d", cycle, test_name,
            u_tx.current.data.size(), PERF_OVERLAP_JOB);
   abort_cycle = cycle;
-  u_apb.write(ring_reg(TX_RING, RING_CONTROL), 32'h2);
+  apb_write(ring_reg(TX_RING, RING_CONTROL), 32'h2);
   wait_ring_state(TX_RING, RING_STOPPED);
   wait_cycles(500);
-  u_apb.read(ring_reg(TX_RING, RING_CONSUMER), data);
+  apb_read(ring_reg(TX_RING, RING_CONSUMER), data);
   consumed = int'(data[15:0]);
   $display("[%0d] %s: ring stopped with %0d descriptors consumed of %0d posted", cycle, test_name,
            consumed, job_list.size());
@@ -254,7 +254,7 @@ task automatic test_tx_abort_overlap();
   // Restart on the remaining descriptors set back, then the second group
   while (ring_pending[TX_RING].size() > 0) void'(ring_pending[TX_RING].pop_back());
   ring_prod[TX_RING] = consumed;
-  u_apb.write(ring_reg(TX_RING, RING_PRODUCER), 32'(consumed));
+  apb_write(ring_reg(TX_RING, RING_PRODUCER), 32'(consumed));
   enable_ring(TX_RING);
   perf_watch_on = 1'b0;
   run_more(1);

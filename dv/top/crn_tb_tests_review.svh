@@ -81,9 +81,9 @@ task automatic test_paused_line();
   resume_end = cycle + 64'(RESUME_CYCLES);
   while (!line_jobs[0].done && cycle < resume_end) wait_cycles(POLL_CYCLES * 4);
   if (!line_jobs[0].done) begin
-    u_apb.read(ring_reg(0, RING_STATUS), data);
-    u_apb.read(ring_reg(0, RING_CONSUMER), consumer);
-    u_apb.read(REG_CORE_STATUS, cores);
+    apb_read(ring_reg(0, RING_STATUS), data);
+    apb_read(ring_reg(0, RING_CONSUMER), consumer);
+    apb_read(REG_CORE_STATUS, cores);
     fail($sformatf("resumed line frame not completed %0d cycles after its last beat (ring 0 STATUS %08h, CONSUMER %0d, CORE_STATUS %08h)",
                    RESUME_CYCLES, data, consumer[15:0], cores));
     stop_service();
@@ -131,7 +131,7 @@ task automatic test_rob_flip();
   send_frames(frame_list);
   while (!u_rx.idle()) wait_cycles(8);
   wait_cycles(HOLD_CYCLES);
-  u_apb.read(ring_reg(0, RING_STATUS), data);
+  apb_read(ring_reg(0, RING_STATUS), data);
   held = int'(data[13:8]);
   $display("[%0d] %s: %0d jobs in flight behind the full completion queue", cycle, test_name,
            held);
@@ -194,22 +194,22 @@ task automatic test_rob_flip();
   end
 
   // Corrected-error record of the reorder buffer in the fault log
-  u_apb.read(REG_LOG_STATUS, data);
+  apb_read(REG_LOG_STATUS, data);
   records = int'(data[4:0]);
   found = 1'b0;
   $display("[%0d] %s: fault log holds %0d records, overflow %0d", cycle, test_name, records,
            data[8]);
   for (int i = 0; i < records; i++) begin
-    u_apb.read(REG_LOG_DATA1, info);
-    u_apb.read(REG_LOG_DATA2, where);
+    apb_read(REG_LOG_DATA1, info);
+    apb_read(REG_LOG_DATA2, where);
     $display("[%0d] %s: log record kind %0d source %0d ring %0d index %0d address %0d", cycle,
              test_name, info[3:0], info[6:4], info[14:12], info[31:16], where[15:0]);
     if (info[3:0] == FK_RAM_CORRECTED && info[6:4] == MEM_ROB) found = 1'b1;
     cov_fault(info[3:0], info[6:4], 1'b0);
-    u_apb.write(REG_LOG_POP, 32'h1);
+    apb_write(REG_LOG_POP, 32'h1);
   end
   if (!found) fail("fault log holds no corrected-error record of the reorder buffer");
-  u_apb.expect_read(REG_LOG_STATUS, 32'h0);
+  apb_expect_read(REG_LOG_STATUS, 32'h0);
 endtask
 
 // Completion write answered with SLVERR on one ring while another ring runs
@@ -228,15 +228,15 @@ task automatic test_cq_write_error();
   select_group(2, later_jobs, frame_list);
   setup_ring(1, int'(RING_RX_MEM), 4, 4);
   setup_ring(2, int'(RING_RX_MEM), 4, 4);
-  u_apb.write(REG_IRQ_ENABLE, 32'h1 << (8 + 1));
+  apb_write(REG_IRQ_ENABLE, 32'h1 << (8 + 1));
   start_service();
 
   // Complete the first ring 1 job normally
   post_jobs(first_jobs[0:0]);
   wait_jobs(first_jobs[0:0]);
   wait_cycles(200);
-  u_apb.write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
-  u_apb.expect_read(REG_IRQ_STATUS, 32'h0);
+  apb_write(REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  apb_expect_read(REG_IRQ_STATUS, 32'h0);
   if (irq !== 1'b0) fail("irq high before any DMA error");
   $display("[%0d] %s: ring 1 entry 0 written, ring 1 RUNNING", cycle, test_name);
 
@@ -251,13 +251,13 @@ task automatic test_cq_write_error();
   $display("[%0d] %s: ring 1 stopped after the failed completion write", cycle, test_name);
 
   // Ring 1 stopped with the DMA error flag, no job in flight and CQ_TAIL held
-  u_apb.read(ring_reg(1, RING_STATUS), data);
+  apb_read(ring_reg(1, RING_STATUS), data);
   if (data[2:0] != RING_STOPPED || !data[4] || data[13:8] != 0) begin
     fail($sformatf("ring 1 STATUS %08h after the failed completion write, expected state STOPPED, DMA error 1, 0 jobs in flight",
                    data));
   end
-  u_apb.expect_read(ring_reg(1, RING_CONSUMER), 32'h2, 32'hFFFF);
-  u_apb.expect_read(ring_reg(1, RING_CQ_TAIL), 32'h1, 32'hFFFF);
+  apb_expect_read(ring_reg(1, RING_CONSUMER), 32'h2, 32'hFFFF);
+  apb_expect_read(ring_reg(1, RING_CQ_TAIL), 32'h1, 32'hFFFF);
   // Check that no later entry reached the zeroed queue
   for (int slot = 1; slot < (1 << cq_log2[1]); slot++) begin
     if (u_mem.peek(ring_cq_base[1] + 48'(slot * 32)) != '0) begin
@@ -267,19 +267,19 @@ task automatic test_cq_write_error();
   if (failed.done) fail($sformatf("job %0d completed although its entry write failed", failed.id));
 
   // Ring error interrupt
-  u_apb.expect_read(REG_IRQ_STATUS, 32'h1 << (8 + 1), 32'h0000_FF00);
+  apb_expect_read(REG_IRQ_STATUS, 32'h1 << (8 + 1), 32'h0000_FF00);
   if (!irq_seen) fail("irq never rose for the ring 1 error");
-  u_apb.write(REG_IRQ_STATUS, 32'h1 << (8 + 1));
+  apb_write(REG_IRQ_STATUS, 32'h1 << (8 + 1));
   wait_cycles(4);
   if (irq !== 1'b0) fail("irq still high after the ring error bit was cleared");
-  u_apb.expect_read(REG_IRQ_STATUS, 32'h0, 32'h0000_FF00);
+  apb_expect_read(REG_IRQ_STATUS, 32'h0, 32'h0000_FF00);
 
   // Retire the failed job in the software view
   void'(ring_pending[1].pop_front());
   ring_completed[1]++;
 
   // Ring 2 keeps running
-  u_apb.expect_read(ring_reg(2, RING_STATUS), 32'(RING_RUNNING), 32'h0000_0017);
+  apb_expect_read(ring_reg(2, RING_STATUS), 32'(RING_RUNNING), 32'h0000_0017);
   wait_jobs(other_jobs);
   post_jobs(later_jobs);
   wait_jobs(later_jobs);
@@ -287,12 +287,12 @@ task automatic test_cq_write_error();
            other_jobs.size() + later_jobs.size());
 
   // Enabling ring 1 again clears the DMA error flag
-  u_apb.write(ring_reg(1, RING_CONTROL), 32'h1);
-  u_apb.expect_read(ring_reg(1, RING_STATUS), 32'(RING_RUNNING), 32'h0000_0017);
+  apb_write(ring_reg(1, RING_CONTROL), 32'h1);
+  apb_expect_read(ring_reg(1, RING_STATUS), 32'(RING_RUNNING), 32'h0000_0017);
   wait_cycles(200);
   stop_service();
-  u_apb.expect_read(ring_reg(1, RING_CONSUMER), 32'h2, 32'hFFFF);
-  u_apb.expect_read(ring_reg(1, RING_CQ_TAIL), 32'h1, 32'hFFFF);
+  apb_expect_read(ring_reg(1, RING_CONSUMER), 32'h2, 32'hFFFF);
+  apb_expect_read(ring_reg(1, RING_CQ_TAIL), 32'h1, 32'hFFFF);
   check_ring_counts(2);
   require_status(ST_OK);
 endtask

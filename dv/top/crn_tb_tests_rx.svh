@@ -125,7 +125,7 @@ task automatic wait_reset_point(input string point, input tb_job job_list[$], ou
       // The service loop stops first, so that no access of its own spans the reset
       stop_service();
       fork
-        u_apb.write(REG_IRQ_ENABLE, 32'h0000_00FF);
+        apb_write(REG_IRQ_ENABLE, 32'h0000_00FF);
       join_none
       @(posedge apb_penable);
       #0.2;

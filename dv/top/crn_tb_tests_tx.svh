@@ -300,7 +300,7 @@ endtask
 
 // Abort a ring, check that it stopped with every consumed job completed, restart it
 task automatic abort_and_restart(input int ring, input int frames_offered);
-  u_apb.write(ring_reg(ring, RING_CONTROL), 32'h2);
+  apb_write(ring_reg(ring, RING_CONTROL), 32'h2);
   $display("[%0d] %s: ring %0d aborted", cycle, test_name, ring);
   restart_after_abort(ring, frames_offered);
 endtask
@@ -312,7 +312,7 @@ task automatic restart_after_abort(input int ring, input int frames_offered);
   wait_ring_state(ring, RING_STOPPED);
   while (!u_rx.idle()) wait_cycles(8);
   wait_cycles(500);
-  u_apb.read(ring_reg(ring, RING_CONSUMER), data);
+  apb_read(ring_reg(ring, RING_CONSUMER), data);
   consumed = int'(data[15:0]);
   if (ring_completed[ring] != consumed) begin
     fail($sformatf("ring %0d: %0d descriptors consumed but %0d completed after abort", ring,
@@ -321,8 +321,8 @@ task automatic restart_after_abort(input int ring, input int frames_offered);
   if (frames_offered > 0) ring_drops_expected[ring] += frames_offered - consumed;
   while (ring_pending[ring].size() > 0) void'(ring_pending[ring].pop_back());
   ring_prod[ring] = consumed;
-  u_apb.write(ring_reg(ring, RING_PRODUCER), 32'(consumed));
-  u_apb.expect_read(ring_reg(ring, RING_DROPS), 32'(ring_drops_expected[ring]));
+  apb_write(ring_reg(ring, RING_PRODUCER), 32'(consumed));
+  apb_expect_read(ring_reg(ring, RING_DROPS), 32'(ring_drops_expected[ring]));
   $display("[%0d] %s: ring %0d stopped after %0d jobs, restarting", cycle, test_name, ring,
            consumed);
   enable_ring(ring);
@@ -460,7 +460,7 @@ task automatic test_tx_abort();
     waited++;
   end
   if (waited >= 100000) fail($sformatf("TX job %0d never offered its last beat", held.id));
-  u_apb.write(ring_reg(TX_RING, RING_CONTROL), 32'h2);
+  apb_write(ring_reg(TX_RING, RING_CONTROL), 32'h2);
   $display("[%0d] %s: ring %0d aborted while beat %0d of %0d of job %0d is offered and held",
            cycle, test_name, TX_RING, hold_beats, hold_beats, held.id);
   wait_cycles(200);
@@ -595,9 +595,9 @@ endfunction
 task automatic read_counter(input int unit, input int counter, output logic [47:0] value);
   logic [31:0] low;
   logic [31:0] high;
-  u_apb.write(REG_STATS_SEL, 32'(counter) | 32'(unit) << 4);
-  u_apb.read(REG_STATS_LO, low);
-  u_apb.read(REG_STATS_HI, high);
+  apb_write(REG_STATS_SEL, 32'(counter) | 32'(unit) << 4);
+  apb_read(REG_STATS_LO, low);
+  apb_read(REG_STATS_HI, high);
   value = {high[15:0], low};
 endtask
 
@@ -623,7 +623,7 @@ task automatic check_stats(input bit final_check);
   logic [47:0] core_total = '0;
   int unsigned seen[NUM_RINGS];
   for (int r = 0; r < NUM_RINGS; r++) seen[r] = ring_completed[r];
-  u_apb.write(REG_STATS_SNAP, 32'h1);
+  apb_write(REG_STATS_SNAP, 32'h1);
   for (int r = 0; r < STATS_RINGS; r++) begin
     int count;
     read_counter(r, 0, completed);
@@ -696,15 +696,15 @@ endtask
 task automatic commit_staged(input tb_code code, input int id, input logic [47:0] base,
                              output logic [3:0] result);
   logic [31:0] data;
-  u_apb.write(REG_CODE_SEL, 32'(id));
-  u_apb.write(REG_CODE_GEOM, 32'(code.z) | 32'(code.nb) << 16 | 32'(code.mb) << 24);
-  u_apb.write(REG_CODE_REGION, 32'(base) | 32'(code.count) << 16);
-  u_apb.write(REG_CODE_SHORTEN, 32'(code.shorten));
-  u_apb.write(REG_CODE_PUNCTURE, 32'(code.puncture));
-  u_apb.write(REG_CODE_FLAGS, 32'(code.crc));
-  u_apb.write(REG_CODE_WEIGHTS, code.weights);
-  u_apb.write(REG_CODE_COMMIT, 32'h1);
-  do u_apb.read(REG_CODE_STATUS, data); while (data[0]);
+  apb_write(REG_CODE_SEL, 32'(id));
+  apb_write(REG_CODE_GEOM, 32'(code.z) | 32'(code.nb) << 16 | 32'(code.mb) << 24);
+  apb_write(REG_CODE_REGION, 32'(base) | 32'(code.count) << 16);
+  apb_write(REG_CODE_SHORTEN, 32'(code.shorten));
+  apb_write(REG_CODE_PUNCTURE, 32'(code.puncture));
+  apb_write(REG_CODE_FLAGS, 32'(code.crc));
+  apb_write(REG_CODE_WEIGHTS, code.weights);
+  apb_write(REG_CODE_COMMIT, 32'h1);
+  do apb_read(REG_CODE_STATUS, data); while (data[0]);
   result = data[7:4];
 endtask
 
@@ -749,15 +749,15 @@ task automatic test_code_reload();
   // Hold the egress so that an old TX job cannot finish, then recommit
   u_tx.ready_pct = 0;
   wait_cycles(50);
-  u_apb.write(REG_CODE_SEL, 32'(reload_code_id));
-  u_apb.read(REG_CODE_INFO, info);
+  apb_write(REG_CODE_SEL, 32'(reload_code_id));
+  apb_read(REG_CODE_INFO, info);
   $display("[%0d] %s: before the commit, generation %0d has %0d jobs in flight", cycle,
            test_name, info[7:0], info[15:8]);
   program_alias(record);
   reload_new_gen = code_gen[reload_code_id];
   reload_committed = 1'b1;
-  u_apb.write(REG_CODE_SEL, 32'(reload_code_id));
-  u_apb.read(REG_CODE_INFO, info);
+  apb_write(REG_CODE_SEL, 32'(reload_code_id));
+  apb_read(REG_CODE_INFO, info);
   $display("[%0d] %s: committed generation %0d, %0d current and %0d old jobs in flight", cycle,
            test_name, info[7:0], info[15:8], info[23:16]);
   if (info[7:0] != reload_new_gen) fail("CODE_INFO generation differs from the commit");
@@ -767,19 +767,19 @@ task automatic test_code_reload();
     fail("no job of the old generation in flight with the egress held, so the busy refusal cannot be checked");
   end else begin
     // Window writes into the draining region are refused
-    u_apb.write(REG_POOL_ADDR, 32'h8000_0000 | 32'(codes[reload_code_id].base));
-    repeat (4) u_apb.write(REG_POOL_DATA, 32'h0, 1);
-    u_apb.write(REG_POOL_ADDR, 32'h8000_0000 | 32'(codes[reload_code_id].base));
+    apb_write(REG_POOL_ADDR, 32'h8000_0000 | 32'(codes[reload_code_id].base));
+    repeat (4) apb_write(REG_POOL_DATA, 32'h0, 1);
+    apb_write(REG_POOL_ADDR, 32'h8000_0000 | 32'(codes[reload_code_id].base));
     foreach (codes[reload_code_id].entries[i]) begin
-      u_apb.expect_read(REG_POOL_DATA, 32'(codes[reload_code_id].entries[i]), 32'h03FF_FFFF);
+      apb_expect_read(REG_POOL_DATA, 32'(codes[reload_code_id].entries[i]), 32'h03FF_FFFF);
     end
-    u_apb.write(REG_POOL_ADDR, 32'h8000_0000 | 32'(SPARE_POOL_BASE));
+    apb_write(REG_POOL_ADDR, 32'h8000_0000 | 32'(SPARE_POOL_BASE));
     foreach (codes[reload_code_id].entries[i]) begin
-      u_apb.write(REG_POOL_DATA, 32'(codes[reload_code_id].entries[i]));
+      apb_write(REG_POOL_DATA, 32'(codes[reload_code_id].entries[i]));
     end
     commit_staged(codes[reload_code_id], reload_code_id, SPARE_POOL_BASE, result);
     if (result != CHK_BUSY) fail($sformatf("commit while draining: result %0d, expected 11", result));
-    u_apb.read(REG_CODE_INFO, data);
+    apb_read(REG_CODE_INFO, data);
     if (data[7:0] != reload_new_gen) fail("refused commit changed the generation");
     $display("[%0d] %s: commit while draining refused with result %0d", cycle, test_name, result);
   end
@@ -788,7 +788,7 @@ task automatic test_code_reload();
   u_tx.ready_pct = 40;
   wait_jobs(first);
   wait_jobs(middle);
-  u_apb.read(REG_CODE_INFO, info);
+  apb_read(REG_CODE_INFO, info);
   if (info[15:8] != 0 || info[23:16] != 0) begin
     fail($sformatf("CODE_INFO jobs in flight %0d and %0d after every job completed", info[15:8],
                    info[23:16]));
@@ -852,16 +852,16 @@ task automatic test_scrub_flip();
   do begin
     wait_cycles(256);
     waited += 256;
-    u_apb.read(REG_POOL_STATUS, data);
+    apb_read(REG_POOL_STATUS, data);
   end while (data[15:0] == 0 && waited < SCRUB_WAIT_CYCLES);
   $display("[%0d] %s: POOL_STATUS %08h after %0d cycles", cycle, test_name, data, waited);
   if (data[15:0] == 0) fail("the scrubber corrected no pool entry");
   if (int'(data[15:0]) > 1) fail($sformatf("%0d corrections for one flip", data[15:0]));
-  u_apb.read(REG_LOG_STATUS, data);
+  apb_read(REG_LOG_STATUS, data);
   for (int i = 0; i < int'(data[4:0]); i++) begin
-    u_apb.read(REG_LOG_DATA1, kind);
+    apb_read(REG_LOG_DATA1, kind);
     if (kind[3:0] == FK_CODE_CORRECTED && kind[6:4] == MEM_CODE) found = 1'b1;
-    u_apb.write(REG_LOG_POP, 32'h1);
+    apb_write(REG_LOG_POP, 32'h1);
   end
   if (!found) fail("no corrected code ECC record in the fault log");
 
@@ -875,7 +875,7 @@ endtask
 
 task automatic test_tx_unsupported();
   bring_up_tx();
-  u_apb.expect_read(REG_CAPABILITY, CAPABILITY_VALUE);
+  apb_expect_read(REG_CAPABILITY, CAPABILITY_VALUE);
   if (ENCODER_BUILT) fail("this build has the encoder, the test needs ENABLE_ENCODER = 0");
   run_group(0);
   if (u_tx.valid_cycles != 0) fail($sformatf("tx_tvalid high for %0d cycles", u_tx.valid_cycles));
@@ -885,7 +885,7 @@ endtask
 
 task automatic test_arq_unsupported();
   bring_up_tx();
-  u_apb.expect_read(REG_CAPABILITY, CAPABILITY_VALUE);
+  apb_expect_read(REG_CAPABILITY, CAPABILITY_VALUE);
   if (TB_ENABLE_ARQ) fail("this build has the combiner, the test needs ENABLE_ARQ = 0");
   run_group(0);
   require_status(ST_UNSUPPORTED);
@@ -897,12 +897,12 @@ task automatic test_stats_absent();
   tb_frame frame_list[$];
   logic [47:0] value;
   bring_up_tx();
-  u_apb.expect_read(REG_CAPABILITY, CAPABILITY_VALUE);
+  apb_expect_read(REG_CAPABILITY, CAPABILITY_VALUE);
   if (STATS_BUILT) fail("this build has the statistics, the test needs ENABLE_STATS = 0");
   run_group(0);
-  u_apb.write(REG_STATS_SNAP, 32'h1);
-  u_apb.write(REG_STATS_SEL, 32'h0000_0025);
-  u_apb.expect_read(REG_STATS_SEL, 32'h0);
+  apb_write(REG_STATS_SNAP, 32'h1);
+  apb_write(REG_STATS_SEL, 32'h0000_0025);
+  apb_expect_read(REG_STATS_SEL, 32'h0);
   for (int unit = 0; unit < STATS_RINGS + STATS_CORES; unit++) begin
     for (int counter = 0; counter < RING_COUNTERS; counter++) begin
       read_counter(unit, counter, value);
