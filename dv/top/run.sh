@@ -133,8 +133,8 @@ build() {
       CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime)
   fi
   # UNUSEDSIGNAL is waived inside the testbench files only, with its reason there.
-  # Every generated file is compiled on its own, not grouped, so that
-  # dv/top/tb_build.mk can compile the test program at -O0. The log's
+  # Every generated file is compiled on its own, not grouped, so that a mutant
+  # row misses the compiler cache only on the files its line changes. The log's
   # redirection stays inside the subshell, because bash writes the time of a
   # redirected subshell into that redirection.
   # shellcheck disable=SC2086
