@@ -3,9 +3,8 @@
 // Lint sees partly read register words as unused
 /* verilator lint_off UNUSEDSIGNAL */
 
-// Register accesses of these tests go through one server process, so that
-// the APB task is expanded once instead of at every call site. Verilator
-// inlines tasks, and the expanded copies made the testbench C++ too large.
+// Register accesses of these tests go through one server process, one at a
+// time and in the order they were issued
 int unsigned reg_issued = 0;
 int unsigned reg_served = 0;
 bit          reg_server_on = 1'b0;
