@@ -19,8 +19,8 @@ tasks and classes, built with Verilator.
    * - file
      - contents
    * - ``crn_tb_top.sv``
-     - clock, reset, the design, the bus models, the reset port check and the
-       cycle watchdog
+     - clock, reset, the design, the bus models, the reset port check, the
+       cycle watchdog and the test program class ``crn_tb_program``
    * - ``crn_tb_apb.sv``
      - APB4 manager with read, write and masked-compare tasks that check
        ``PSLVERR`` against an expectation
@@ -30,18 +30,20 @@ tasks and classes, built with Verilator.
      - line stream source with random gaps inside and between frames
    * - ``crn_tb_tx_sink.sv``
      - egress sink with random ``TREADY``
-   * - ``crn_tb_env.svh``
-     - vector loader, software driver and checkers
+   * - ``crn_tb_env.svh``, ``crn_tb_env_state.svh``
+     - vector loader, software driver and checkers, and the records and
+       software state they share
    * - ``crn_tb_tests.svh``
      - the tests
    * - ``crn_tb_tests_rx.svh``, ``gen_rx_vectors.py``
      - receive robustness tests (pauses, resets, aborts) and their vectors
-   * - ``crn_tb_fault.svh``, ``crn_tb_tests_fault.svh``
+   * - ``crn_tb_fault.svh``, ``crn_tb_tests_fault.svh``,
+       ``crn_tb_tests_fault_dr.svh``
      - flip injection into every RAM wrapper, the fault log reader and the
        fault recovery tests
    * - ``gen_top_vectors.py``
      - vector generator, imports the reference model
-   * - ``crn_tb_tests_tx.svh``, ``gen_tx_vectors.py``
+   * - ``crn_tb_tests_tx.svh``, ``crn_tb_tests_arq.svh``, ``gen_tx_vectors.py``
      - transmit, ARQ, statistics and code reload tests and their vectors
    * - ``crn_tb_tests_held.svh``, ``gen_held_vectors.py``
      - the TX abort test with a held last beat (``tx_abort_held``) and its
@@ -176,11 +178,22 @@ count.
    * - ``no_stats``
      - ``+define+CRN_ENABLE_STATS=0 -GLANES=64``
 
-The test program of the testbench is compiled at ``-O0`` (``dv/top/tb_build.mk``)
-and the design at ``-O1``. Verilator inlines every task of the test program
-into one function of about 100,000 lines, which gcc compiles in about 40
-seconds at ``-O0`` and about 9 minutes at ``-O1``, and that one file used to
-set the length of the whole build.
+The tests and the shared sequences of the test program are tasks and
+functions of one class, ``crn_tb_program``, declared inside ``crn_tb_top``
+with one instance, ``bench``, which the test selection block and the watchdog
+call. Verilator expands a module task at every call, but it compiles a class
+method once, as a C++ function of its own. The variables stay in the module,
+in the ``*_state.svh`` files beside the monitors that use them, and the
+methods use them by name. When you add a test, write it as a task in its
+group's file and add its name to that group's ``run_test_`` case.
+
+Measured with ``dv/top/run.sh build`` (the default build, 256 lanes, without
+coverage) on a shared and loaded machine, the test selection block used to
+compile to one coroutine of 268,000 lines. Its object alone took gcc 120 s of
+CPU and 3.4 GB of memory at ``-O0``. With the class, the largest function of
+the test program has 880 lines, the generated C++ shrank from 160 MB in 231
+files to 76 MB in 143, and the whole build compiles at ``-O1`` in 260 to 330 s
+of CPU (two builds), with no process above 0.5 GB.
 
 The design file list is ``rtl/crn_top.f``.
 
