@@ -190,10 +190,13 @@ group's file and add its name to that group's ``run_test_`` case.
 Measured with ``dv/top/run.sh build`` (the default build, 256 lanes, without
 coverage) on a shared and loaded machine, the test selection block used to
 compile to one coroutine of 268,000 lines. Its object alone took gcc 120 s of
-CPU and 3.4 GB of memory at ``-O0``. With the class, the largest function of
-the test program has 880 lines, the generated C++ shrank from 160 MB in 231
-files to 76 MB in 143, and the whole build compiles at ``-O1`` in 260 to 330 s
-of CPU (two builds), with no process above 0.5 GB.
+CPU and 3.4 GB of memory at ``-O0``, and the whole build took 1,010 s of CPU.
+With the class, the largest function of the test program has 880 lines, the
+generated C++ shrank from 160 MB in 231 files to 76 MB in 143, and the whole
+build compiles at ``-O1`` in 260 to 330 s of CPU (two builds), with no process
+above 0.5 GB. ``uc1_throughput`` and ``random_traffic`` (``dv/top/run.sh
+TEST``) print the same lines as before, at the same cycles, in 15 and 20 s of
+CPU instead of 18 and 23.
 
 The design file list is ``rtl/crn_top.f``.
 
