@@ -194,9 +194,9 @@ CPU and 3.4 GB of memory at ``-O0``, and the whole build took 1,010 s of CPU.
 With the class, the largest function of the test program has 880 lines, the
 generated C++ shrank from 160 MB in 231 files to 76 MB in 143, and the whole
 build compiles at ``-O1`` in 260 to 330 s of CPU (two builds), with no process
-above 0.5 GB. ``uc1_throughput`` and ``random_traffic`` (``dv/top/run.sh
-TEST``) print the same lines as before, at the same cycles, in 15 and 20 s of
-CPU instead of 18 and 23.
+above 0.5 GB. ``uc1_throughput`` and ``random_traffic``, run with
+``dv/top/run.sh TEST``, print the same lines as before, at the same cycles, in
+15 and 20 s of CPU instead of 18 and 23.
 
 The design file list is ``rtl/crn_top.f``.
 
