@@ -161,6 +161,27 @@ module crn_rob_chk
       retire && !damaged_q |-> rob_cq_rec == slot_rec_q[rob_cq_ring][head_q[rob_cq_ring]])
   else $error("retired record differs from the one filled");
 
+  // Every record retires with its own descriptor index, damaged or not
+  if (REC_W == $bits(cpl_rec_t)) begin : g_index
+    logic [RING_IDX_W-1:0] retired_index;
+    logic [RING_IDX_W-1:0] filled_index;
+
+    always_comb begin
+      /* verilator lint_off UNUSEDSIGNAL */
+      cpl_rec_t retired_rec;
+      cpl_rec_t filled_rec;
+      /* verilator lint_on UNUSEDSIGNAL */
+      retired_rec   = cpl_rec_t'($bits(cpl_rec_t)'(rob_cq_rec));
+      filled_rec    = cpl_rec_t'($bits(cpl_rec_t)'(slot_rec_q[rob_cq_ring][head_q[rob_cq_ring]]));
+      retired_index = retired_rec.desc_index;
+      filled_index  = filled_rec.desc_index;
+    end
+
+    assert property (@(posedge clk) disable iff (!rst_n) retire |-> retired_index == filled_index)
+    else $error("ring %0d retired index %0d for the record of index %0d", rob_cq_ring,
+                retired_index, filled_index);
+  end
+
   // Offer held until taken
   assert property (@(posedge clk) disable iff (!rst_n)
       rob_cq_valid && !cq_rob_ready |=> rob_cq_valid && $stable(

@@ -71,6 +71,7 @@ module crn_rob
   logic         [     RINGS-1:0][ PER_RING-1:0] entry_filled_q;
   logic         [     RINGS-1:0]                alloc_any;
   logic         [     RINGS-1:0]                retire_ring;
+  logic         [     RINGS-1:0][RING_IDX_W-1:0] head_index_q;
 
   // Fill path
   logic         [   FILLERS-1:0]                fill_grant;
@@ -109,10 +110,13 @@ module crn_rob
   logic         [ CODE_ID_W-1:0]                read_code_id;
   logic         [     GEN_W-1:0]                read_code_gen;
   logic         [RING_IDX_W-1:0]                read_desc_index;
+  logic         [RING_IDX_W-1:0]                read_head_index_s1_q;
 
   // Log events
   logic                                         log_event_valid;
   fault_event_t                                 log_event;
+  logic                                         log_valid_q;
+  fault_event_t                                 log_event_q;
 
   // Round-robin pick, lowest index at or after the rotation mask
   function automatic logic [FILLERS-1:0] pick_filler(input logic [FILLERS-1:0] request,
@@ -234,6 +238,41 @@ module crn_rob
   assign rob_fill_done = fill_valid_s1_q;
   assign rob_fill_index = fill_index_s1_q;
 
+  // Descriptor index of each ring head
+  // A ring retires in descriptor order, so the head's index is known without
+  // reading its record: every fill gives it as the record's index less the
+  // slot's distance from the head, and each retirement adds one.
+  if (FULL_RECORD) begin : g_head_index
+    // Only the index of the filled record is used
+    /* verilator lint_off UNUSEDSIGNAL */
+    cpl_rec_t                  fill_view;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic     [ RING_BITS-1:0] fill_ring;
+    logic     [ SLOT_BITS-1:0] fill_distance;
+    logic     [RING_IDX_W-1:0] fill_head_index;
+
+    assign fill_view       = cpl_rec_t'(fill_rec_s1_q);
+    assign fill_ring       = fill_index_s1_q[INDEX_W-1-:RING_BITS];
+    assign fill_distance   = fill_index_s1_q[SLOT_BITS-1:0] - head_slot_q[fill_ring];
+    assign fill_head_index = fill_view.desc_index - RING_IDX_W'(fill_distance);
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        head_index_q <= '0;
+      end else begin
+        for (int r = 0; r < RINGS; r++) begin
+          if (fill_valid_s1_q && fill_ring == RING_BITS'(r)) begin
+            head_index_q[r] <= fill_head_index + RING_IDX_W'(retire_ring[r]);
+          end else if (retire_ring[r]) begin
+            head_index_q[r] <= head_index_q[r] + 1'b1;
+          end
+        end
+      end
+    end
+  end else begin : g_no_head_index
+    assign head_index_q = '0;
+  end
+
   // Encode slices. A full record keeps its receive flag in the first pad bit.
   if (FULL_RECORD) begin : g_pad_rx
     assign fill_pad_s1 = PAD_W'({fill_rx_s1_q, fill_rec_s1_q});
@@ -325,6 +364,7 @@ module crn_rob
     if (retire_issue) begin
       read_index_s1_q   <= read_index;
       read_discard_s1_q <= ring_rob_error[ring_number(retire_pick)];
+      read_head_index_s1_q <= head_index_q[ring_number(retire_pick)];
     end
   end
 
@@ -350,8 +390,19 @@ module crn_rob
     /* verilator lint_on UNUSEDSIGNAL */
     cpl_rec_t             kept_rec;
     logic                 undecoded;
+    logic     [SLICES-1:0] index_slices;
 
     assign raw_rec = cpl_rec_t'(read_pad[REC_W-1:0]);
+
+    // Slices that hold the descriptor index
+    always_comb begin
+      cpl_rec_t index_mask;
+      logic [PAD_W-1:0] index_pad;
+      index_mask            = '0;
+      index_mask.desc_index = '1;
+      index_pad             = PAD_W'(index_mask);
+      for (int s = 0; s < SLICES; s++) index_slices[s] = index_pad[s*SLICE_W+:SLICE_W] != '0;
+    end
 
     always_comb begin
       kept_pad = read_pad;
@@ -366,6 +417,8 @@ module crn_rob
         end
         kept_rec.ring = RING_W'(read_index_s1_q[INDEX_W-1-:RING_BITS]);
       end
+      // An unreadable index is the ring head's own
+      if ((slice_uncorrectable & index_slices) != '0) kept_rec.desc_index = read_head_index_s1_q;
 
       // Clear the decode fields of a receive job that was not decoded. Its record
       // still carries the generation up to here, because the snapshot is
@@ -394,11 +447,13 @@ module crn_rob
     assign read_code_gen   = raw_rec.generation;
     assign read_desc_index = kept_rec.desc_index;
   end else begin : g_plain
-    assign read_rec        = read_pad[REC_W-1:0];
-    assign read_code_used  = 1'b0;
-    assign read_code_id    = '0;
-    assign read_code_gen   = '0;
-    assign read_desc_index = '0;
+    logic unused_head_index;
+    assign unused_head_index = ^read_head_index_s1_q;
+    assign read_rec          = read_pad[REC_W-1:0];
+    assign read_code_used    = 1'b0;
+    assign read_code_id      = '0;
+    assign read_code_gen     = '0;
+    assign read_desc_index   = '0;
   end
 
   // Hold the offer until the completion queue takes it
@@ -445,14 +500,27 @@ module crn_rob
     log_event.desc_index = read_desc_index;
   end
 
+  // Register the event, to keep the RAM read and syndrome off the lost count
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_valid_q <= 1'b0;
+    end else begin
+      log_valid_q <= log_event_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (log_event_valid) log_event_q <= log_event;
+  end
+
   crn_log_hold #(
       .DEPTH (LOG_DEPTH),
       .INPUTS(1)
   ) u_log_hold (
       .clk           (clk),
       .rst_n         (rst_n),
-      .src_hold_valid(log_event_valid),
-      .src_hold_event(log_event),
+      .src_hold_valid(log_valid_q),
+      .src_hold_event(log_event_q),
       .hold_log_valid(rob_log_valid),
       .hold_log_event(rob_log_event),
       .log_hold_ready(log_rob_ready),
