@@ -374,6 +374,8 @@ package crn_pkg;
     logic [AXI_DATA_W-1:0] data;
     logic                  last;
     logic                  error;
+    // The error is an uncorrectable return buffer word, with no SLVERR or DECERR
+    logic                  ecc;
   } dma_rd_data_t;
 
   typedef enum logic [1:0] {

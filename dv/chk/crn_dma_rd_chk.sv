@@ -116,6 +116,11 @@ module crn_dma_rd_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       data_hold_q |-> dma_cl_rd_valid[c] && dma_cl_rd_data[c] == data_q);
 
+    // A return buffer error is always an error of the beat
+    ecc_is_error :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      dma_cl_rd_valid[c] && dma_cl_rd_data[c].ecc |-> dma_cl_rd_data[c].error);
+
     // Count the beats granted and not yet read from the return buffer
     logic [CREDIT_W:0] reserved_q;
     logic [CREDIT_W:0] budget_q;

@@ -46,7 +46,8 @@ module crn_rob_chk
     rec = cpl_rec_t'($bits(cpl_rec_t)'(filled));
     if (rec.status inside {ST_LENGTH_ERROR, ST_BAD_DESCRIPTOR, ST_CODE_INVALID, ST_CODE_ECC_ERROR,
                            ST_DMA_READ_ERROR, ST_REPEAT_FAULT, ST_NO_CORE, ST_ABORTED,
-                           ST_UNSUPPORTED, ST_CORE_FAULT}) begin
+                           ST_UNSUPPORTED, ST_CORE_FAULT} ||
+        (rec.status == ST_ECC_ERROR && rec.iterations == '0)) begin
       rec = '{status: rec.status, code_id: rec.code_id, tag: rec.tag, desc_index: rec.desc_index,
               ring: rec.ring, default: '0};
     end

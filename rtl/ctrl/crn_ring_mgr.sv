@@ -344,6 +344,10 @@ module crn_ring_mgr
   assign cl_dma_rd_req_valid = req_valid_q;
   assign cl_dma_rd_req = req_q;
 
+  // An uncorrectable descriptor word fails its fetch like a bus error
+  logic unused_rd_ecc;
+  assign unused_rd_ecc = dma_cl_rd_data.ecc;
+
   // Track the ring of every outstanding fetch
   assign order_push = grant_valid;
   assign order_pop = beat && dma_cl_rd_data.last;

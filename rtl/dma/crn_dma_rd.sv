@@ -569,6 +569,7 @@ module crn_dma_rd
     assign out_entry.data = rd_data_fixed;
     assign out_entry.last = rd_last_s1;
     assign out_entry.error = rd_error_s1 || (|slice_uncorr);
+    assign out_entry.ecc = !rd_error_s1 && (|slice_uncorr);
     assign out_pop = dma_cl_rd_valid[c] && cl_dma_rd_ready[c];
     assign dma_cl_rd_valid[c] = out_count != '0;
     assign dma_cl_rd_data[c] = out_mem[out_rd_ptr];

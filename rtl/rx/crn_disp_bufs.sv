@@ -25,6 +25,7 @@ module crn_disp_bufs
     input logic         [    CORE_W-1:0] mem_done_core,
     input logic         [CHAN_SEL_W-1:0] mem_done_buffer,
     input logic                          mem_done_error,
+    input logic                          mem_done_ecc,
 
     // Copies
     input logic                  copy_start,
@@ -79,6 +80,7 @@ module crn_disp_bufs
   logic         [    CORE_W-1:0]            mem_done_core_q;
   logic         [CHAN_SEL_W-1:0]            mem_done_buffer_q;
   logic                                     mem_done_error_q;
+  logic                                     mem_done_ecc_q;
   logic                                     line_loaded_q;
   logic                                     line_error_q;
   logic         [    CORE_W-1:0]            line_core_q;
@@ -106,6 +108,7 @@ module crn_disp_bufs
       mem_done_core_q   <= mem_done_core;
       mem_done_buffer_q <= mem_done_buffer;
       mem_done_error_q  <= mem_done_error;
+      mem_done_ecc_q    <= mem_done_ecc;
     end
     if (ingr_disp_loaded) line_error_q <= ingr_disp_loaded_error;
     if (adm_place && adm_place_line) begin
@@ -160,6 +163,7 @@ module crn_disp_bufs
       logic here_killed;
       logic aborting;
       logic load_error;
+      logic load_ecc;
       logic faulted;
 
       assign here_place = adm_place && adm_place_core == CORE_W'(c) &&
@@ -186,6 +190,7 @@ module crn_disp_bufs
           unld_killed_buffer == CHAN_SEL_W'(s);
       assign aborting = ring_aborting[buf_job_q[c][s].ring];
       assign load_error = here_mem_done ? mem_done_error_q : line_error_q;
+      assign load_ecc = here_mem_done && mem_done_ecc_q;
       assign faulted = core_end_fault[c] && !core_end_code_ecc[c];
       assign buf_loaded_now[c][s] = buf_state_q[c][s] != BUF_LOADED &&
           ((buf_state_q[c][s] == BUF_LOADING && (here_mem_done || here_line_done) &&
@@ -212,7 +217,7 @@ module crn_disp_bufs
                 if (load_error) begin
                   buf_state_q[c][s]       <= BUF_DONE;
                   buf_rec_pending_q[c][s] <= 1'b1;
-                  buf_rec_status_q[c][s]  <= ST_DMA_READ_ERROR;
+                  buf_rec_status_q[c][s]  <= load_ecc ? ST_ECC_ERROR : ST_DMA_READ_ERROR;
                 end else if (core_in_service[c]) begin
                   buf_state_q[c][s] <= BUF_LOADED;
                 end else begin

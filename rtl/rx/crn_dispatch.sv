@@ -157,6 +157,7 @@ module crn_dispatch
   logic         [    CORE_W-1:0]                                 mem_done_core;
   logic         [CHAN_SEL_W-1:0]                                 mem_done_buffer;
   logic                                                          mem_done_error;
+  logic                                                          mem_done_ecc;
 
   // Copies
   logic                                                          copy_start;
@@ -272,7 +273,8 @@ module crn_dispatch
       .mem_disp_done       (mem_done),
       .mem_disp_done_core  (mem_done_core),
       .mem_disp_done_buffer(mem_done_buffer),
-      .mem_disp_done_error (mem_done_error)
+      .mem_disp_done_error (mem_done_error),
+      .mem_disp_done_ecc   (mem_done_ecc)
   );
 
   crn_disp_copy #(
@@ -339,6 +341,7 @@ module crn_dispatch
       .mem_done_core         (mem_done_core),
       .mem_done_buffer       (mem_done_buffer),
       .mem_done_error        (mem_done_error),
+      .mem_done_ecc          (mem_done_ecc),
       .copy_start            (copy_start),
       .copy_no_core          (copy_no_core),
       .copy_src_core         (copy_src_core),

@@ -37,7 +37,8 @@ module crn_mem_src
     output logic              mem_disp_done,
     output logic [CORE_W-1:0] mem_disp_done_core,
     output logic [CHAN_SEL_W-1:0] mem_disp_done_buffer,
-    output logic              mem_disp_done_error
+    output logic              mem_disp_done_error,
+    output logic              mem_disp_done_ecc
 );
 
   localparam int PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
@@ -63,6 +64,7 @@ module crn_mem_src
   logic                       half_q;
   logic       [    COL_W-1:0] col_q;
   logic                       error_q;
+  logic                       bus_error_q;
   logic       [LANES_MAX-1:0] hard_q;
   logic                       column_end;
   logic                       frame_end;
@@ -71,6 +73,7 @@ module crn_mem_src
   logic                       out_valid_q;
   load_beat_t                 out_beat_q;
   logic                       out_error_q;
+  logic                       out_ecc_q;
   logic                       out_take;
 
   function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
@@ -121,6 +124,7 @@ module crn_mem_src
       half_q         <= 1'b0;
       col_q          <= '0;
       error_q        <= 1'b0;
+      bus_error_q    <= 1'b0;
     end else begin
       if (enqueue) fill_ptr_q <= next_ptr(fill_ptr_q);
       if (issue) issue_ptr_q <= next_ptr(issue_ptr_q);
@@ -134,11 +138,13 @@ module crn_mem_src
       if (beat_take) begin
         half_q <= !half_q;
         if (frame_end) begin
-          col_q   <= '0;
-          error_q <= 1'b0;
+          col_q       <= '0;
+          error_q     <= 1'b0;
+          bus_error_q <= 1'b0;
         end else begin
           if (column_end) col_q <= col_q + 1'b1;
-          error_q <= error_q || dma_mem_rd_data.error;
+          error_q     <= error_q || dma_mem_rd_data.error;
+          bus_error_q <= bus_error_q || (dma_mem_rd_data.error && !dma_mem_rd_data.ecc);
         end
       end
     end
@@ -167,6 +173,7 @@ module crn_mem_src
       out_beat_q.word.hard  <= hard_q;
       out_beat_q.word.erase <= dma_mem_rd_data.data & frame_q[recv_ptr_q].lane_mask;
       out_error_q           <= error_q || dma_mem_rd_data.error;
+      out_ecc_q             <= !(bus_error_q || (dma_mem_rd_data.error && !dma_mem_rd_data.ecc));
     end
   end
 
@@ -178,5 +185,6 @@ module crn_mem_src
   assign mem_disp_done_core   = out_beat_q.core;
   assign mem_disp_done_buffer = out_beat_q.buffer;
   assign mem_disp_done_error  = out_error_q;
+  assign mem_disp_done_ecc    = out_error_q && out_ecc_q;
 
 endmodule

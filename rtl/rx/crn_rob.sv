@@ -422,9 +422,11 @@ module crn_rob
 
       // Clear the decode fields of a receive job that was not decoded. Its record
       // still carries the generation up to here, because the snapshot is
-      // released by it.
-      undecoded = kept_pad[REC_W] && kept_rec.status inside {[ST_LENGTH_ERROR : ST_CORE_FAULT]} &&
-          kept_rec.status != ST_DMA_WRITE_ERROR;
+      // released by it. A readable ECC_ERROR record without iterations is a
+      // frame that could not be loaded, since every decode runs at least one.
+      undecoded = kept_pad[REC_W] && ((kept_rec.status inside {[ST_LENGTH_ERROR : ST_CORE_FAULT]} &&
+          kept_rec.status != ST_DMA_WRITE_ERROR) || (kept_rec.status == ST_ECC_ERROR &&
+          !slice_uncorrectable[0] && raw_rec.iterations == '0));
       if (undecoded) begin
         kept_rec.iterations  = '0;
         kept_rec.generation  = '0;

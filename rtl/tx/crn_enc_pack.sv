@@ -279,7 +279,7 @@ module crn_enc_pack
 
   assign window = {window_hi.data, window_lo.data};
   assign window_shifted = LANES'(window >> col_offset_q);
-  assign unused_fields = ^{dma_pack_rd_data.last, cut_job.mem_beats, cut_job.info_beats,
+  assign unused_fields = ^{dma_pack_rd_data.last, dma_pack_rd_data.ecc, cut_job.mem_beats, cut_job.info_beats,
                            cut_job.crc_beat, cut_job.crc_offset, cut_job.tail_bytes, cut_job.crc_en,
                            form_job.bank, form_job.geom};
 
