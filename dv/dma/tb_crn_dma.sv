@@ -207,6 +207,7 @@ module tb_crn_dma;
     logic [AXI_ADDR_W-1:0] addr;
     logic                  last;
     logic                  error;
+    logic                  ecc;
   } rd_expect_t;
 
   typedef struct {
@@ -375,6 +376,7 @@ module tb_crn_dma;
         entry.addr  = addr + AXI_ADDR_W'((beat + k) * BEAT_BYTES);
         entry.last  = (beat + k == beats - 1);
         entry.error = 1'b0;
+        entry.ecc   = 1'b0;
         rd_expect[c].push_back(entry);
       end
       beat += bursts[b];
@@ -486,6 +488,7 @@ module tb_crn_dma;
           entry.addr  = addr + AXI_ADDR_W'((beat + k) * BEAT_BYTES);
           entry.last  = (beat + k == beats - 1);
           entry.error = error;
+          entry.ecc   = 1'b0;
           rd_expect[c].push_back(entry);
         end
         beat += bursts[b];
@@ -572,14 +575,17 @@ module tb_crn_dma;
             entry = rd_expect[c].pop_front();
             rd_beats_checked++;
             if (dma_cl_rd_data[c].error) rd_error_beats++;
-            if (dma_cl_rd_data[c].error !== entry.error) begin
+            if (dma_cl_rd_data[c].error !== entry.error || dma_cl_rd_data[c].ecc !== entry.ecc)
+            begin
               if (rd_error_mismatch < 5)
                 $display(
-                    "ERROR client %0d addr %h error %0d expected %0d",
+                    "ERROR client %0d addr %h error %0d ecc %0d expected %0d and %0d",
                     c,
                     entry.addr,
                     dma_cl_rd_data[c].error,
-                    entry.error
+                    dma_cl_rd_data[c].ecc,
+                    entry.error,
+                    entry.ecc
                 );
               rd_error_mismatch++;
             end
@@ -864,6 +870,8 @@ module tb_crn_dma;
       int base;
       int done_before;
       logic [AXI_ADDR_W-1:0] addr;
+      logic [AXI_ADDR_W-1:0] slverr_base;
+      logic [AXI_ADDR_W-1:0] slverr_limit;
       $display("Phase 4: return buffer flips");
       u_mem.latency_max = 20;
       hold_client0 = 1;
@@ -875,6 +883,7 @@ module tb_crn_dma;
         entry.addr  = addr + AXI_ADDR_W'(k * BEAT_BYTES);
         entry.last  = k == BURST_BEATS - 1;
         entry.error = k == 9;
+        entry.ecc   = k == 9;
         rd_expect[0].push_back(entry);
       end
       cl_dma_rd_req_valid[0] = 1'b1;
@@ -903,6 +912,45 @@ module tb_crn_dma;
              log_uncorr,
              log_other
              ));
+
+      // A double flip in a burst that also got SLVERR is a bus error, not a RAM error
+      slverr_base = u_mem.slverr_base;
+      slverr_limit = u_mem.slverr_limit;
+      u_mem.slverr_base = RD_SLVERR_BASE;
+      u_mem.slverr_limit = RD_SLVERR_BASE + ERR_SIZE;
+      hold_client0 = 1;
+      base = int'(u_rd.g_client[0].buf_wr_ptr);
+      done_before = rd_requests_done[0];
+      for (int k = 0; k < 8; k++) begin
+        rd_expect_t entry;
+        entry.addr  = RD_SLVERR_BASE + AXI_ADDR_W'(k * BEAT_BYTES);
+        entry.last  = k == 7;
+        entry.error = 1'b1;
+        entry.ecc   = 1'b0;
+        rd_expect[0].push_back(entry);
+      end
+      cl_dma_rd_req_valid[0] = 1'b1;
+      cl_dma_rd_req[0].addr  = RD_SLVERR_BASE;
+      cl_dma_rd_req[0].beats = BEATS_W'(8);
+      while (!dma_cl_rd_req_ready[0]) @(negedge clk);
+      @(negedge clk);
+      cl_dma_rd_req_valid[0] = 1'b0;
+      repeat (100) @(negedge clk);
+      flip_buffer_bit(0, (base + 3) % 64, 130);
+      flip_buffer_bit(0, (base + 3) % 64, 140);
+      hold_client0 = 0;
+      cycles = 0;
+      while (rd_requests_done[0] == done_before && cycles < 1000) begin
+        @(negedge clk);
+        cycles++;
+      end
+      repeat (10) @(negedge clk);
+      u_mem.slverr_base = slverr_base;
+      u_mem.slverr_limit = slverr_limit;
+      report("buffer_ecc_bus_error",
+             rd_requests_done[0] == done_before + 1 && rd_error_mismatch == 0 &&
+             rd_data_errors == 0 && log_uncorr == 2 && log_other == 0,
+             $sformatf("%0d uncorrectable events logged, %0d other", log_uncorr, log_other));
     end
 
     // Single and double flips in write staging while a burst waits for its last beats

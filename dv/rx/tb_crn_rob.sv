@@ -84,6 +84,7 @@ module tb_crn_rob;
   cpl_rec_t retired[$];
   fault_event_t logged[$];
   int lost = 0;
+  logic [CODE_ID_W+GEN_W-1:0] released[$];
   int last_retire_cycle[$];
 
   initial begin
@@ -99,6 +100,7 @@ module tb_crn_rob;
     end
     if (rst_n && rob_log_valid && log_rob_ready) logged.push_back(rob_log_event);
     if (rst_n && rob_log_lost) lost++;
+    if (rst_n && rob_code_job_done) released.push_back({rob_code_job_id, rob_code_job_gen});
   end
 
   initial begin
@@ -239,6 +241,121 @@ module tb_crn_rob;
     report(name, errors_before);
   endtask
 
+  // Allocate and fill consecutive descriptors of one ring through a receive filler
+  task automatic fill_ring(input int ring, input int count, input int first,
+                           output cpl_rec_t records[$], output int indexes[$]);
+    records.delete();
+    indexes.delete();
+    for (int n = 0; n < count; n++) begin
+      @(negedge clk);
+      filler_rob_index[0] = INDEX_W'(ring * PER_RING + int'(rob_tail_slot[ring]));
+      indexes.push_back(ring * PER_RING + int'(rob_tail_slot[ring]));
+      creator_rob_alloc[0] = RINGS'(1 << ring);
+      @(negedge clk);
+      creator_rob_alloc[0] = '0;
+      records.push_back(record_of(first + n));
+      records[n].ring = RING_W'(ring);
+      records[n].iterations = ITER_W'(1 + n);
+      records[n].generation = GEN_W'(3);
+      filler_rob_valid[0] = 1'b1;
+      filler_rob_rec[0] = REC_W'(records[n]);
+      do @(posedge clk); while (!rob_filler_ready[0]);
+      @(negedge clk);
+      filler_rob_valid[0] = 1'b0;
+    end
+  endtask
+
+  // Wait for retirements and log events
+  task automatic wait_retired(input int count, input int events);
+    int waited;
+    waited = 0;
+    while ((retired.size() < count || logged.size() < events) && waited < 400) begin
+      @(negedge clk);
+      waited++;
+    end
+  endtask
+
+  // Consecutive records of one ring whose low slices are both uncorrectable
+  // retire ECC_ERROR, each with its own descriptor index and tag 0, and each
+  // uncorrectable event names that index
+  task automatic index_test(input string name, input int first);
+    int errors_before;
+    int indexes[$];
+    cpl_rec_t records[$];
+    errors_before = errors;
+    retired.delete();
+    logged.delete();
+    lost = 0;
+    cq_rob_room = '0;
+    fill_ring(1, 3, first, records, indexes);
+    for (int n = 0; n < 2; n++) begin
+      flip_record(indexes[n], 0);
+      flip_record(indexes[n], 2);
+    end
+    cq_rob_room = '1;
+    wait_retired(3, 2);
+    check(retired.size() == 3 && logged.size() == 2,
+          $sformatf("%0d records retired and %0d events logged", retired.size(), logged.size()));
+    foreach (retired[i]) begin
+      $display("  %s: ring %0d index %0d retired %s, tag %08h", name, retired[i].ring,
+               retired[i].desc_index, retired[i].status.name(), retired[i].tag);
+      check(retired[i].desc_index == RING_IDX_W'(first + i) && retired[i].ring == RING_W'(1),
+            $sformatf("record %0d retired ring %0d index %0d, expected ring 1 index %0d", i,
+                      retired[i].ring, retired[i].desc_index, first + i));
+      if (i < 2) begin
+        check(retired[i].status == ST_ECC_ERROR && retired[i].tag == '0,
+              $sformatf("damaged record %0d retired %s with tag %08h", i, retired[i].status.name(),
+                        retired[i].tag));
+      end else begin
+        check(retired[i] == records[i], "undamaged record changed");
+      end
+    end
+    foreach (logged[i]) begin
+      check(logged[i].kind == FK_RAM_UNCORR && logged[i].source == MEM_ROB &&
+                int'(logged[i].addr) == indexes[i] && logged[i].desc_index == RING_IDX_W'(first + i),
+            $sformatf("event %0d: kind %0d address %0d index %0d", i, logged[i].kind,
+                      logged[i].addr, logged[i].desc_index));
+    end
+    report(name, errors_before);
+  endtask
+
+  // A receive record with ECC_ERROR and no iterations was never decoded: its
+  // decode fields read 0 and its code generation is still released
+  task automatic unloaded_test(input string name);
+    int errors_before;
+    cpl_rec_t rec;
+    cpl_rec_t want;
+    errors_before = errors;
+    retired.delete();
+    released.delete();
+    @(negedge clk);
+    filler_rob_index[0] = INDEX_W'(int'(rob_tail_slot[0]));
+    creator_rob_alloc[0] = RINGS'(1);
+    @(negedge clk);
+    creator_rob_alloc[0] = '0;
+    rec = record_of(40);
+    rec.status = ST_ECC_ERROR;
+    rec.code_id = CODE_ID_W'(2);
+    rec.generation = GEN_W'(7);
+    rec.core = CORE_W'(1);
+    want = '0;
+    want.status = ST_ECC_ERROR;
+    want.code_id = rec.code_id;
+    want.tag = rec.tag;
+    want.desc_index = rec.desc_index;
+    filler_rob_valid[0] = 1'b1;
+    filler_rob_rec[0] = REC_W'(rec);
+    do @(posedge clk); while (!rob_filler_ready[0]);
+    @(negedge clk);
+    filler_rob_valid[0] = 1'b0;
+    wait_retired(1, 0);
+    check(retired.size() == 1 && retired[0] == want,
+          $sformatf("record retired as %h, expected %h", retired[0], want));
+    check(released.size() == 1 && released[0] == {CODE_ID_W'(2), GEN_W'(7)},
+          $sformatf("%0d code releases", released.size()));
+    report(name, errors_before);
+  endtask
+
   initial begin
     rst_n = 0;
     creator_rob_alloc = '0;
@@ -253,6 +370,8 @@ module tb_crn_rob;
     repeat (2) @(negedge clk);
     events_test("rob_events_queued", 4);
     events_test("rob_events_lost", 8);
+    index_test("rob_ecc_index", 2);
+    unloaded_test("rob_ecc_unloaded");
     $display("%s rob_events", (failed == 0) ? "PASS" : "FAIL");
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
