@@ -859,6 +859,12 @@ DMA_WRITE_ERROR and ECC_ERROR after a decode) reports 0 in iterations, generatio
 both CRC bits, core, retried, unsatisfied checks, corrected bits, erasures and
 bytes written.
 
+When a job's completion record cannot be read whole from the reorder buffer,
+the entry has status ECC_ERROR, or the readable status when that ranks above
+ECC_ERROR. It still carries its own ring and descriptor index, so every
+descriptor of the ring has its own entry. Every other field that could not be
+read, the tag among them, reads 0.
+
 .. list-table:: Status codes
    :header-rows: 1
 
@@ -1012,7 +1018,8 @@ most at one column per two cycles. These figures are measured by the
 
 SLVERR or DECERR on any beat of the first copy completes the job with
 DMA_READ_ERROR, and the frame is not decoded. Its beats up to TLAST are still
-taken.
+taken. An uncorrectable first-copy word in the read engine's return buffer
+completes the job with ECC_ERROR in the same way.
 
 An abort while a combined frame is in progress takes the frame to TLAST and
 completes the job with ABORTED, also when first-copy reads are outstanding.
@@ -1089,6 +1096,9 @@ A TX completion entry holds the fields below. Every other field is 0.
      - nothing sent
    * - DMA_READ_ERROR
      - a payload read returned SLVERR or DECERR
+     - the frame is cut
+   * - ECC_ERROR
+     - a payload word was uncorrectable in the read engine's return buffer
      - the frame is cut
    * - ABORTED
      - the ring was aborted before the last beat was queued
@@ -1205,6 +1215,30 @@ buffer holds the only copy of the frame, so a re-decode would read the same
 word, and an erased slice correctly marks those positions as unknown. A single error in a code entry or a shared
 RAM word is corrected, written back and logged. A double error in a code entry
 completes the job with CODE_ECC_ERROR, and in a shared RAM with ECC_ERROR.
+
+The DMA read engine keeps the beats it returns in a return buffer for each
+kind of read. An uncorrectable word there is logged (source MEM_STAGE), and
+the read it belongs to ends as follows.
+
+.. list-table:: Uncorrectable return buffer words
+   :header-rows: 1
+
+   * - read
+     - result
+   * - descriptor
+     - the fetch fails as on SLVERR or DECERR: the ring goes to ERROR and
+       STATUS[4] is set
+   * - RX_MEM frame
+     - the job completes ECC_ERROR and is not decoded
+   * - first copy of a combined frame
+     - the job completes ECC_ERROR and is not decoded. The line frame's beats
+       up to TLAST are still taken
+   * - TX payload
+     - the job completes ECC_ERROR and the frame is cut, as for
+       DMA_READ_ERROR
+
+A burst that also got SLVERR or DECERR completes its job DMA_READ_ERROR,
+which ranks above ECC_ERROR.
 
 Every fault event goes to the fault log, which holds 16 records and takes one
 event per cycle. Events waiting in the same cycle are taken in this source

@@ -390,6 +390,14 @@ most 16 beats that never cross 4 KB and issues a burst only when that client's
 return buffer has room for every beat, so ``RREADY`` stays high. Data returns
 to the client in order as ``dma_rd_data_t`` with ``last`` on the request's
 last beat and ``error`` on every beat of a burst that had SLVERR or DECERR.
+``error`` is also set on a beat whose return buffer word is uncorrectable, and
+``ecc`` is set with it when the burst had neither SLVERR nor DECERR. A client
+therefore tells a bus error (``error`` without ``ecc``) from a RAM error.
+The memory frame reader passes ``ecc`` on with its frame's load end, and the
+dispatcher then completes the job ECC_ERROR instead of DMA_READ_ERROR. The
+ring manager fails a descriptor fetch on ``error`` alone. The combiner and the
+encoder's payload path do not yet read ``ecc``, so an uncorrectable first
+copy or payload word still completes its job DMA_READ_ERROR.
 
 The length, last flag and next address of each client's next burst are
 registered a cycle before the burst can be granted, in both engines. A
@@ -610,8 +618,21 @@ first pad bit of the record word, set for every filler except the encoder
 (parameter ``RX_FILLERS``). On retirement it clears iterations, generation,
 converged, both CRC bits, core, retried, unsatisfied checks, corrected bits,
 erasures and bytes written of a receive record whose status is from
-LENGTH_ERROR to CORE_FAULT, except DMA_WRITE_ERROR. The release still takes
-the generation read from the RAM.
+LENGTH_ERROR to CORE_FAULT, except DMA_WRITE_ERROR, and of a readable
+ECC_ERROR record with no iterations, which is a frame that failed to load.
+Every decode runs at least one iteration, so an ECC_ERROR record from the
+unload keeps its fields. The release still takes the generation read from the
+RAM.
+
+Each ring retires in descriptor order, so the reorder buffer keeps the
+descriptor index of each ring's head in flops (``head_index_q``, 16 bits per
+ring). Every fill sets it to the filled record's index less the slot's
+distance from the head, and every retirement adds one. The head's record is
+always filled before it retires, so the value is set by then. A record read
+with an uncorrectable slice that holds the index retires with this index, and
+its fault log event names it too. The event is registered before the log
+queue, to keep the record RAM read and the SECDED syndrome off the queue's
+lost count (``rob_log_lost``).
 
 Code table
 ----------
