@@ -174,20 +174,6 @@ CI. The failing top-level tests are listed with their reasons in
 `dv/top/known_failures.txt`, run with a shorter cycle watchdog, and reported
 as KNOWN by `make test`.
 
-- Top-level test `rob_ecc_jobs` fails: when the held reorder buffer records
-  of two consecutive jobs of a ring both have an uncorrectable error, both
-  jobs complete ECC_ERROR in order, but the second entry carries the
-  descriptor index of the first (index 2 for the job at index 3), and so
-  does the second uncorrectable log record. Software then sees two entries
-  for one descriptor and none for the next. The tags of these entries read 0,
-  which the specification does not settle for a record that cannot be read.
-- Top-level test `dma_buffer_flips` fails: an uncorrectable word in the
-  memory frame return buffer of the DMA read engine completes its job with
-  DMA_READ_ERROR, although the memory answered OKAY. The specification gives
-  ECC_ERROR for an uncorrectable error in a shared RAM holding a job's data,
-  and DMA_READ_ERROR only for SLVERR or DECERR, so software cannot tell a
-  bus error from a RAM error. An uncorrectable word in the data staging
-  buffer of the write engine completes its job with ECC_ERROR as specified.
 - Top-level test `arq_shared_reads` fails: with six combined use case 1 line
   frames and eight memory frames sharing the read channel, reads answered
   after 200 cycles, `rx_tready` is low for 301 cycles after the first L + 16
