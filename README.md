@@ -210,6 +210,11 @@ as KNOWN by `make test`.
   consumed. `status_sweep` leaves that byte count unchecked, and
   `bus_error_sweep` prints CONSUMER after a failed descriptor read and sets it
   back to that descriptor before the ring is enabled again.
+- An uncorrectable word in the first-copy or TX payload return buffer of
+  the DMA read engine still completes its job DMA_READ_ERROR, although the
+  interface specification (Faults and recovery) gives ECC_ERROR for it, as
+  memory frames and descriptors already do. Software cannot tell such a RAM
+  error from a bus error on those two clients. No test flips those buffers.
 - An unload stopped by a fault leaves the output it already wrote, as the
   specification allows, so a job that then completes REPEAT_FAULT can have
   written output.
