@@ -213,7 +213,7 @@ as KNOWN by `make test`.
 - An uncorrectable word in the first-copy or TX payload return buffer of
   the DMA read engine still completes its job DMA_READ_ERROR, although the
   interface specification (Faults and recovery) gives ECC_ERROR for it, as
-  memory frames and descriptors already do. Software cannot tell such a RAM
+  memory frames already do. Software cannot tell such a RAM
   error from a bus error on those two clients. No test flips those buffers.
 - An unload stopped by a fault leaves the output it already wrote, as the
   specification allows, so a job that then completes REPEAT_FAULT can have
