@@ -3,20 +3,20 @@
 #
 # Usage: dv/top/run.sh TEST [SEED]    build if needed, run one test
 #        dv/top/run.sh all [SEED]     build, then run every test, several at a time
-#        dv/top/run.sh build [NAME]   build one testbench (default, no_encoder_arq, no_stats,
-#                                     no_encoder, no_arq)
+#        dv/top/run.sh build [NAME]   build one testbench (default, lanes256, no_encoder_arq,
+#                                     no_stats, no_encoder, no_arq)
 #        dv/top/run.sh list           print the test names
 #
 # Environment: CRN_JOBS (build jobs, 0 for all cores), CRN_TEST_JOBS (tests at
 # a time, default all cores), CRN_TOP_BUILD (build folder), CRN_TOP_TIME_LIMIT
 # (CPU seconds per test), CRN_KNOWN_LIMIT (cycle watchdog of known failures),
-# CRN_COVERAGE=1 (line and user coverage, build in build/top_cov by default,
-# and "all" also verilates the default build once without coverage),
-# CRN_COVERAGE_LANES (lanes of the coverage build, default 256), CRN_BUILDS_DONE
-# (a file that "all" makes once every build is done), CRN_TOP_OPT
-# (compiler optimisation of every build, default -O1 for the default build
-# and -O0 for the others), CRN_CCACHE_DIR (compiler cache folder, shared with
-# the mutant rows' top-level builds, none by default)
+# CRN_COVERAGE=1 (line and user coverage in every build, built in
+# build/top_cov by default, and "all" also verilates the default build once
+# without coverage), CRN_BUILDS_DONE (a file that "all" makes once every
+# build is done), CRN_TOP_OPT (compiler optimisation of every build, default
+# -O1 for default and lanes256 and -O0 for the others), CRN_CCACHE_DIR
+# (compiler cache folder, shared with the mutant rows' top-level builds, none
+# by default)
 
 set -u
 
@@ -27,9 +27,6 @@ if [ "$COVERAGE" = 1 ]; then
   # Coverage counters keep Verilator from splitting always blocks, which it then
   # reports as combinational loops; the plain build still checks for those
   COVERAGE_FLAGS="--coverage-line --coverage-user -Wno-UNOPTFLAT"
-  if [ "${CRN_COVERAGE_LANES:-256}" != 256 ]; then
-    COVERAGE_FLAGS="$COVERAGE_FLAGS -GLANES=$CRN_COVERAGE_LANES"
-  fi
 else
   BUILD=${CRN_TOP_BUILD:-$ROOT/build/top}
   COVERAGE_FLAGS=""
@@ -62,13 +59,16 @@ build_dir() {
   if [ "$1" = default ]; then echo "$BUILD"; else echo "$BUILD/$1"; fi
 }
 
-# Defines and parameters of one build. A build with an option off also runs
-# at 64 lanes. The tests without the encoder and without the combiner share
+# Defines and parameters of one build. Most tests run at 64 lanes, because
+# none of their codes has Z above 64. The tests with a Z = 256 code or a
+# measured figure run on lanes256, the default parameters, whose options stay
+# empty so that its objects are the ones the mutant rows' cache holds. The tests without the encoder and without the combiner share
 # one build, because each build costs 1,300 s of CPU or more at 64 lanes and
 # neither test's expected values depend on the other option.
 build_options() {
   case "$1" in
-    default) echo "" ;;
+    default) echo "-GLANES=64" ;;
+    lanes256) echo "" ;;
     no_encoder_arq) echo "+define+CRN_ENABLE_ENCODER=0 +define+CRN_ENABLE_ARQ=0 -GLANES=64" ;;
     no_encoder) echo "+define+CRN_ENABLE_ENCODER=0 -GLANES=64" ;;
     no_arq) echo "+define+CRN_ENABLE_ARQ=0 -GLANES=64" ;;
@@ -78,11 +78,12 @@ build_options() {
 }
 
 # Compiler optimisation of one build. A build with an option off runs one
-# short test, so its compile time costs more than the simulation it saves.
+# or two short tests, so its compile time costs more than the simulation it
+# saves.
 build_opt() {
   if [ -n "${CRN_TOP_OPT:-}" ]; then
     echo "$CRN_TOP_OPT"
-  elif [ "$1" = default ]; then
+  elif [ "$1" = default ] || [ "$1" = lanes256 ]; then
     echo -O1
   else
     echo -O0
@@ -156,7 +157,7 @@ build() {
 
 # Verilate the default build without coverage and compile nothing. The
 # coverage build turns UNOPTFLAT off, and this run keeps that check on the
-# whole design. It runs at 64 lanes, as the builds with an option off do.
+# whole design. It runs at 64 lanes, as most tests do.
 plain_check() {
   local dir=$BUILD/plain_check design start=$SECONDS TIMEFORMAT="%R %U %S"
   design=$(design_files) || return 1
@@ -329,7 +330,7 @@ main() {
   local seed=${2:-1}
   case "$target" in
     "" | -h | --help)
-      sed -n 3,19p "$0"
+      sed -n 3,18p "$0"
       return 2
       ;;
     list)
