@@ -147,37 +147,57 @@ builds every testbench the list needs, then runs the tests one per core
 and ends, and closes with the verdicts in list order and ``N passed, M
 failed``. Logs go to ``build/top/logs``.
 
-A line of ``dv/top/tests.txt`` is a test name, optionally followed by a build
-with options off. Such a test runs on its own testbench in
-``build/top/<build>``, built with the options' defines and 64 lanes to keep
-the build short. The testbench's expected CAPABILITY follows the build. The
-tests without the encoder and without the combiner share ``no_encoder_arq``,
-because every top-level build costs 1,300 s of CPU or more even at 64 lanes.
-The builds with one of these two options off are still linted and
-elaborated, and ``dv/top/run.sh build no_encoder`` (or ``no_arq``) still
-builds their testbench, but no test runs on them. ``stats_absent`` keeps a
-build of its own, because without the statistics the corrected-bit field of
-every completion reads 0, while the other reduced tests expect the model's
-count.
+A line of ``dv/top/tests.txt`` is a test name, optionally followed by the
+build it runs on. A line without a build runs on ``default``, which has
+every unit at 64 lanes, because no code of those tests has Z above 64.
+``lanes256`` has the default parameters (256 lanes) and runs only the tests
+that need them: every test with a Z = 256 code, and every test that measures
+a figure of the README (``uc1_throughput``, ``uc1_mem_throughput``,
+``uc2_latency``, ``uc3_flips``, ``desc_wait``, ``tx_b2b``,
+``tx_b2b_alternate``, ``tx_b2b_rotate`` and ``tx_uc1_cycles``), so that those
+figures are measured on the default parameters. A test that needs an option
+off runs on a reduced build with that option's define, also at 64 lanes.
+Each build other than ``default`` lives in ``build/top/<build>``. The
+testbench's expected CAPABILITY follows the build, lane count included.
+
+The tests without the encoder and without the combiner share
+``no_encoder_arq``, because every top-level build costs 1,300 s of CPU or
+more even at 64 lanes. ``stats_absent`` keeps a build of its own, because
+without the statistics the corrected-bit field of every completion reads 0,
+while ``tx_unsupported``, ``arq_unsupported`` and ``cq_write_error`` expect
+the model's count, so they cannot share one build with all three options off.
+The builds with only the encoder or only the combiner off are still linted
+and elaborated, and ``dv/top/run.sh build no_encoder`` (or ``no_arq``) still
+builds their testbench, but no test runs on them.
 
 .. list-table::
    :header-rows: 1
 
    * - build
      - Verilator options
+     - tests
    * - ``default``
+     - ``-GLANES=64``
+     - every test whose line names no build
+   * - ``lanes256``
      - none (four cores, 256 lanes, every unit)
+     - 20 tests
    * - ``no_encoder_arq``
      - ``+define+CRN_ENABLE_ENCODER=0 +define+CRN_ENABLE_ARQ=0 -GLANES=64``
-   * - ``no_encoder``
-     - ``+define+CRN_ENABLE_ENCODER=0 -GLANES=64``
-   * - ``no_arq``
-     - ``+define+CRN_ENABLE_ARQ=0 -GLANES=64``
+     - ``tx_unsupported``, ``arq_unsupported``, ``cq_write_error``
    * - ``no_stats``
      - ``+define+CRN_ENABLE_STATS=0 -GLANES=64``
+     - ``stats_absent``
+   * - ``no_encoder``
+     - ``+define+CRN_ENABLE_ENCODER=0 -GLANES=64``
+     - none
+   * - ``no_arq``
+     - ``+define+CRN_ENABLE_ARQ=0 -GLANES=64``
+     - none
 
 The test program of the testbench is compiled at ``-O0`` (``dv/top/tb_build.mk``)
-and the design at ``-O1``. Verilator inlines every task of the test program
+and the design at ``-O1`` in ``default`` and ``lanes256``, and at ``-O0`` in
+the reduced builds, which run one or three short tests. Verilator inlines every task of the test program
 into one function of about 100,000 lines, which gcc compiles in about 40
 seconds at ``-O0`` and about 9 minutes at ``-O1``, and that one file used to
 set the length of the whole build.
@@ -876,8 +896,9 @@ build.
        ``mem_waiting``, ``line_unload``, ``line_redecode`` and
        ``mem_redecode``.
 
-Run one with ``dv/top/run.sh TEST``. On the coverage build
-(``CRN_COVERAGE=1 dv/top/run.sh TEST``), seed 1, ``status_sweep`` took 24 s
+Run one with ``dv/top/run.sh TEST``. On the 256-lane coverage build
+(``CRN_COVERAGE=1 dv/top/run.sh TEST`` before these tests moved to 64
+lanes), seed 1, ``status_sweep`` took 24 s
 of CPU, ``bus_error_sweep`` 20 s and ``abort_phases`` 61 s, vector
 generation included.
 
@@ -1118,8 +1139,12 @@ reason to remove a bin.
 The coverage counters keep Verilator from splitting some always blocks, which
 it then reports as combinational loops (UNOPTFLAT), so every coverage build
 turns that warning off. To keep the check, ``dv/top/run.sh all`` with
-coverage also verilates the default top-level build once without coverage, at
-64 lanes and without compiling it, and fails when that reports any warning.
+coverage also verilates the ``default`` top-level build (64 lanes) once
+without coverage and without compiling it, and fails when that reports any
+warning. Every top-level build that runs a test carries the coverage
+counters, and ``make coverage`` merges the data of all of them, so the
+64-lane and 256-lane runs count together and no build is made for coverage
+alone.
 Toggle coverage is left out. It would count every bit of the 256-lane
 datapath buses, and the target asks for lines and branches only.
 
@@ -1388,7 +1413,7 @@ top-level coverage build compiled at ``-O0``, and is kept for its build costs.
    * - build
      - C++ generated
      - CPU time
-   * - 256 lanes, no coverage (``dv/top/run.sh build``)
+   * - 256 lanes, no coverage (``dv/top/run.sh build lanes256``)
      - 127 MB in 154 files
      - not measured on this release
    * - 256 lanes, line and cover point coverage
@@ -2071,8 +2096,8 @@ printed as ``KNOWN`` without failing the run.
 The budget is CPU time, because CI must finish on a machine with two cores
 within two hours, and the whole run, coverage included, is held to 150
 CPU-minutes. Every testbench is built once per run: the top-level testbench
-once per build that ``dv/top/tests.txt`` names (the default one,
-``no_encoder_arq`` and ``no_stats``), each unit testbench once, and each
+once per build that ``dv/top/tests.txt`` names (``default`` at 64 lanes,
+``lanes256``, ``no_encoder_arq`` and ``no_stats``), each unit testbench once, and each
 mutant once in its own copy. The test builds carry the coverage counters, so
 coverage needs no build of its own, and only the default top-level build is
 verilated a second time, without coverage and without compiling it, for the

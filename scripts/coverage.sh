@@ -40,6 +40,28 @@ for suite in $suites; do
   echo "coverage: suite $suite, ${#found[@]} data files"
   files+=("${found[@]}")
 done
+
+# Check that every top-level build left data: its tests write
+# coverage/TEST_sSEED.dat into the top-level folder, whichever build ran them
+tests=$(sed -e 's/#.*//' -e 's/[[:space:]]\+/ /g' -e 's/^ //' -e 's/ $//' dv/top/tests.txt | grep -v '^$' |
+  awk '{ print ($2 == "" ? "default" : $2), $1 }')
+for name in $(cut -d' ' -f1 <<<"$tests" | sort -u); do
+  count=0
+  for test in $(awk -v b="$name" '$1 == b { print $2 }' <<<"$tests"); do
+    if [ -n "$(find "$top/coverage" -maxdepth 1 -name "${test}_s*.dat" -newer "$stamp" 2>/dev/null | head -1)" ]; then
+      count=$((count + 1))
+    fi
+  done
+  if [ "$count" -eq 0 ]; then
+    printf 'top_build_%s\tFAIL\tno test of this build left a data file in %s\n' "$name" \
+      "${top#"$root"/}/coverage" >>"$out/runs.txt"
+    echo "coverage: top-level build $name left no data file"
+  else
+    printf 'top_build_%s\tPASS\t%s tests with data\n' "$name" "$count" >>"$out/runs.txt"
+    echo "coverage: top-level build $name, $count tests with data"
+  fi
+done
+
 if [ ${#files[@]} -eq 0 ]; then
   echo "coverage: FAIL no coverage data at all"
   echo "0 passed, 1 failed"

@@ -101,7 +101,12 @@ runs `make ci`. That runs `make lint`, `make test`, `make elab`, `make
 formal` and the mutants' targeted tests side by side, prints one result line
 with the wall and CPU time of each step, and ends with one line
 `N passed, M failed`. The test suites also run side by side, and the
-top-level tests run one per core on a testbench built once. Other targets:
+top-level tests run one per core, each on the testbench of its build in
+`dv/top/tests.txt`. Most run on a 64-lane build. The tests with a Z = 256
+code and the tests that measure a figure below run on a build with the
+default parameters (256 lanes), and the tests that need an option off run on
+64-lane builds with that option off. Every one of these builds carries the
+coverage counters. Other targets:
 
 | target | what it runs |
 |---|---|
