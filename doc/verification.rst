@@ -155,9 +155,7 @@ that need them: every test with a Z = 256 code, and every test that measures
 a figure of the README (``uc1_throughput``, ``uc1_mem_throughput``,
 ``uc2_latency``, ``uc3_flips``, ``desc_wait``, ``tx_b2b``,
 ``tx_b2b_alternate``, ``tx_b2b_rotate`` and ``tx_uc1_cycles``), so that those
-figures are measured on the default parameters. ``dma_buffer_flips`` also
-runs there, because its known failure was recorded at 256 lanes and names
-other buffer entries and jobs at 64 lanes. A test that needs an option
+figures are measured on the default parameters. A test that needs an option
 off runs on a reduced build with that option's define, also at 64 lanes.
 Each build other than ``default`` lives in ``build/top/<build>``. The
 testbench's expected CAPABILITY follows the build, lane count included.
@@ -183,7 +181,7 @@ builds their testbench, but no test runs on them.
      - every test whose line names no build
    * - ``lanes256``
      - none (four cores, 256 lanes, every unit)
-     - 21 tests
+     - 20 tests
    * - ``no_encoder_arq``
      - ``+define+CRN_ENABLE_ENCODER=0 +define+CRN_ENABLE_ARQ=0 -GLANES=64``
      - ``tx_unsupported``, ``arq_unsupported``, ``cq_write_error``
