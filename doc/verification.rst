@@ -155,7 +155,10 @@ that need them: every test with a Z = 256 code, and every test that measures
 a figure of the README (``uc1_throughput``, ``uc1_mem_throughput``,
 ``uc2_latency``, ``uc3_flips``, ``desc_wait``, ``tx_b2b``,
 ``tx_b2b_alternate``, ``tx_b2b_rotate`` and ``tx_uc1_cycles``), so that those
-figures are measured on the default parameters. A test that needs an option
+figures are measured on the default parameters. ``status_sweep`` also runs
+there, because at 64 lanes no top-level test reaches the branch of the
+ingress that waits for the reorder buffer in its record state. A test that
+needs an option
 off runs on a reduced build with that option's define, also at 64 lanes.
 Each build other than ``default`` lives in ``build/top/<build>``. The
 testbench's expected CAPABILITY follows the build, lane count included.
@@ -181,7 +184,7 @@ builds their testbench, but no test runs on them.
      - every test whose line names no build
    * - ``lanes256``
      - none (four cores, 256 lanes, every unit)
-     - 20 tests
+     - 21 tests
    * - ``no_encoder_arq``
      - ``+define+CRN_ENABLE_ENCODER=0 +define+CRN_ENABLE_ARQ=0 -GLANES=64``
      - ``tx_unsupported``, ``arq_unsupported``, ``cq_write_error``
@@ -897,10 +900,10 @@ build.
        ``mem_redecode``.
 
 Run one with ``dv/top/run.sh TEST``. On the 256-lane coverage build
-(``CRN_COVERAGE=1 dv/top/run.sh TEST`` before these tests moved to 64
-lanes), seed 1, ``status_sweep`` took 24 s
+(``CRN_COVERAGE=1 dv/top/run.sh TEST``), seed 1, ``status_sweep`` took 24 s
 of CPU, ``bus_error_sweep`` 20 s and ``abort_phases`` 61 s, vector
-generation included.
+generation included, when all three ran there. ``bus_error_sweep`` and
+``abort_phases`` now run on the 64-lane build.
 
 Cover points
 ------------
