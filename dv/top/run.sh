@@ -61,10 +61,12 @@ build_dir() {
 
 # Defines and parameters of one build. Most tests run at 64 lanes, because
 # none of their codes has Z above 64. The tests with a Z = 256 code or a
-# measured figure run on lanes256, the default parameters, whose options stay
-# empty so that its objects are the ones the mutant rows' cache holds. The tests without the encoder and without the combiner share
-# one build, because each build costs 1,300 s of CPU or more at 64 lanes and
-# neither test's expected values depend on the other option.
+# measured figure run on lanes256, which keeps the default parameters and
+# so matches the builds of the lint, elaboration and mutant steps. A build
+# with an option off also runs at 64 lanes. The tests without the encoder and
+# without the combiner share one build, because each build costs 1,300 s of
+# CPU or more at 64 lanes and neither test's expected values depend on the
+# other option.
 build_options() {
   case "$1" in
     default) echo "-GLANES=64" ;;
@@ -78,7 +80,7 @@ build_options() {
 }
 
 # Compiler optimisation of one build. A build with an option off runs one
-# or two short tests, so its compile time costs more than the simulation it
+# to three short tests, so its compile time costs more than the simulation it
 # saves.
 build_opt() {
   if [ -n "${CRN_TOP_OPT:-}" ]; then
@@ -157,7 +159,7 @@ build() {
 
 # Verilate the default build without coverage and compile nothing. The
 # coverage build turns UNOPTFLAT off, and this run keeps that check on the
-# whole design. It runs at 64 lanes, as most tests do.
+# whole design, at the 64 lanes of the default build.
 plain_check() {
   local dir=$BUILD/plain_check design start=$SECONDS TIMEFORMAT="%R %U %S"
   design=$(design_files) || return 1
