@@ -198,6 +198,21 @@ builds their testbench, but no test runs on them.
      - ``+define+CRN_ENABLE_ARQ=0 -GLANES=64``
      - none
 
+Each test may use 3,600 s of CPU (``CRN_TOP_TIME_LIMIT``) and four times
+that of wall-clock time. The limit is CPU time, so that a test that waits for
+a shared core on a two-core machine is not ended. In one run of
+``CRN_JOBS=2 CRN_TEST_JOBS=2 CRN_COVERAGE=1 dv/top/run.sh all 1`` on a
+shared machine, the longest test, ``uc3_flips``, took 207 s of CPU and as
+much wall time.
+
+In that run the 45 tests of ``default`` took 344 s of CPU, against 514 s for
+the same tests run one by one on the ``lanes256`` testbench on the same
+machine, while the ``default`` build itself took
+1,297 s of CPU with an empty compiler cache (``lanes256`` 1,509 s). The
+64-lane build therefore costs more CPU than its tests save, unless the
+top-level builds get cheaper. The merged top-level coverage of the two
+splits hits the same RTL points and the same cover points.
+
 The test program of the testbench is compiled at ``-O0`` (``dv/top/tb_build.mk``)
 and the design at ``-O1`` in ``default`` and ``lanes256``, and at ``-O0`` in
 the reduced builds, which run one or three short tests. Verilator inlines every task of the test program

@@ -325,8 +325,6 @@ as KNOWN by `make test`.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
   with the team's weight table and are reported DECODE_FAIL (`make
   montecarlo`).
-- The top-level runner's per-test wall-clock limit of 3,600 s could be
-  reached on a busy 2-core machine.
 
 ## Repository
 
