@@ -206,7 +206,7 @@ shared machine, the longest test, ``uc3_flips``, took 207 s of CPU and as
 much wall time.
 
 In that run the 45 tests of ``default`` took 344 s of CPU, against 514 s for
-the same tests run one by one on the ``lanes256`` testbench on the same
+the same tests run on the ``lanes256`` testbench on the same
 machine, while the ``default`` build itself took
 1,297 s of CPU with an empty compiler cache (``lanes256`` 1,509 s). The
 64-lane build therefore costs more CPU than its tests save, unless the
