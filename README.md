@@ -96,26 +96,28 @@ bash .ci/run
 ```
 
 It installs ccache, GNU time and the Python packages of
-`dv/model/requirements.txt`, checks that Verilator, slang, Yosys, SymbiYosys
-and Python are present, and runs `make ci`. That starts `make formal`, `make
-elab`, `make lint` and the mutants' targeted tests in the background, runs
-`make test` and then `make coverage` in the foreground, and ends with one line
-`N passed, M failed`. Before that line, one line per step gives the step's
-wall time, CPU time and the memory of its largest process, and one more line
-gives the CPU time of the whole run.
+`dv/model/requirements.txt`, checks that Verilator, slang, Yosys, SymbiYosys,
+Icarus Verilog and Python are present, and runs `make ci`. That starts `make
+formal`, `make elab`, `make lint` and the mutants' targeted tests in the
+background, runs `make test` and then `make coverage` in the foreground, and
+ends with one line `N passed, M failed`. Before that line, one line per step
+gives the step's wall time, CPU time and the memory of its largest process,
+and one more line gives the CPU time of the whole run.
 
 CI is planned for a machine with two cores. In `make test` the top-level
-suite starts first, because its build and its tests are the longest chain.
+suite starts first, because its builds and its tests are the longest chain.
 The unit suites fill the other cores, the longest first and as many at a time
-as there are cores, each with two build jobs at a lower priority. The
-top-level tests then run one per core on testbenches built once. The unit
+as there are cores, each with two build jobs at a lower priority. The unit
 testbenches compile at `-O0` except the decoder core's, which runs long
-enough to need `-O1`, and they share one compiled Verilator runtime. On an
-8-core machine shared with other work, the unit suites of `make test` took
-508 CPU-seconds in all with two suites at a time, against 1,209 before these
-two changes. Every time limit in the scripts allows for two shared cores, as
-the Continuous integration section of Top-level verification describes.
-Other targets:
+enough to need `-O1`, and they share one compiled Verilator runtime. The
+top-level tests run one per core, each on the testbench of its build in
+`dv/top/tests.txt`. Most run on a 64-lane build. The tests with a Z = 256
+code and the tests that measure a figure below run on a build with the
+default parameters (256 lanes), and the tests that need an option off run on
+64-lane builds with that option off. Every one of these builds carries the
+coverage counters. Every time limit in the scripts allows for two shared
+cores, as the Continuous integration section of Top-level verification
+describes. Other targets:
 
 | target | what it runs |
 |---|---|
@@ -316,8 +318,6 @@ as KNOWN by `make test`.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
   with the team's weight table and are reported DECODE_FAIL (`make
   montecarlo`).
-- The top-level runner's per-test wall-clock limit of 3,600 s could be
-  reached on a busy 2-core machine.
 
 ## Repository
 
