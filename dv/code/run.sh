@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Build and run the code-memory testbenches
 set -u
+# Reuse the mutant runner's build with CRN_PREBUILT=1
+prebuilt() { [ "${CRN_PREBUILT:-0}" = 1 ] && [ -x "$1" ]; }
 # Usage: dv/code/run.sh [build folder] [seed] [testbench] [+test=NAME]
 # The optional testbench (secded or code) runs that one alone. A plusarg after
 # it goes to tb_crn_code, which then runs the validation cases and that test.
@@ -56,11 +58,11 @@ if [ "$ONLY" = code ]; then
   echo "Skipping tb_crn_secded"
 else
   echo "Building tb_crn_secded"
-  if verilator "${FLAGS[@]}" --top-module tb_crn_secded -Mdir "$BUILD/secded" \
+  if prebuilt "$BUILD/secded/Vtb_crn_secded" || verilator "${FLAGS[@]}" --top-module tb_crn_secded -Mdir "$BUILD/secded" \
     "${COMMON[@]}" dv/code/crn_secded_tb_width.sv dv/code/tb_crn_secded.sv \
     >"$BUILD/secded_build.log" 2>&1; then
     echo "Running tb_crn_secded"
-    timeout 600 "$BUILD/secded/Vtb_crn_secded" +verilator+rand+reset+2 +verilator+seed+"$SEED" $(covfile "$BUILD/tb_crn_secded.dat") \
+    timeout 600 "$BUILD/secded/Vtb_crn_secded" +verilator+rand+reset+2 +verilator+seed+"$SEED" $(covfile "$BUILD/tb_crn_secded.dat") ${CRN_SIM_PLUSARGS:-} \
       2>&1 | tee "$BUILD/secded_run.log"
     judge tb_crn_secded "$BUILD/secded_run.log"
   else
@@ -84,7 +86,7 @@ fi
 echo "Building tb_crn_code"
 MACROS=$(sed "s|^|$ROOT/|" dv/macros/macros.f)
 # shellcheck disable=SC2086
-if verilator "${FLAGS[@]}" --top-module tb_crn_code -Mdir "$BUILD/code" \
+if prebuilt "$BUILD/code/Vtb_crn_code" || verilator "${FLAGS[@]}" --top-module tb_crn_code -Mdir "$BUILD/code" \
   "${COMMON[@]}" $MACROS rtl/common/crn_ram_1p.sv \
   rtl/code/crn_code_check.sv rtl/code/crn_code_table.sv rtl/code/crn_code_store.sv \
   dv/chk/crn_code_store_chk.sv dv/chk/crn_code_table_chk.sv dv/chk/crn_code_check_chk.sv \
@@ -92,7 +94,7 @@ if verilator "${FLAGS[@]}" --top-module tb_crn_code -Mdir "$BUILD/code" \
   >"$BUILD/code_build.log" 2>&1; then
   echo "Running tb_crn_code"
   timeout 1200 "$BUILD/code/Vtb_crn_code" +verilator+rand+reset+2 +verilator+seed+"$SEED" \
-    $(covfile "$BUILD/tb_crn_code.dat") +cases="$BUILD/check_cases.txt" +seed="$SEED" "${@:4}" 2>&1 | tee "$BUILD/code_run.log"
+    $(covfile "$BUILD/tb_crn_code.dat") +cases="$BUILD/check_cases.txt" +seed="$SEED" ${CRN_SIM_PLUSARGS:-} "${@:4}" 2>&1 | tee "$BUILD/code_run.log"
   judge tb_crn_code "$BUILD/code_run.log"
 else
   tail -30 "$BUILD/code_build.log"

@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Build and run the decoder-core, shifter and layer sequencer tests
 set -u
+# Reuse the mutant runner's build with CRN_PREBUILT=1
+prebuilt() { [ "${CRN_PREBUILT:-0}" = 1 ] && [ -x "$1" ]; }
 root=$(cd "$(dirname "$0")/../.." && pwd)
 build=${1:-$root/build/core}
 vectors=${2:-$root/build/vectors}
@@ -30,7 +32,7 @@ failed=0
 tb_flags=($coverage --binary --timing --assert -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM
   -Wno-BLKSEQ -Wno-INITIALDLY -Wno-PROCASSINIT -Wno-SYNCASYNCNET
   --x-assign unique --x-initial unique -j "${CRN_JOBS:-0}" --timescale 1ns/1ps)
-run_flags=(+verilator+rand+reset+2 +verilator+seed+"$seed")
+run_flags=(+verilator+rand+reset+2 +verilator+seed+"$seed" ${CRN_SIM_PLUSARGS:-})
 
 # Whether a bench or case is selected
 wanted() {
@@ -56,6 +58,7 @@ tally() {
 build_tb() {
   local name=$1
   shift
+  prebuilt "$build/$name/tb" && return 0
   echo "core: building $name"
   if ! verilator "${tb_flags[@]}" --top-module "$name" --Mdir "$build/$name" -o tb "$@" \
       >"$build/$name.build.log" 2>&1; then

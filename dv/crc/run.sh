@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Build and run the CRC-32 unit test
 set -u
+# Reuse the mutant runner's build with CRN_PREBUILT=1
+prebuilt() { [ "${CRN_PREBUILT:-0}" = 1 ] && [ -x "$1" ]; }
 build=${1:-build}/crc
 seed=${2:-1}
 mkdir -p "$build"
@@ -16,7 +18,7 @@ python3 "$root/dv/crc/gen_crc_vectors.py" --out "$build/crc_vectors.txt" --seed 
   echo "FAIL tb_crn_crc32 (vector generation)"; exit 1; }
 echo "crc: building"
 # shellcheck disable=SC2086
-if ! verilator $coverage --binary --timing --assert -Wall -j 0 --x-assign unique --x-initial unique \
+if ! prebuilt "$build/obj/Vtb_crn_crc32" && ! verilator $coverage --binary --timing --assert -Wall -j 0 --x-assign unique --x-initial unique \
     -Wno-fatal --top-module tb_crn_crc32 --Mdir "$build/obj" \
     "$root/rtl/crn_pkg.sv" "$root/rtl/rx/crn_crc32.sv" "$root/dv/crc/tb_crn_crc32.sv" \
     >"$build/build.log" 2>&1; then
@@ -25,6 +27,6 @@ if ! verilator $coverage --binary --timing --assert -Wall -j 0 --x-assign unique
   exit 1
 fi
 echo "crc: running"
-"$build/obj/Vtb_crn_crc32" +verilator+rand+reset+2 +verilator+seed+"$seed" $(covfile "$build/tb_crn_crc32.dat") \
+"$build/obj/Vtb_crn_crc32" +verilator+rand+reset+2 +verilator+seed+"$seed" $(covfile "$build/tb_crn_crc32.dat") ${CRN_SIM_PLUSARGS:-} \
   +vectors="$build/crc_vectors.txt" | tee "$build/run.log"
 grep -q "^PASS tb_crn_crc32" "$build/run.log"

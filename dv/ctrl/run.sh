@@ -2,6 +2,8 @@
 # Build and run the control block testbench
 # Usage: dv/ctrl/run.sh [BUILD] [SEED] [+test=NAME]
 set -u
+# Reuse the mutant runner's build with CRN_PREBUILT=1
+prebuilt() { [ "${CRN_PREBUILT:-0}" = 1 ] && [ -x "$1" ]; }
 build=${1:-build/ctrl}
 seed=${2:-1}
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -19,7 +21,7 @@ echo "ctrl: building in $build"
 # processes, checkers see more of a unit than they test, and assertions sample the reset that
 # the flops use asynchronously
 # shellcheck disable=SC2086
-if ! verilator $coverage --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-INITIALDLY \
+if ! prebuilt "$build/obj/tb_crn_ctrl" && ! verilator $coverage --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-INITIALDLY \
     -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
     --x-assign unique --x-initial unique -j 0 \
     --top-module tb_crn_ctrl --Mdir "$build/obj" -o tb_crn_ctrl \
@@ -35,7 +37,7 @@ if ! verilator $coverage --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-INITI
   exit 1
 fi
 echo "ctrl: running with seed $seed"
-"$build/obj/tb_crn_ctrl" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" $(covfile "$build/tb_crn_ctrl.dat") "${@:3}" | tee "$build/run.log"
+"$build/obj/tb_crn_ctrl" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" $(covfile "$build/tb_crn_ctrl.dat") ${CRN_SIM_PLUSARGS:-} "${@:3}" | tee "$build/run.log"
 # An assertion stops the simulation before its result line
 if ! grep -qE '^[0-9]+ passed, [0-9]+ failed' "$build/run.log"; then
   echo "FAIL tb_crn_ctrl stopped early, see $build/run.log"

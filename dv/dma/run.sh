@@ -2,6 +2,8 @@
 # Build and run the DMA engine testbench
 # Usage: dv/dma/run.sh [BUILD] [SEED] [+phases=DIGITS]
 set -u
+# Reuse the mutant runner's build with CRN_PREBUILT=1
+prebuilt() { [ "${CRN_PREBUILT:-0}" = 1 ] && [ -x "$1" ]; }
 build=${1:-build}/dma
 seed=${2:-1}
 mkdir -p "$build"
@@ -15,7 +17,7 @@ coverage=""
 covfile() { [ -n "$coverage" ] && echo "+verilator+coverage+file+$1"; }
 echo "dma: building"
 # shellcheck disable=SC2086
-if ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-0}" --x-assign unique --x-initial unique --timescale 1ns/1ps \
+if ! prebuilt "$build/obj/Vtb_crn_dma" && ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-0}" --x-assign unique --x-initial unique --timescale 1ns/1ps \
     --top-module tb_crn_dma --Mdir "$build/obj" \
     rtl/lint/waivers.vlt dv/dma/waivers.vlt \
     rtl/crn_pkg.sv rtl/common/crn_secded_enc.sv rtl/common/crn_secded_dec.sv \
@@ -28,5 +30,5 @@ if ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-0}" --
   exit 1
 fi
 echo "dma: running seed $seed"
-"$build/obj/Vtb_crn_dma" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" $(covfile "$build/tb_crn_dma.dat") "${@:3}" | tee "$build/run.log"
+"$build/obj/Vtb_crn_dma" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" $(covfile "$build/tb_crn_dma.dat") ${CRN_SIM_PLUSARGS:-} "${@:3}" | tee "$build/run.log"
 grep -q "^PASS tb_crn_dma" "$build/run.log"

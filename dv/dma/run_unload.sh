@@ -2,6 +2,8 @@
 # Build and run the unload unit testbench
 # Usage: dv/dma/run_unload.sh [BUILD] [SEED] [+only=CASE] [+kill=POINT]
 set -u
+# Reuse the mutant runner's build with CRN_PREBUILT=1
+prebuilt() { [ "${CRN_PREBUILT:-0}" = 1 ] && [ -x "$1" ]; }
 build=${1:-build}/unload
 seed=${2:-1}
 mkdir -p "$build"
@@ -18,7 +20,7 @@ python3 dv/dma/gen_unload_vectors.py --out "$build/unload_vectors.txt" --seed "$
   echo "FAIL tb_crn_unload (vector generation)"; exit 1; }
 echo "unload: building"
 # shellcheck disable=SC2086
-if ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" --x-assign unique --x-initial unique \
+if ! prebuilt "$build/obj/Vtb_crn_unload" && ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" --x-assign unique --x-initial unique \
     --timescale 1ns/1ps --top-module tb_crn_unload --Mdir "$build/obj" \
     rtl/lint/waivers.vlt dv/dma/waivers.vlt \
     rtl/crn_pkg.sv rtl/rx/crn_crc32.sv rtl/rx/crn_unload.sv rtl/rx/crn_unload_pack.sv dv/chk/crn_unload_chk.sv \
@@ -28,6 +30,6 @@ if ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" --
   exit 1
 fi
 echo "unload: running seed $seed"
-"$build/obj/Vtb_crn_unload" +verilator+rand+reset+2 +verilator+seed+"$seed" $(covfile "$build/tb_crn_unload.dat") \
+"$build/obj/Vtb_crn_unload" +verilator+rand+reset+2 +verilator+seed+"$seed" $(covfile "$build/tb_crn_unload.dat") ${CRN_SIM_PLUSARGS:-} \
   +vectors="$build/unload_vectors.txt" "${@:3}" | tee "$build/run.log"
 grep -q "^PASS tb_crn_unload" "$build/run.log"

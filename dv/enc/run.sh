@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Build and run the encoder core and transmit path tests
 set -u
+# Reuse the mutant runner's build with CRN_PREBUILT=1
+prebuilt() { [ "${CRN_PREBUILT:-0}" = 1 ] && [ -x "$1" ]; }
 build=${1:-build/enc}
 seed=${2:-1}
 only=${3:-}
@@ -18,7 +20,7 @@ python3 "$root/dv/enc/gen_enc_vectors.py" --out "$build/enc_vectors.txt" --seed 
     --only "$only" || { echo "FAIL tb_crn_enc_core (vector generation)"; echo "0 passed, 1 failed"; exit 1; }
 echo "enc: building"
 # shellcheck disable=SC2086
-if ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" --x-assign unique \
+if ! prebuilt "$build/obj/Vtb_crn_enc_core" && ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" --x-assign unique \
     --x-initial unique -Wno-fatal --top-module tb_crn_enc_core --Mdir "$build/obj" \
     "$root/rtl/crn_pkg.sv" "$root/rtl/tx/crn_enc_pkg.sv" "$root/rtl/core/crn_shift.sv" \
     "$root/rtl/tx/crn_enc_core.sv" "$root/dv/chk/crn_shift_chk.sv" \
@@ -30,7 +32,7 @@ if ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" --
   exit 1
 fi
 echo "enc: running"
-"$build/obj/Vtb_crn_enc_core" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" $(covfile "$build/tb_crn_enc_core.dat") \
+"$build/obj/Vtb_crn_enc_core" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" $(covfile "$build/tb_crn_enc_core.dat") ${CRN_SIM_PLUSARGS:-} \
   +vectors="$build/enc_vectors.txt" | tee "$build/run.log"
 passed=0
 failed=0

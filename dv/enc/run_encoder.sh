@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Build the transmit path testbench and run its tests
 set -u
+# Reuse the mutant runner's build with CRN_PREBUILT=1
+prebuilt() { [ "${CRN_PREBUILT:-0}" = 1 ] && [ -x "$1" ]; }
 build=${1:-build/encoder}
 seed=${2:-1}
 tests=${3:-codes alternate errors abort abort_held stale lru partial}
@@ -10,7 +12,7 @@ mkdir -p "$build"
 build=$(cd "$build" && pwd)
 root=$(cd "$(dirname "$0")/../.." && pwd)
 echo "encoder: building at $lanes lanes"
-if ! (cd "$root" && verilator --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" --x-assign unique \
+if ! prebuilt "$build/obj/Vtb_crn_encoder" && ! (cd "$root" && verilator --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" --x-assign unique \
     --x-initial unique -Wno-fatal --top-module tb_crn_encoder -GLANES="$lanes" --Mdir "$build/obj" \
     -f dv/macros/macros.f "$root/rtl/crn_pkg.sv" "$root/rtl/tx/crn_enc_pkg.sv" \
     "$root/rtl/common/crn_ram_1r1w.sv" \
@@ -37,7 +39,7 @@ for test in $tests; do
     continue
   fi
   "$build/obj/Vtb_crn_encoder" +verilator+rand+reset+2 +verilator+seed+"$seed" +test="$test" \
-    +vectors="$build/$test.txt" >>"$build/$test.log" 2>&1
+    +vectors="$build/$test.txt" ${CRN_SIM_PLUSARGS:-} >>"$build/$test.log" 2>&1
   grep -E "ERROR|Assertion|frames, idle|table builds" "$build/$test.log" | head -8
   if grep -q "^PASS tb_crn_encoder $test" "$build/$test.log"; then
     echo "PASS tb_crn_encoder $test"

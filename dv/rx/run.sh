@@ -4,6 +4,8 @@
 # Usage: dv/rx/run.sh [BUILD] [SEED] [TEST]
 # TEST (derate, rx_path or rx_abort) runs that test alone.
 set -u
+# Reuse the mutant runner's build with CRN_PREBUILT=1
+prebuilt() { [ "${CRN_PREBUILT:-0}" = 1 ] && [ -x "$1" ]; }
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 mkdir -p "${1:-build/rxtests}"
@@ -51,6 +53,7 @@ grep -v '^rtl/crn_top\.sv$' rtl/crn_top.f >"$build/rtl.f"
 build_tb() {
   local top=$1
   shift
+  prebuilt "$build/$top/V$top" && return 0
   echo "rx: building $top"
   # shellcheck disable=SC2086
   if ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" \
@@ -72,7 +75,7 @@ run_tb() {
   echo "rx: running $name, seed $seed"
   # Indent the simulator output so that only this script's result lines start a line
   (cd "$build" && timeout "$time_limit" "$build/$top/V$top" \
-    +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" $(covfile "$build/$name.dat") "$@") 2>&1 | tee "$log" | sed -u 's/^/  /'
+    +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" $(covfile "$build/$name.dat") ${CRN_SIM_PLUSARGS:-} "$@") 2>&1 | tee "$log" | sed -u 's/^/  /'
   local rc=${PIPESTATUS[0]}
   if [ $rc -eq 124 ]; then
     fail "$name" "time-out after $time_limit s"

@@ -4,6 +4,8 @@
 # Usage: dv/rx/run_arq.sh [BUILD] [SEED] [TEST...]
 # Tests are merge, rate, abort and error, all by default or from ARQ_TESTS.
 set -u
+# Reuse the mutant runner's build with CRN_PREBUILT=1
+prebuilt() { [ "${CRN_PREBUILT:-0}" = 1 ] && [ -x "$1" ]; }
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 mkdir -p "${1:-build/arq}"
@@ -51,7 +53,7 @@ fi
 # Build once, fail on any warning
 echo "arq: building tb_crn_arq"
 # shellcheck disable=SC2086
-if ! verilator $coverage --binary --timing --assert -Wall -j "$jobs" \
+if ! prebuilt "$build/tb_crn_arq/Vtb_crn_arq" && ! verilator $coverage --binary --timing --assert -Wall -j "$jobs" \
     --x-assign unique --x-initial unique --timescale 1ns/1ps \
     --top-module tb_crn_arq --Mdir "$build/tb_crn_arq" \
     rtl/lint/waivers.vlt dv/rx/waivers.vlt dv/rx/arq_waivers.vlt dv/dma/waivers.vlt \
@@ -69,7 +71,7 @@ for test in $tests; do
   log=$build/$test.log
   echo "arq: running $test, seed $seed"
   (cd "$build" && timeout "$time_limit" "$build/tb_crn_arq/Vtb_crn_arq" \
-    +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" +test="$test" $(covfile "$build/$test.dat") \
+    +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" +test="$test" $(covfile "$build/$test.dat") ${CRN_SIM_PLUSARGS:-} \
     +vectors="$build/arq.txt") 2>&1 | tee "$log" | sed -u 's/^/  /'
   rc=${PIPESTATUS[0]}
   if [ "$rc" -eq 124 ]; then

@@ -3,6 +3,8 @@
 #
 # Usage: dv/rx/run_recovery.sh [BUILD] [SEED] [TEST...]
 set -u
+# Reuse the mutant runner's build with CRN_PREBUILT=1
+prebuilt() { [ "${CRN_PREBUILT:-0}" = 1 ] && [ -x "$1" ]; }
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 mkdir -p "${1:-build/recovery}"
@@ -30,7 +32,7 @@ fi
 grep -v '^rtl/crn_top\.sv$' rtl/crn_top.f >"$build/rtl.f"
 echo "recovery: building tb_crn_recovery"
 # shellcheck disable=SC2086
-if ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" \
+if ! prebuilt "$build/obj/Vtb_crn_recovery" && ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" \
     --x-assign unique --x-initial unique --timescale 1ns/1ps \
     --top-module tb_crn_recovery --Mdir "$build/obj" \
     rtl/lint/waivers.vlt dv/rx/waivers.vlt -f dv/macros/macros.f -f "$build/rtl.f" \
@@ -45,7 +47,7 @@ for test in $tests; do
   log=$build/$test.log
   echo "recovery: running $test"
   timeout "$time_limit" "$build/obj/Vtb_crn_recovery" +test="$test" +verilator+seed+"$seed" \
-    +verilator+rand+reset+2 $(covfile "$build/$test.dat") >"$log" 2>&1
+    +verilator+rand+reset+2 $(covfile "$build/$test.dat") ${CRN_SIM_PLUSARGS:-} >"$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ] && grep -q "^PASS recovery_$test\$" "$log"; then
     echo "PASS recovery_$test"

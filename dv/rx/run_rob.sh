@@ -3,6 +3,8 @@
 #
 # Usage: dv/rx/run_rob.sh [BUILD] [SEED]
 set -u
+# Reuse the mutant runner's build with CRN_PREBUILT=1
+prebuilt() { [ "${CRN_PREBUILT:-0}" = 1 ] && [ -x "$1" ]; }
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 mkdir -p "${1:-build/robtests}"
@@ -11,7 +13,7 @@ seed=${2:-1}
 cd "$root"
 
 echo "rob: building tb_crn_rob"
-if ! verilator --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" \
+if ! prebuilt "$build/obj/Vtb_crn_rob" && ! verilator --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" \
     --x-assign unique --x-initial unique --timescale 1ns/1ps \
     --top-module tb_crn_rob --Mdir "$build/obj" \
     rtl/lint/waivers.vlt dv/rx/waivers.vlt -f dv/macros/macros.f \
@@ -27,7 +29,7 @@ fi
 
 echo "rob: running with seed $seed"
 (cd "$build" && timeout 600 "$build/obj/Vtb_crn_rob" +verilator+rand+reset+2 \
-  +verilator+seed+"$seed") >"$build/run.log" 2>&1
+  +verilator+seed+"$seed" ${CRN_SIM_PLUSARGS:-}) >"$build/run.log" 2>&1
 rc=$?
 sed 's/^/  /' "$build/run.log"
 if [ $rc -ne 0 ] || grep -q "^FAIL" "$build/run.log" || ! grep -q "^PASS rob_events$" "$build/run.log"; then

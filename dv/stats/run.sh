@@ -1,6 +1,8 @@
 #!/usr/bin/env bash
 # Build and run the statistics counter testbench
 set -u
+# Reuse the mutant runner's build with CRN_PREBUILT=1
+prebuilt() { [ "${CRN_PREBUILT:-0}" = 1 ] && [ -x "$1" ]; }
 build=${1:-build/stats}
 seed=${2:-1}
 root=$(cd "$(dirname "$0")/../.." && pwd)
@@ -17,7 +19,7 @@ echo "stats: building in $build"
 # Waivers: the testbench updates its reference with blocking assignments in a clocked
 # process, and the package holds parameters of other units
 # shellcheck disable=SC2086
-if ! verilator $coverage --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
+if ! prebuilt "$build/obj/tb_crn_stats" && ! verilator $coverage --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
     --x-assign unique --x-initial unique -j "${CRN_JOBS:-2}" \
     --top-module tb_crn_stats --Mdir "$build/obj" -o tb_crn_stats \
     dv/stats/waivers.vlt rtl/crn_pkg.sv rtl/ctrl/crn_stats_counter.sv rtl/ctrl/crn_stats.sv \
@@ -29,7 +31,7 @@ if ! verilator $coverage --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-UNUSE
   exit 1
 fi
 echo "stats: running with seed $seed"
-"$build/obj/tb_crn_stats" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" $(covfile "$build/tb_crn_stats.dat") | tee "$build/run.log"
+"$build/obj/tb_crn_stats" +verilator+rand+reset+2 +verilator+seed+"$seed" +seed="$seed" $(covfile "$build/tb_crn_stats.dat") ${CRN_SIM_PLUSARGS:-} | tee "$build/run.log"
 # An assertion stops the simulation before its result line
 if ! grep -qE '^[0-9]+ passed, [0-9]+ failed' "$build/run.log"; then
   echo "FAIL tb_crn_stats stopped early, see $build/run.log"

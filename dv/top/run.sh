@@ -211,10 +211,10 @@ run_one() {
   fi
   if [ -z "$quiet" ]; then
     (cd "$BUILD" && limit_cpu && timeout "$WALL_LIMIT" "$bin" +test="$test" +vec="$vec" \
-        +verilator+rand+reset+2 +verilator+seed+"$seed" $extra) 2>&1 | tee -a "$log"
+        +verilator+rand+reset+2 +verilator+seed+"$seed" $extra ${CRN_SIM_PLUSARGS:-}) 2>&1 | tee -a "$log"
   else
     (cd "$BUILD" && limit_cpu && timeout "$WALL_LIMIT" "$bin" +test="$test" +vec="$vec" \
-        +verilator+rand+reset+2 +verilator+seed+"$seed" $extra) >>"$log" 2>&1
+        +verilator+rand+reset+2 +verilator+seed+"$seed" $extra ${CRN_SIM_PLUSARGS:-}) >>"$log" 2>&1
   fi
   if grep -qx "$test: PASS" "$log"; then
     return 0
