@@ -9,7 +9,8 @@ set -u
 # wall-clock backstop four times as long, with --ci eight times),
 # MUTANT_IDS (space-separated row ids, default every row), SEED (default 1),
 # CRN_CCACHE_DIR (compiler cache, default one in the build folder),
-# MUTANT_TOP_GATE (a file that top-level rows wait for, none by default)
+# MUTANT_TOP_GATE (a file that top-level rows wait for, none by default),
+# MUTANT_SCHEMATA_OPT (compiler optimisation of the shared builds, default -O1)
 root=$(cd "$(dirname "$0")/.." && pwd)
 ci=0
 if [ "${1:-}" = --ci ]; then
@@ -158,6 +159,49 @@ if [ "$need_vectors" -eq 1 ] && [ ! -s "$out/vectors/cases.txt" ]; then
   fi
 fi
 
+# With --ci, one generated copy of the tree carries every row that can be
+# selected at run time, and each test script builds it once. The other rows
+# keep their own copy and build.
+schemata=""
+declare -A selectable
+if [ $ci -eq 1 ]; then
+  schemata=$out/schemata
+  rm -rf "$schemata/build"
+  mkdir -p "$schemata/build"
+  copy_tree "$schemata/tree"
+  wrap=()
+  for id in "${rows[@]}"; do
+    [[ $(row_test "$id") == "equiv "* ]] || wrap+=("$id")
+  done
+  if [ ${#wrap[@]} -gt 0 ] && ! python3 scripts/mutant_schemata.py --table "$table" --tree "$schemata/tree" \
+      --report "$schemata/rows.tsv" "${wrap[@]}" >"$schemata/generate.log" 2>&1; then
+    cat "$schemata/generate.log"
+    echo "FAIL schemata generation, see $schemata/generate.log"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+  while IFS=$'\t' read -r id verdict _; do
+    [ "$verdict" = selectable ] && selectable[$id]=1
+  done <"$schemata/rows.tsv" 2>/dev/null
+  echo "mutants: ${#selectable[@]} rows share a schemata build per test script, $((${#wrap[@]} - ${#selectable[@]})) keep their own build"
+fi
+
+# Shared build folder of a test command's script
+shared_build() {
+  local script=${1%% *}
+  echo "$schemata/build/${script//\//_}"
+}
+
+# Point a row's build folder at every compiled testbench of the shared one
+link_build() {
+  local shared=$1 build=$2 obj
+  mkdir -p "$build"
+  find "$shared" -name '*.mk' -printf '%h\n' 2>/dev/null | sort -u | while read -r obj; do
+    mkdir -p "$(dirname "$build/${obj#"$shared"/}")"
+    ln -sfn "$obj" "$build/${obj#"$shared"/}"
+  done
+}
+
 # Apply one row to a copy: nearest exact match of the stripped old text
 apply_mutant() {
   python3 - "$@" <<'EOF'
@@ -254,20 +298,37 @@ run_one() {
     echo "mutant $id: $1 after $(($(date +%s) - start)) s${cpu:+ ($cpu s CPU)}${2:+, $2}"
   }
 
-  copy_tree "$dir/tree"
-  if [[ $id == BASELINE_* ]]; then
-    where="unmutated"
+  # A schemata row or baseline runs in the generated copy, any other row in its own
+  local tree=$dir/tree shared="" select=""
+  if [ -n "$schemata" ] && [[ $test != "equiv "* ]] && { [[ $id == BASELINE_* ]] || [ -n "${selectable[$id]:-}" ]; }; then
+    tree=$schemata/tree
+    shared=$(shared_build "$test")
+    if [[ $id == BASELINE_* ]]; then
+      where="unmutated, schemata build without a selection"
+    else
+      select=${id#M}
+      select=$((10#$select))
+    fi
+    mkdir -p "$dir/copy/$(dirname "$file")"
+    [[ $id == BASELINE_* ]] || cp "$file" "$dir/copy/$file"
   else
-    if ! where=$(apply_mutant "$dir/tree/$file" "$line" "$old" "$new"); then
+    copy_tree "$tree"
+    [[ $id == BASELINE_* ]] && where="unmutated"
+  fi
+  if [[ $id != BASELINE_* ]]; then
+    local target=$tree/$file
+    [ -n "$shared" ] && target=$dir/copy/$file
+    if ! where=$(apply_mutant "$target" "$line" "$old" "$new"); then
       finish LINE_GONE "$file: $old"
       return
     fi
-    changed=$(diff "$file" "$dir/tree/$file" | grep -c '^[<>]')
+    changed=$(diff "$file" "$target" | grep -c '^[<>]')
     if [ "$changed" -ne 2 ]; then
       finish ERROR "$changed changed lines instead of one"
       return
     fi
-    diff "$file" "$dir/tree/$file" >"$dir/mutant.diff"
+    diff "$file" "$target" >"$dir/mutant.diff"
+    [ -n "$select" ] && where="$where, schemata selection +crn_mutant=$select"
   fi
 
   if ! args=$(test_args "$test" "$dir"); then
@@ -279,8 +340,22 @@ run_one() {
     read -r _ module list options <<<"$test"
     (ulimit -t "$limit"; /usr/bin/time -f '%U %S' -o "$dir/cpu.txt" timeout -k 60 "$wall" bash -c "$(declare -f prove_equivalent); root=$root; \
       prove_equivalent $dir/tree $dir/build $module $list '${options:-}'") >"$dir/test.log" 2>&1
+  elif [ -n "$shared" ]; then
+    # A baseline builds in its script's shared folder, or reuses what an
+    # earlier baseline of the script built there. A row links to those
+    # builds and selects its own change.
+    local build=$shared prebuilt=1 opt=${MUTANT_SCHEMATA_OPT:--O1}
+    if [ -n "$select" ]; then
+      build=$dir/build
+      link_build "$shared" "$build"
+    fi
+    (cd "$tree" && ulimit -t "$limit" && BUILD=$build SEED=$seed VECTORS=$out/vectors \
+      CRN_JOBS=$share MAKEFLAGS="OPT_FAST=$opt OPT_GLOBAL=$opt" OMP_NUM_THREADS=$share \
+      CRN_PREBUILT=$prebuilt CRN_SIM_PLUSARGS=${select:++crn_mutant=$select} \
+      /usr/bin/time -f '%U %S' -o "$dir/cpu.txt" timeout -k 60 "$wall" bash -c "$test") \
+      >"$dir/test.log" 2>&1
   elif [ $ci -eq 1 ]; then
-    # Compile the mutated testbench without optimisation: its build costs far
+    # Compile a row's own testbench without optimisation: its build costs far
     # more than the few seconds of simulation that a targeted test runs.
     (cd "$dir/tree" && ulimit -t "$limit" && BUILD=$dir/build SEED=$seed VECTORS=$out/vectors \
       CRN_JOBS=$share MAKEFLAGS="OPT_FAST=-O0 OPT_GLOBAL=-O0" OMP_NUM_THREADS=$share \
@@ -348,7 +423,7 @@ run_one() {
 # builds a whole testbench, and two hundred of them do not fit on the disk.
 prune() {
   local dir=$out/$1
-  rm -rf "$dir/tree"
+  rm -rf "$dir/tree" "$dir/copy"
   [ -d "$dir/build" ] && find "$dir/build" -type f ! -name '*.log' -delete
   [ -d "$dir/build" ] && find "$dir/build" -depth -type d -empty -delete
   return 0
@@ -383,18 +458,15 @@ base_field() {
   esac
 }
 
-# Run the baselines and rows, at most $jobs at a time. The first baseline of
-# each test script runs ahead of the other baselines of that script, and each
-# row waits for its own baseline, so that a build finds the objects of the
-# same testbench cached instead of compiling them side by side.
-declare -A first_of after
+# Run the baselines and rows, at most $jobs at a time. The baselines of each
+# test script run one after another, because they build into the script's
+# shared folder, and each row waits for its own baseline, so that the
+# testbench it runs on is there.
+declare -A last_of after
 for id in "${baselines[@]}"; do
   script=${base_test[$id]%% *}
-  if [ -z "${first_of[$script]:-}" ]; then
-    first_of[$script]=$id
-  else
-    after[$id]=${first_of[$script]}
-  fi
+  [ -n "${last_of[$script]:-}" ] && after[$id]=${last_of[$script]}
+  last_of[$script]=$id
 done
 for id in "${rows[@]}"; do
   after[$id]=${base_of[$id]}
@@ -453,6 +525,11 @@ while [ ${#pending[@]} -gt 0 ]; do
   pending=("${pending[@]}")
 done
 wait
+# Drop the shared builds, keeping their logs
+if [ -n "$schemata" ]; then
+  find "$schemata/build" -type f ! -name '*.log' ! -name '*.out' -delete 2>/dev/null
+  rm -rf "$schemata/tree"
+fi
 [ -n "${OBJCACHE:-}" ] && ccache --show-stats 2>/dev/null | grep -iE '^(cacheable|  (hits|misses))' | sed 's/^ */mutants: ccache /'
 
 # Tally: a kill passes, a survivor, time-out or error fails
