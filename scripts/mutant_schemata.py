@@ -194,6 +194,9 @@ def render(indent, shape, rows):
         for index, (number, new) in enumerate(rows):
             text += f" {'if' if index == 0 else 'else if'} ({SELECT} == {number}) {new}"
         return f"{indent}{prefix}{text} else {old} end"
+    if kind == "operand":
+        # Bracket the choice, because ?: binds looser than the operators around it
+        return f"{indent}{prefix}({choice(rows, old)}){suffix}"
     return f"{indent}{prefix}{choice(rows, old)}{suffix}"
 
 
@@ -306,7 +309,15 @@ def main():
         if inserts:
             path.write_text("\n".join(lines))
 
-    report = "".join(f"{row}\t{verdicts[row][0]}\t{verdicts[row][1]}\n" for row in args.ids)
+    # Where each selectable row ended up in the generated file
+    places = {}
+    for name in by_file:
+        for number, text in enumerate((tree / name).read_text().split("\n"), start=1):
+            for found in re.findall(rf"{SELECT} == (\d+)\b", text):
+                places[int(found)] = f"{name}:{number}"
+    report = "".join(
+        f"{row}\t{verdicts[row][0]}\t{verdicts[row][1]}\t{places.get(int(row[1:]), '-') if verdicts[row][0] == 'selectable' else '-'}\n"
+        for row in args.ids)
     if args.report:
         pathlib.Path(args.report).write_text(report)
     else:

@@ -159,37 +159,47 @@ if [ "$need_vectors" -eq 1 ] && [ ! -s "$out/vectors/cases.txt" ]; then
   fi
 fi
 
-# With --ci, one generated copy of the tree carries every row that can be
-# selected at run time, and each test script builds it once. The other rows
-# keep their own copy and build.
+# With --ci, each test script gets a generated copy of the tree that carries
+# every one of its rows that can be selected at run time, and builds it once.
+# The other rows keep their own copy and build.
 schemata=""
-declare -A selectable
+declare -A script_rows
 if [ $ci -eq 1 ]; then
   schemata=$out/schemata
-  rm -rf "$schemata/build"
-  mkdir -p "$schemata/build"
-  copy_tree "$schemata/tree"
-  wrap=()
+  rm -rf "$schemata"
+  mkdir -p "$schemata"
   for id in "${rows[@]}"; do
-    [[ $(row_test "$id") == "equiv "* ]] || wrap+=("$id")
+    test=$(row_test "$id")
+    [[ $test == "equiv "* ]] || script_rows[${test%% *}]+=" $id"
   done
-  if [ ${#wrap[@]} -gt 0 ] && ! python3 scripts/mutant_schemata.py --table "$table" --tree "$schemata/tree" \
-      --report "$schemata/rows.tsv" "${wrap[@]}" >"$schemata/generate.log" 2>&1; then
-    cat "$schemata/generate.log"
-    echo "FAIL schemata generation, see $schemata/generate.log"
-    echo "0 passed, 1 failed"
-    exit 1
-  fi
-  while IFS=$'\t' read -r id verdict _; do
-    [ "$verdict" = selectable ] && selectable[$id]=1
-  done <"$schemata/rows.tsv" 2>/dev/null
-  echo "mutants: ${#selectable[@]} rows share a schemata build per test script, $((${#wrap[@]} - ${#selectable[@]})) keep their own build"
 fi
 
-# Shared build folder of a test command's script
-shared_build() {
+# Schemata folder of a test command's script
+script_dir() {
   local script=${1%% *}
-  echo "$schemata/build/${script//\//_}"
+  echo "$schemata/${script//\//_}"
+}
+
+# Generate a script's copy with its rows, less those given after the folder
+generate() {
+  local folder=$1 ids=() id
+  shift
+  for id in ${script_rows[$script]}; do
+    [[ " $* " == *" $id "* ]] || ids+=("$id")
+  done
+  copy_tree "$folder/tree"
+  [ ${#ids[@]} -eq 0 ] && { : >"$folder/rows.tsv"; return 0; }
+  python3 "$root/scripts/mutant_schemata.py" --table "$table" --tree "$folder/tree" \
+    --report "$folder/rows.tsv" "${ids[@]}" >"$folder/generate.log" 2>&1
+}
+
+# Rows of a script's copy whose generated line a failed build names
+blamed() {
+  local folder=$1 place
+  grep -ohE '(rtl|dv)/[A-Za-z0-9_/.]+\.s?vh?:[0-9]+' "$folder"/build/*.log "$folder"/build/*/*.log \
+    "$folder"/build/logs/*.log "$folder"/build/*/logs/*.log 2>/dev/null | sort -u | while read -r place; do
+    awk -F '\t' -v place="$place" '$2 == "selectable" && $4 == place { print $1 }' "$folder/rows.tsv"
+  done
 }
 
 # Point a row's build folder at every compiled testbench of the shared one
@@ -277,7 +287,7 @@ prove_equivalent() {
 # Run one row in its own copy and write its result file
 run_one() {
   local id=$1
-  local unit kind file line old new test dir result evidence args start rc changed where
+  local unit kind file line old new test dir result evidence args start rc changed where script
   unit=$(field "$id" 2)
   kind=$(field "$id" 3)
   file=$(field "$id" 4)
@@ -299,10 +309,21 @@ run_one() {
   }
 
   # A schemata row or baseline runs in the generated copy, any other row in its own
-  local tree=$dir/tree shared="" select=""
-  if [ -n "$schemata" ] && [[ $test != "equiv "* ]] && { [[ $id == BASELINE_* ]] || [ -n "${selectable[$id]:-}" ]; }; then
-    tree=$schemata/tree
-    shared=$(shared_build "$test")
+  local tree=$dir/tree shared="" select="" folder=""
+  [ -n "$schemata" ] && [[ $test != "equiv "* ]] && folder=$(script_dir "$test")
+  if [ -n "$folder" ] && { [[ $id == BASELINE_* ]] ||
+      grep -q -P "^$id\tselectable\t" "$folder/rows.tsv" 2>/dev/null; }; then
+    tree=$folder/tree
+    shared=$folder/build
+    script=${test%% *}
+    # The first baseline of a script generates its copy
+    if [[ $id == BASELINE_* ]] && [ ! -d "$tree" ]; then
+      mkdir -p "$shared"
+      if ! generate "$folder"; then
+        finish ERROR "schemata generation failed, see $folder/generate.log"
+        return
+      fi
+    fi
     if [[ $id == BASELINE_* ]]; then
       where="unmutated, schemata build without a selection"
     else
@@ -340,20 +361,36 @@ run_one() {
     read -r _ module list options <<<"$test"
     (ulimit -t "$limit"; /usr/bin/time -f '%U %S' -o "$dir/cpu.txt" timeout -k 60 "$wall" bash -c "$(declare -f prove_equivalent); root=$root; \
       prove_equivalent $dir/tree $dir/build $module $list '${options:-}'") >"$dir/test.log" 2>&1
+    rc=$?
   elif [ -n "$shared" ]; then
     # A baseline builds in its script's shared folder, or reuses what an
     # earlier baseline of the script built there. A row links to those
     # builds and selects its own change.
-    local build=$shared prebuilt=1 opt=${MUTANT_SCHEMATA_OPT:--O1}
+    local build=$shared opt=${MUTANT_SCHEMATA_OPT:--O1} attempt dropped="" more
     if [ -n "$select" ]; then
       build=$dir/build
       link_build "$shared" "$build"
     fi
-    (cd "$tree" && ulimit -t "$limit" && BUILD=$build SEED=$seed VECTORS=$out/vectors \
-      CRN_JOBS=$share MAKEFLAGS="OPT_FAST=$opt OPT_GLOBAL=$opt" OMP_NUM_THREADS=$share \
-      CRN_PREBUILT=$prebuilt CRN_SIM_PLUSARGS=${select:++crn_mutant=$select} \
-      /usr/bin/time -f '%U %S' -o "$dir/cpu.txt" timeout -k 60 "$wall" bash -c "$test") \
-      >"$dir/test.log" 2>&1
+    # A row whose generated line does not build leaves the copy for its own
+    # build, as its one-line mutant fails the same check there
+    for attempt in 1 2 3 4; do
+      (cd "$tree" && ulimit -t "$limit" && BUILD=$build SEED=$seed VECTORS=$out/vectors \
+        CRN_JOBS=$share MAKEFLAGS="OPT_FAST=$opt OPT_GLOBAL=$opt" OMP_NUM_THREADS=$share \
+        CRN_PREBUILT=1 CRN_SIM_PLUSARGS=${select:++crn_mutant=$select} \
+        /usr/bin/time -a -f '%U %S' -o "$dir/cpu.txt" timeout -k 60 "$wall" bash -c "$test") \
+        >"$dir/test.log" 2>&1
+      rc=$?
+      [ -z "$select" ] && grep -qE '^FAIL (build|[A-Za-z0-9_]+ \(?build\b)' "$dir/test.log" &&
+        grep -q -P '\tselectable\t' "$folder/rows.tsv" || break
+      more=$(blamed "$folder" | tr '\n' ' ')
+      # With no generated line named, every row of the script builds on its own
+      [ -z "${more// /}" ] && more=${script_rows[$script]}
+      dropped+=" $more"
+      echo "mutant $id: schemata build failed, rows$more leave the copy"
+      mv "$dir/test.log" "$dir/test_$attempt.log"
+      generate "$folder" $dropped
+      for more in $dropped; do printf '%s\tdropped\tits generated line does not build\t-\n' "$more"; done >>"$folder/rows.tsv"
+    done
   elif [ $ci -eq 1 ]; then
     # Compile a row's own testbench without optimisation: its build costs far
     # more than the few seconds of simulation that a targeted test runs.
@@ -361,13 +398,14 @@ run_one() {
       CRN_JOBS=$share MAKEFLAGS="OPT_FAST=-O0 OPT_GLOBAL=-O0" OMP_NUM_THREADS=$share \
       /usr/bin/time -f '%U %S' -o "$dir/cpu.txt" timeout -k 60 "$wall" bash -c "$test") \
       >"$dir/test.log" 2>&1
+    rc=$?
   else
     # shellcheck disable=SC2086
     (cd "$dir/tree" && ulimit -t "$limit" && OMP_NUM_THREADS=$share \
       /usr/bin/time -f '%U %S' -o "$dir/cpu.txt" timeout -k 60 "$wall" bash "$test" $args) \
       >"$dir/test.log" 2>&1
+    rc=$?
   fi
-  rc=$?
 
   # Prefer a failing check over a summary line that only points at a log
   evidence=$(grep -E '^FAIL' "$dir/test.log" | grep -v -m 1 ' (see ')
@@ -527,8 +565,11 @@ done
 wait
 # Drop the shared builds, keeping their logs
 if [ -n "$schemata" ]; then
-  find "$schemata/build" -type f ! -name '*.log' ! -name '*.out' -delete 2>/dev/null
-  rm -rf "$schemata/tree"
+  for folder in "$schemata"/*/; do
+    [ -d "$folder/build" ] && find "$folder/build" -type f ! -name '*.log' ! -name '*.out' -delete
+    rm -rf "$folder/tree"
+    echo "mutants: $(basename "$folder"): $(grep -c -P '\tselectable\t' "$folder/rows.tsv" 2>/dev/null) rows on the schemata build, $(grep -c -v -P '\tselectable\t' "$folder/rows.tsv" 2>/dev/null) on their own"
+  done
 fi
 [ -n "${OBJCACHE:-}" ] && ccache --show-stats 2>/dev/null | grep -iE '^(cacheable|  (hits|misses))' | sed 's/^ */mutants: ccache /'
 
