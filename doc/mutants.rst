@@ -88,6 +88,9 @@ kill by that test counts as a failure.
    * - ``SEED``
      - 1
      - simulation seed passed to the tests
+   * - ``MUTANT_SCHEMATA_OPT``
+     - ``-O1``
+     - compiler optimisation of the shared schemata builds (``--ci`` only)
 
 Mutants in CI
 -------------
@@ -109,26 +112,117 @@ number of cores and ``MUTANT_TIMEOUT`` to 1500. The limit only catches a hang,
 because a targeted test ends by its own verdict or cycle watchdog in seconds,
 but the build of every row and baseline shares the machine with the tests.
 
-Most of the CPU time of a row goes into compiling its testbench, so with
-``--ci`` the runner compiles the generated model and the Verilator runtime at
-``-O0`` and passes every compile through ``ccache`` (installed by ``.ci/run``
-from the Debian package), with one cache under ``build/mutants/ccache``
-(``CRN_CCACHE_DIR`` names another). The
-first baseline of each test script runs ahead of that script's other
-baselines, and a row starts once its own baseline is done, so that a build
-finds the objects of the same testbench in the cache instead of compiling
-them side by side. A row then recompiles only the generated C++ files that
-its one line changes. The runner prints the cache's hits and misses, the CPU
-time of every row and baseline, and their sum. Without ``ccache`` it says so
-and compiles every file.
+Shared schemata builds
+----------------------
 
-The rows that run top-level tests are the exception to ``-O0``. Their
-builds take the options of ``make test``'s own top-level builds, coverage
-and optimisation included, because ``make ci`` shares its cache with those
-builds (``build/ccache``). With ``MUTANT_TOP_GATE`` set, as ``make ci`` sets
-it, these rows and their baselines wait until that file exists, which
-``dv/top/run.sh all`` makes once its builds are done. Their baselines then
-take every object from the cache.
+Most of the CPU time of a row used to go into compiling its testbench, and
+very little into the targeted test itself. With ``--ci`` the runner
+therefore builds each test script's testbenches once for all of the
+script's rows, from a generated copy that carries every row's change behind
+a run-time selection (a mutant schema). The product RTL has no such
+selection; it exists only in the copy under the build folder.
+
+For each test script (``dv/ctrl/run.sh``, ``dv/core/run.sh``,
+``dv/mutants/run_top.sh`` and so on) the script's first baseline writes a
+copy of ``rtl``, ``dv``, ``scripts`` and the ``Makefile`` into
+``build/mutants/schemata/<script>/tree``, in which
+``scripts/mutant_schemata.py`` rewrites the line of every row of that script
+that it can make selectable. It finds each line exactly as the one-line
+runner does (the nearest exact match of the stripped old text). Each
+rewritten module gets a module variable ``crn_mutant_sel``, which an initial
+block reads once from the plusarg ``+crn_mutant=N`` and leaves at 0 without
+it. Row M123 is selected by ``+crn_mutant=123``, and with no selection the
+copy behaves as the product. ``rows.tsv`` in the script's folder lists each
+row with its verdict (selectable or not, and why) and its generated line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - old line
+     - generated line
+   * - a statement ``x = e;``, ``x <= e;`` or ``return e;``, also behind a
+       case label or an unchanged ``if (...)`` or ``else`` on the same line
+     - ``begin if (crn_mutant_sel == N) NEW else OLD end``
+   * - ``assign x = e;`` with the same left side
+     - ``assign x = (crn_mutant_sel == N) ? (e_new) : (e_old);``
+   * - an ``if`` or ``else if`` header with the same tail
+     - ``if ((crn_mutant_sel == N) ? (c_new) : (c_old)) begin``
+   * - anything else, when the change lies inside one parenthesised
+       expression, or is a literal or a name with its unary operator
+     - that operand becomes ``((crn_mutant_sel == N) ? (new) : (old))``
+
+Rows on the same line chain their selections. A change that does not fit
+one of these forms keeps its own build. These are mostly an operator between
+two operands of a multi-line expression (``a ||`` at the end of a line), a
+port or parameter connection, a ``for`` header, and M05, whose line lies in
+a package function that has no module variable to read.
+
+The first baseline of each script builds its testbenches from the copy into
+``build/mutants/schemata/<script>/build``, at ``-O1`` (``MUTANT_SCHEMATA_OPT``
+sets another level). The other baselines of the script run one after another
+and reuse that build, or add a testbench that the first one did not need.
+Each row then links the compiled testbench folders into its own build folder
+and runs its own command in the copy with ``CRN_PREBUILT=1`` and
+``CRN_SIM_PLUSARGS=+crn_mutant=N``. Every unit test script and
+``dv/top/run.sh`` honour the two variables: the first skips the Verilator
+build when the testbench binary is already there, and the second is added
+to every simulation's plusargs. ``dv/top/run.sh`` already reuses an
+up-to-date build by itself. A row's logs, vectors and coverage files go to
+its own folder, and only the compiled testbench is shared, so rows side by
+side never write the same file. A row is still applied to a copy of its
+file in ``build/mutants/<id>/copy``, which must differ from the product in
+exactly one line (``mutant.diff``), and its verdict is judged as before.
+
+A schemata build must pass ``-Wall`` as the product does, but some one-line
+mutants are warnings themselves (a compare that is always true, or a
+narrowing cast). When a baseline's build fails, the runner reads the build
+logs for file and line references, takes the rows on the named generated
+lines out of the copy, generates it again and rebuilds. Those rows then
+build on their own, where their one-line mutants fail the same warning, and
+they stay ``NOT_BUILT``. A failed build that names no generated line takes
+every row of the script out.
+
+The rows that keep their own build run as before. The runner copies the
+tree into ``build/mutants/<id>/tree``, compiles the generated model and the
+Verilator runtime at ``-O0``, and passes every compile through ``ccache``
+(installed by ``.ci/run`` from the Debian package), with one cache under
+``build/mutants/ccache`` (``CRN_CCACHE_DIR`` names another). Rows of the same
+testbench find each other's unchanged objects in the cache. The runner
+prints the cache's hits and misses, the CPU time of every row and baseline,
+and their sum. Without ``ccache`` it says so and compiles every file.
+
+The rows that run top-level tests take the options of ``make test``'s own
+top-level builds, coverage and optimisation included, because ``make ci``
+shares its cache with those builds (``build/ccache``). With
+``MUTANT_TOP_GATE`` set, as ``make ci`` sets it, these rows and their
+baselines wait until that file exists, which ``dv/top/run.sh all`` makes
+once its builds are done.
+
+The baselines run on the schemata build with no selection, not on a separate
+product build. A separate build would cost one more testbench build per
+script, and the copy at selection 0 was proved equivalent to the product for
+every rewritten module (see below), so a pass there is a pass on the
+product. ``make mutants`` (without ``--ci``) does not use the schemata. Each
+row there runs its unit's whole suite in its own copy, as before.
+
+Proof of the generator
+~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/mutants/prove_schemata.py`` checks the generator with Yosys. It is not
+part of CI, because its proofs cost more CPU than the builds they save, and
+it must be run again when the generator or a rewritten module changes. For
+each test script it generates the copy with every row that the generator
+makes selectable, with ``crn_mutant_sel`` a constant instead of the plusarg,
+and proves two things per module, with ``read_slang`` (every other module a
+black box, default parameters), ``prep``, ``flatten``, ``equiv_make``,
+``equiv_simple -seq 2``, ``equiv_induct -seq 2`` and ``equiv_status
+-assert``:
+
+* each rewritten module at selection 0 is equivalent to the product's module,
+* each row's module at selection N is equivalent to the row's one-line
+  mutant of the product file.
+
+PROOF_RESULTS
 
 A row whose command reads ``equiv MODULE FILELIST [OPTION...]`` is not
 simulated. The runner proves the module of the mutated copy equivalent to the

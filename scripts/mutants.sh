@@ -3,7 +3,9 @@
 set -u
 # Usage: scripts/mutants.sh [--ci] [build folder] [UNIT...]
 # With --ci, only rows with a targeted command run, each against that command,
-# and the committed record is left alone.
+# and the committed record is left alone. The rows of one test script then
+# share one build of a generated copy that selects each row's change by the
+# plusarg +crn_mutant=N (scripts/mutant_schemata.py, see doc/mutants.rst).
 # Environment: MUTANT_JOBS (default 4, with --ci the number of cores),
 # MUTANT_TIMEOUT in CPU seconds per process (default 2400, with --ci 1500;
 # wall-clock backstop four times as long, with --ci eight times),
@@ -386,7 +388,7 @@ run_one() {
       # With no generated line named, every row of the script builds on its own
       [ -z "${more// /}" ] && more=${script_rows[$script]}
       dropped+=" $more"
-      echo "mutant $id: schemata build failed, rows$more leave the copy"
+      echo "mutant $id: schemata build failed, rows ${more% } leave the copy"
       mv "$dir/test.log" "$dir/test_$attempt.log"
       generate "$folder" $dropped
       for more in $dropped; do printf '%s\tdropped\tits generated line does not build\t-\n' "$more"; done >>"$folder/rows.tsv"
