@@ -89,7 +89,7 @@ kill by that test counts as a failure.
      - 1
      - simulation seed passed to the tests
    * - ``MUTANT_SCHEMATA_OPT``
-     - ``-O1``
+     - ``-O0``
      - compiler optimisation of the shared schemata builds (``--ci`` only)
 
 Mutants in CI
@@ -151,14 +151,38 @@ row with its verdict (selectable or not, and why) and its generated line.
        expression, or is a literal or a name with its unary operator
      - that operand becomes ``((crn_mutant_sel == N) ? (new) : (old))``
 
-Rows on the same line chain their selections. A change that does not fit
-one of these forms keeps its own build. These are mostly an operator between
-two operands of a multi-line expression (``a ||`` at the end of a line), a
-port or parameter connection, a ``for`` header, and M05, whose line lies in
-a package function that has no module variable to read.
+Rows on the same line chain their selections. A port connected to an
+expression (M169) or a literal (M80) is an input, so its expression becomes
+the operand. A change that does not fit one of these forms keeps its own
+build. Of the 203 rows with a simulation command, 161 run on the schemata
+builds. These keep their own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows
+     - reason
+   * - M24, M28, M30, M37, M40, M48, M49, M67, M70, M88, M91, M107, M122,
+       M130, M136, M139, M147, M148, M165, M167, M201, M202, M213, M224,
+       M225, M226, M228, M240
+     - the changed operator joins operands on other lines of a multi-line
+       expression, or the change is not one whole operand
+   * - M170, M273
+     - a parameter override, and a port connected to a plain signal, which
+       can be an output
+   * - M266
+     - a ``for`` statement
+   * - M05
+     - the line lies in a package function, which has no module variable to
+       read
+   * - M82, M90, M92, M125, M163
+     - the generated line fails ``-Wall``, as the one-line mutant does, see
+       below
+   * - M149, M151, M158, M159, M160
+     - the line is gone, so the row is ``LINE_GONE`` as before
 
 The first baseline of each script builds its testbenches from the copy into
-``build/mutants/schemata/<script>/build``, at ``-O1`` (``MUTANT_SCHEMATA_OPT``
+``build/mutants/schemata/<script>/build``, at ``-O0`` (``MUTANT_SCHEMATA_OPT``
 sets another level). The other baselines of the script run one after another
 and reuse that build, or add a testbench that the first one did not need.
 Each row then links the compiled testbench folders into its own build folder
@@ -181,6 +205,13 @@ lines out of the copy, generates it again and rebuilds. Those rows then
 build on their own, where their one-line mutants fail the same warning, and
 they stay ``NOT_BUILT``. A failed build that names no generated line takes
 every row of the script out.
+
+The limits are unchanged: 1500 s of CPU per process with ``--ci``, and
+eight times as much wall-clock time. A row on a schemata build only
+simulates (the 158 such rows of the run below used 50 s of CPU in all), and
+the backstop still allows a top-level baseline's build to wait for a core on
+a 2-core machine. A baseline that builds again after taking rows out gets
+the same limits for each attempt.
 
 The rows that keep their own build run as before. The runner copies the
 tree into ``build/mutants/<id>/tree``, compiles the generated model and the
@@ -282,12 +313,58 @@ were copied from the runs' own ``results.tsv``.
 CPU time of the CI step
 -----------------------
 
-The mutant step of ``make ci`` used 68 CPU-minutes before this release. A
-row's CPU time goes almost entirely into its build, and very little into the
-test itself. The table gives the CPU time of rows and baselines run with
-``scripts/mutants.sh --ci`` in this release (``MUTANT_IDS`` set to the rows,
-two at a time, with the cache filled by each testbench's first baseline), and
-of the product's testbenches run a second time on their finished build.
+The whole step was run once in one piece with the schemata builds, with
+``MUTANT_JOBS=2 scripts/mutants.sh --ci build/mutants`` in a fresh build
+folder. The machine was shared and loaded (a load average between 15 and
+35 on 8 cores), and the run had its own empty compiler cache, without the
+objects of ``make test``'s top-level builds that ``make ci`` shares. Every
+row gave the result class that this guide gives it: 191 killed, 8 proved equivalent,
+the two waivers M27 and M39, and M82, M90, M92, M125 and M163 (not built)
+and M149, M151 and M158 to M160 (line gone) leave the table. All 61
+baselines passed. The step used 5,403 s of CPU and 51 minutes of wall-clock
+time, against 6,621 s of CPU in the last clean ``make ci`` run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part of the run
+     - CPU time (s)
+   * - 59 baselines of the unit scripts, which build the schemata testbenches
+     - 815
+   * - 158 rows on the schemata builds
+     - 50
+   * - 50 rows on their own builds, equivalence and line-gone rows included
+     - 724
+   * - two top-level baselines and the three top-level rows
+     - 3,813
+
+That run used an earlier generator, which put no waiver on the selection
+variable. M168's line lies in a generate branch that the default top-level
+build leaves out, so that build failed ``UNUSEDSIGNAL`` on the variable, and
+all three top-level rows took their own builds (M168 707 s, M169 788 s, and
+140 s for the failed attempt). It also left M80 and M169 on their own
+builds. The generator now waives the warning and selects both rows. A
+Verilator lint of the top-level copy in the default and ``no_encoder_arq``
+builds passed, and the statistics rows ran again with M80 selected (63 s,
+every row as recorded). The top-level rows and the whole step have not been
+run again with it. The runner file was also edited while the run was in
+progress, which stopped its closing tally, so the tally above was taken
+again from the rows' result files by the same code.
+
+The schemata builds compile at ``-O0``, as the rows' own builds do, because
+the targeted tests are short. The rows and baselines of ``dv/ctrl/run.sh`` and
+``dv/enc/run_encoder.sh`` (50 rows on the schemata builds, 13 baselines)
+were run once at each level, each time with an empty cache and
+``MUTANT_IDS`` set to those rows. At ``-O1`` (in the full run above) the
+baselines used 163 s and the rows 19 s, and at ``-O0`` (one at a time) the
+baselines used 74 s and the rows 79 s, 152 s against 182 s in all. The full
+run above still used ``-O1``.
+
+The figures below were measured before the schemata builds, when every row
+compiled its own testbench. They give the CPU time of rows and baselines
+run with ``scripts/mutants.sh --ci`` (``MUTANT_IDS`` set to the rows, two at
+a time, with the cache filled by each testbench's first baseline), and of the
+product's testbenches run a second time on their finished build.
 
 .. list-table::
    :header-rows: 1
@@ -345,10 +422,6 @@ tried on M143, M158, M67 and M162. It cut the recovery row from 20 to 15
 seconds of CPU and left the others within 2 seconds, so the runner does not
 use it.
 
-The whole step has not been run in one piece since these changes, so its
-CPU time after them is not measured. At the load of the shared machine
-during this release (a load average above 30 on 8 cores), the 156 rows would
-have taken more than two hours of wall-clock time at two at a time.
 
 Results
 -------

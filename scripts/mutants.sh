@@ -12,7 +12,7 @@ set -u
 # MUTANT_IDS (space-separated row ids, default every row), SEED (default 1),
 # CRN_CCACHE_DIR (compiler cache, default one in the build folder),
 # MUTANT_TOP_GATE (a file that top-level rows wait for, none by default),
-# MUTANT_SCHEMATA_OPT (compiler optimisation of the shared builds, default -O1)
+# MUTANT_SCHEMATA_OPT (compiler optimisation of the shared builds, default -O0)
 root=$(cd "$(dirname "$0")/.." && pwd)
 ci=0
 if [ "${1:-}" = --ci ]; then
@@ -368,7 +368,7 @@ run_one() {
     # A baseline builds in its script's shared folder, or reuses what an
     # earlier baseline of the script built there. A row links to those
     # builds and selects its own change.
-    local build=$shared opt=${MUTANT_SCHEMATA_OPT:--O1} attempt dropped="" more
+    local build=$shared opt=${MUTANT_SCHEMATA_OPT:--O0} attempt dropped="" more
     if [ -n "$select" ]; then
       build=$dir/build
       link_build "$shared" "$build"

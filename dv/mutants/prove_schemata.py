@@ -86,6 +86,7 @@ def prove(work, module, gold, gate, limit, product):
         "async2sync",
         "equiv_make gold gate equiv",
         "hierarchy -top equiv",
+        "equiv_struct",
         "equiv_simple -seq 2",
         "equiv_induct -seq 2",
         "equiv_status -assert",
@@ -145,8 +146,15 @@ def main():
             jobs.append((f"{script} {row}", module_of(mutant.read_text()), mutant, fixed / name, out / tag / f"proof_{row}", name))
         print(f"schemata proof: {script}: {len(chosen)} rows in {len(files)} files", flush=True)
 
-    # Selection 0 first, because every baseline stands on it
-    jobs.sort(key=lambda job: "selection 0" not in job[0])
+    # Selection 0 first, because every baseline stands on it, then the rows
+    # of every script in turn
+    turn = collections.Counter()
+    order = {}
+    for job in jobs:
+        script = job[0].split()[0]
+        order[job[0]] = turn[script]
+        turn[script] += 1
+    jobs.sort(key=lambda job: ("selection 0" not in job[0], order[job[0]]))
     if args.part != "all":
         jobs = [job for job in jobs if ("selection 0" in job[0]) == (args.part == "zero")]
     passed = failed = 0
