@@ -253,7 +253,35 @@ black box, default parameters), ``prep``, ``flatten``, ``equiv_make``,
 * each row's module at selection N is equivalent to the row's one-line
   mutant of the product file.
 
-PROOF_RESULTS
+The proof was run once for this release, with the generator as committed
+(the selection-0 proofs of ``crn_top`` and ``crn_stats`` again after M169
+and M80 became selectable):
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - result
+   * - selection 0 against the product, 45 rewritten modules
+     - 44 proved at their default parameters. ``crn_enc_core`` did not finish
+       in 600 s and was proved with ``--parameter crn_enc_core:LANES=16``.
+   * - selection N against the one-line mutant, 166 rows
+     - 165 proved, the 10 rows of ``crn_enc_core`` at 16 lanes. M125's
+       one-line mutant does not elaborate (a cast to zero bits), which is
+       also why it does not build, and the runner takes it out of the copy.
+   * - the product against M109's mutant, to show that the check can fail
+     - not proved (8 unproven cells), as it must be
+
+The 166 rows include the five that the build takes out (M82, M90, M92,
+M125, M163). A proof compares the module alone at its default parameters,
+so it does not show that a narrower instance behaves the same. The run of
+every row against its own test, which gave each row the result of its
+one-line mutant, covers the instances the testbenches build.
+
+.. code-block:: bash
+
+   python3 dv/mutants/prove_schemata.py --jobs 2                  # every row
+   python3 dv/mutants/prove_schemata.py --part zero M32 M33       # selection 0 only
 
 A row whose command reads ``equiv MODULE FILELIST [OPTION...]`` is not
 simulated. The runner proves the module of the mutated copy equivalent to the

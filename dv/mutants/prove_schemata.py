@@ -63,6 +63,9 @@ def design_files():
     return names
 
 
+PARAMETERS = {}
+
+
 def prove(work, module, gold, gate, limit, product):
     """Yosys equivalence of one module between two files, every other module a black box."""
     work.mkdir(parents=True, exist_ok=True)
@@ -73,7 +76,7 @@ def prove(work, module, gold, gate, limit, product):
     for side, path in (("gold", gold), ("gate", gate)):
         files = " ".join(str(path) if name == product else str(ROOT / name) for name in names)
         script += [
-            f"read_slang --top {module} {boxes} --ignore-assertions {files}",
+            f"read_slang --top {module} {PARAMETERS.get(module, '')} {boxes} --ignore-assertions {files}",
             f"prep -top {module}",
             "flatten",
             "opt_clean -purge",
@@ -110,8 +113,13 @@ def main():
     parser.add_argument("--limit", type=int, default=600, help="seconds per proof")
     parser.add_argument("--part", choices=("all", "zero", "rows"), default="all",
                         help="selection 0 against the product, each row against its mutant, or both")
+    parser.add_argument("--parameter", action="append", default=[],
+                        help="MODULE:NAME=VALUE, a smaller size for a module whose proof does not finish")
     parser.add_argument("ids", nargs="*", help="rows, default every row with a simulation command")
     args = parser.parse_args()
+    for item in args.parameter:
+        module, _, setting = item.partition(":")
+        PARAMETERS[module] = f"{PARAMETERS.get(module, '')} -G {setting}".strip()
     if not shutil.which("yosys"):
         print("FAIL yosys not found")
         return 1
