@@ -112,6 +112,61 @@ number of cores and ``MUTANT_TIMEOUT`` to 1500. The limit only catches a hang,
 because a targeted test ends by its own verdict or cycle watchdog in seconds,
 but the build of every row and baseline shares the machine with the tests.
 
+A row whose command reads ``equiv MODULE FILELIST [OPTION...]`` is not
+simulated. The runner proves the module of the mutated copy equivalent to the
+product's (files from the list, read by slang with the options and flattened,
+and the register file macros of the RAM wrapper read from the ASAP7 Liberty
+files as black boxes) with Yosys's equivalence passes: ``equiv_make``,
+``equiv_simple -seq 2``, ``equiv_induct -seq 2`` and ``equiv_status
+-assert``. Each side is cleaned with ``opt_clean -purge`` before the pairing,
+so that a net that drives nothing (a tie-off reduction such as
+``unused_flip``) is not compared. These are the SAT and induction proofs that ``eqy``
+runs on each of its partitions. ``eqy`` itself splits a module into one
+partition per output and register bit, and on the gearbox it ran past the
+runner's limit, so the runner proves the whole module at once. A proof gives
+``EQUIVALENT``, which counts as a pass, and a failed proof leaves the row a
+survivor. Its baseline proves the unmutated copy equivalent, which shows that
+the flow runs.
+
+Every row ends in one of the results below. The runner prints one ``PASS`` or
+``FAIL`` line per row and closes with ``N passed, M failed``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - meaning
+     - counted as
+   * - ``KILLED``
+     - the test ran and reported a failure, including its cycle watchdog or a
+       bound checker's assertion
+     - pass
+   * - ``SURVIVED``
+     - the test passed on the mutant, or its equivalence was not proved
+     - fail
+   * - ``EQUIVALENT``
+     - the mutated module was proved equivalent to the product's
+     - pass
+   * - ``TIMEOUT``
+     - the CPU-time or wall-clock limit ended the test, which is no kill
+     - fail
+   * - ``ERROR``
+     - the copy differed in more than one line, or the test gave no verdict
+     - fail
+   * - ``NOT_BUILT``
+     - the mutated copy did not compile, which is no kill
+     - listed, the row leaves the table
+   * - ``LINE_GONE``
+     - the old text is no longer in the file
+     - listed, the row leaves the table
+
+The runner writes ``build/mutants/results.tsv`` and updates the committed
+record ``dv/mutants/results.tsv`` with the rows that ran. The record keeps
+the first failing check of each kill, so you can see what caught it. A run
+with ``--ci`` leaves the record alone. The results of M58, M65 to M79, M85,
+M95, M124, M126, M134 and M143 to M173 in the record come from such runs in this release, and
+were copied from the runs' own ``results.tsv``.
+
 Shared schemata builds
 ----------------------
 
@@ -246,7 +301,7 @@ each test script it generates the copy with every row that the generator
 makes selectable, with ``crn_mutant_sel`` a constant instead of the plusarg,
 and proves two things per module, with ``read_slang`` (every other module a
 black box, default parameters), ``prep``, ``flatten``, ``equiv_make``,
-``equiv_simple -seq 2``, ``equiv_induct -seq 2`` and ``equiv_status
+``equiv_struct``, ``equiv_simple -seq 2``, ``equiv_induct -seq 2`` and ``equiv_status
 -assert``:
 
 * each rewritten module at selection 0 is equivalent to the product's module,
@@ -274,69 +329,14 @@ and M80 became selectable):
 
 The 166 rows include the five that the build takes out (M82, M90, M92,
 M125, M163). A proof compares the module alone at its default parameters,
-so it does not show that a narrower instance behaves the same. The run of
-every row against its own test, which gave each row the result of its
-one-line mutant, covers the instances the testbenches build.
+so it does not show that a narrower instance behaves the same. The full run
+below, in which every row kept the result class that this guide gives it,
+covers the instances that the testbenches build.
 
 .. code-block:: bash
 
    python3 dv/mutants/prove_schemata.py --jobs 2                  # every row
    python3 dv/mutants/prove_schemata.py --part zero M32 M33       # selection 0 only
-
-A row whose command reads ``equiv MODULE FILELIST [OPTION...]`` is not
-simulated. The runner proves the module of the mutated copy equivalent to the
-product's (files from the list, read by slang with the options and flattened,
-and the register file macros of the RAM wrapper read from the ASAP7 Liberty
-files as black boxes) with Yosys's equivalence passes: ``equiv_make``,
-``equiv_simple -seq 2``, ``equiv_induct -seq 2`` and ``equiv_status
--assert``. Each side is cleaned with ``opt_clean -purge`` before the pairing,
-so that a net that drives nothing (a tie-off reduction such as
-``unused_flip``) is not compared. These are the SAT and induction proofs that ``eqy``
-runs on each of its partitions. ``eqy`` itself splits a module into one
-partition per output and register bit, and on the gearbox it ran past the
-runner's limit, so the runner proves the whole module at once. A proof gives
-``EQUIVALENT``, which counts as a pass, and a failed proof leaves the row a
-survivor. Its baseline proves the unmutated copy equivalent, which shows that
-the flow runs.
-
-Every row ends in one of the results below. The runner prints one ``PASS`` or
-``FAIL`` line per row and closes with ``N passed, M failed``.
-
-.. list-table::
-   :header-rows: 1
-
-   * - result
-     - meaning
-     - counted as
-   * - ``KILLED``
-     - the test ran and reported a failure, including its cycle watchdog or a
-       bound checker's assertion
-     - pass
-   * - ``SURVIVED``
-     - the test passed on the mutant, or its equivalence was not proved
-     - fail
-   * - ``EQUIVALENT``
-     - the mutated module was proved equivalent to the product's
-     - pass
-   * - ``TIMEOUT``
-     - the CPU-time or wall-clock limit ended the test, which is no kill
-     - fail
-   * - ``ERROR``
-     - the copy differed in more than one line, or the test gave no verdict
-     - fail
-   * - ``NOT_BUILT``
-     - the mutated copy did not compile, which is no kill
-     - listed, the row leaves the table
-   * - ``LINE_GONE``
-     - the old text is no longer in the file
-     - listed, the row leaves the table
-
-The runner writes ``build/mutants/results.tsv`` and updates the committed
-record ``dv/mutants/results.tsv`` with the rows that ran. The record keeps
-the first failing check of each kill, so you can see what caught it. A run
-with ``--ci`` leaves the record alone. The results of M58, M65 to M79, M85,
-M95, M124, M126, M134 and M143 to M173 in the record come from such runs in this release, and
-were copied from the runs' own ``results.tsv``.
 
 CPU time of the CI step
 -----------------------
