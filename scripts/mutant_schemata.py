@@ -137,7 +137,7 @@ def form(old, new):
 
 def guard(code):
     """Split a line into its leading if or else and the statement behind it."""
-    match = re.match(r"^(?:end\s+)?(?:else\s+)?(?=if\b)?", code)
+    match = re.match(r"^(?:end\s+)?(?:else\s+)?", code)
     start = match.end()
     rest = code[start:]
     if rest.startswith("if"):
