@@ -88,6 +88,9 @@ kill by that test counts as a failure.
    * - ``SEED``
      - 1
      - simulation seed passed to the tests
+   * - ``MUTANT_SCHEMATA_OPT``
+     - ``-O0``
+     - compiler optimisation of the shared schemata builds (``--ci`` only)
 
 Mutants in CI
 -------------
@@ -108,27 +111,6 @@ when that baseline passes. With ``--ci``, ``MUTANT_JOBS`` defaults to the
 number of cores and ``MUTANT_TIMEOUT`` to 1500. The limit only catches a hang,
 because a targeted test ends by its own verdict or cycle watchdog in seconds,
 but the build of every row and baseline shares the machine with the tests.
-
-Most of the CPU time of a row goes into compiling its testbench, so with
-``--ci`` the runner compiles the generated model and the Verilator runtime at
-``-O0`` and passes every compile through ``ccache`` (installed by ``.ci/run``
-from the Debian package), with one cache under ``build/mutants/ccache``
-(``CRN_CCACHE_DIR`` names another). The
-first baseline of each test script runs ahead of that script's other
-baselines, and a row starts once its own baseline is done, so that a build
-finds the objects of the same testbench in the cache instead of compiling
-them side by side. A row then recompiles only the generated C++ files that
-its one line changes. The runner prints the cache's hits and misses, the CPU
-time of every row and baseline, and their sum. Without ``ccache`` it says so
-and compiles every file.
-
-The rows that run top-level tests are the exception to ``-O0``. Their
-builds take the options of ``make test``'s own top-level builds, coverage
-and optimisation included, because ``make ci`` shares its cache with those
-builds (``build/ccache``). With ``MUTANT_TOP_GATE`` set, as ``make ci`` sets
-it, these rows and their baselines wait until that file exists, which
-``dv/top/run.sh all`` makes once its builds are done. Their baselines then
-take every object from the cache.
 
 A row whose command reads ``equiv MODULE FILELIST [OPTION...]`` is not
 simulated. The runner proves the module of the mutated copy equivalent to the
@@ -185,15 +167,232 @@ with ``--ci`` leaves the record alone. The results of M58, M65 to M79, M85,
 M95, M124, M126, M134 and M143 to M173 in the record come from such runs in this release, and
 were copied from the runs' own ``results.tsv``.
 
+Shared schemata builds
+----------------------
+
+Most of the CPU time of a row used to go into compiling its testbench, and
+very little into the targeted test itself. With ``--ci`` the runner
+therefore builds each test script's testbenches once for all of the
+script's rows, from a generated copy that carries every row's change behind
+a run-time selection (a mutant schema). The product RTL has no such
+selection; it exists only in the copy under the build folder.
+
+For each test script (``dv/ctrl/run.sh``, ``dv/core/run.sh``,
+``dv/mutants/run_top.sh`` and so on) the script's first baseline writes a
+copy of ``rtl``, ``dv``, ``scripts`` and the ``Makefile`` into
+``build/mutants/schemata/<script>/tree``, in which
+``scripts/mutant_schemata.py`` rewrites the line of every row of that script
+that it can make selectable. It finds each line exactly as the one-line
+runner does (the nearest exact match of the stripped old text). Each
+rewritten module gets a module variable ``crn_mutant_sel``, which an initial
+block reads once from the plusarg ``+crn_mutant=N`` and leaves at 0 without
+it. Row M123 is selected by ``+crn_mutant=123``, and with no selection the
+copy behaves as the product. ``rows.tsv`` in the script's folder lists each
+row with its verdict (selectable or not, and why) and its generated line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - old line
+     - generated line
+   * - a statement ``x = e;``, ``x <= e;`` or ``return e;``, also behind a
+       case label or an unchanged ``if (...)`` or ``else`` on the same line
+     - ``begin if (crn_mutant_sel == N) NEW else OLD end``
+   * - ``assign x = e;`` with the same left side
+     - ``assign x = (crn_mutant_sel == N) ? (e_new) : (e_old);``
+   * - an ``if`` or ``else if`` header with the same tail
+     - ``if ((crn_mutant_sel == N) ? (c_new) : (c_old)) begin``
+   * - anything else, when the change lies inside one parenthesised
+       expression, or is a literal or a name with its unary operator
+     - that operand becomes ``((crn_mutant_sel == N) ? (new) : (old))``
+
+Rows on the same line chain their selections. A port connected to an
+expression (M169) or a literal (M80) is an input, so its expression becomes
+the operand. A change that does not fit one of these forms keeps its own
+build. Of the 203 rows with a simulation command, 161 run on the schemata
+builds. These keep their own:
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows
+     - reason
+   * - M24, M28, M30, M37, M40, M48, M49, M67, M70, M88, M91, M107, M122,
+       M130, M136, M139, M147, M148, M165, M167, M201, M202, M213, M224,
+       M225, M226, M228, M240
+     - the changed operator joins operands on other lines of a multi-line
+       expression, or the change is not one whole operand
+   * - M170, M273
+     - a parameter override, and a port connected to a plain signal, which
+       can be an output
+   * - M266
+     - a ``for`` statement
+   * - M05
+     - the line lies in a package function, which has no module variable to
+       read
+   * - M82, M90, M92, M125, M163
+     - the generated line fails ``-Wall``, as the one-line mutant does, see
+       below
+   * - M149, M151, M158, M159, M160
+     - the line is gone, so the row is ``LINE_GONE`` as before
+
+The first baseline of each script builds its testbenches from the copy into
+``build/mutants/schemata/<script>/build``, at ``-O0`` (``MUTANT_SCHEMATA_OPT``
+sets another level). The other baselines of the script run one after another
+and reuse that build, or add a testbench that the first one did not need.
+Each row then links the compiled testbench folders into its own build folder
+and runs its own command in the copy with ``CRN_PREBUILT=1`` and
+``CRN_SIM_PLUSARGS=+crn_mutant=N``. Every unit test script and
+``dv/top/run.sh`` honour the two variables: the first skips the Verilator
+build when the testbench binary is already there, and the second is added
+to every simulation's plusargs. ``dv/top/run.sh`` already reuses an
+up-to-date build by itself. A row's logs, vectors and coverage files go to
+its own folder, and only the compiled testbench is shared, so rows side by
+side never write the same file. A row is still applied to a copy of its
+file in ``build/mutants/<id>/copy``, which must differ from the product in
+exactly one line (``mutant.diff``), and its verdict is judged as before.
+
+A schemata build must pass ``-Wall`` as the product does, but some one-line
+mutants are warnings themselves (a compare that is always true, or a
+narrowing cast). When a baseline's build fails, the runner reads the build
+logs for file and line references, takes the rows on the named generated
+lines out of the copy, generates it again and rebuilds. Those rows then
+build on their own, where their one-line mutants fail the same warning, and
+they stay ``NOT_BUILT``. A failed build that names no generated line takes
+every row of the script out.
+
+The limits are unchanged: 1500 s of CPU per process with ``--ci``, and
+eight times as much wall-clock time. A row on a schemata build only
+simulates (the 158 such rows of the run below used 50 s of CPU in all), and
+the backstop still allows a top-level baseline's build to wait for a core on
+a 2-core machine. A baseline that builds again after taking rows out gets
+the same limits for each attempt.
+
+The rows that keep their own build run as before. The runner copies the
+tree into ``build/mutants/<id>/tree``, compiles the generated model and the
+Verilator runtime at ``-O0``, and passes every compile through ``ccache``
+(installed by ``.ci/run`` from the Debian package), with one cache under
+``build/mutants/ccache`` (``CRN_CCACHE_DIR`` names another). Rows of the same
+testbench find each other's unchanged objects in the cache. The runner
+prints the cache's hits and misses, the CPU time of every row and baseline,
+and their sum. Without ``ccache`` it says so and compiles every file.
+
+The rows that run top-level tests take the options of ``make test``'s own
+top-level builds, coverage and optimisation included, because ``make ci``
+shares its cache with those builds (``build/ccache``). With
+``MUTANT_TOP_GATE`` set, as ``make ci`` sets it, these rows and their
+baselines wait until that file exists, which ``dv/top/run.sh all`` makes
+once its builds are done.
+
+The baselines run on the schemata build with no selection, not on a separate
+product build. A separate build would cost one more testbench build per
+script, and the copy at selection 0 was proved equivalent to the product for
+every rewritten module (see below), so a pass there is a pass on the
+product. ``make mutants`` (without ``--ci``) does not use the schemata. Each
+row there runs its unit's whole suite in its own copy, as before.
+
+Proof of the generator
+~~~~~~~~~~~~~~~~~~~~~~
+
+``dv/mutants/prove_schemata.py`` checks the generator with Yosys. It is not
+part of CI, because its proofs cost more CPU than the builds they save, and
+it must be run again when the generator or a rewritten module changes. For
+each test script it generates the copy with every row that the generator
+makes selectable, with ``crn_mutant_sel`` a constant instead of the plusarg,
+and proves two things per module, with ``read_slang`` (every other module a
+black box, default parameters), ``prep``, ``flatten``, ``equiv_make``,
+``equiv_struct``, ``equiv_simple -seq 2``, ``equiv_induct -seq 2`` and ``equiv_status
+-assert``:
+
+* each rewritten module at selection 0 is equivalent to the product's module,
+* each row's module at selection N is equivalent to the row's one-line
+  mutant of the product file.
+
+The proof was run once for this release, with the generator as committed
+(the selection-0 proofs of ``crn_top`` and ``crn_stats`` again after M169
+and M80 became selectable):
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - result
+   * - selection 0 against the product, 45 rewritten modules
+     - 44 proved at their default parameters. ``crn_enc_core`` did not finish
+       in 600 s and was proved with ``--parameter crn_enc_core:LANES=16``.
+   * - selection N against the one-line mutant, 166 rows
+     - 165 proved, the 10 rows of ``crn_enc_core`` at 16 lanes. M125's
+       one-line mutant does not elaborate (a cast to zero bits), which is
+       also why it does not build, and the runner takes it out of the copy.
+   * - the product against M109's mutant, to show that the check can fail
+     - not proved (8 unproven cells), as it must be
+
+The 166 rows include the five that the build takes out (M82, M90, M92,
+M125, M163). A proof compares the module alone at its default parameters,
+so it does not show that a narrower instance behaves the same. The full run
+below, in which every row kept the result class that this guide gives it,
+covers the instances that the testbenches build.
+
+.. code-block:: bash
+
+   python3 dv/mutants/prove_schemata.py --jobs 2                  # every row
+   python3 dv/mutants/prove_schemata.py --part zero M32 M33       # selection 0 only
+
 CPU time of the CI step
 -----------------------
 
-The mutant step of ``make ci`` used 68 CPU-minutes before this release. A
-row's CPU time goes almost entirely into its build, and very little into the
-test itself. The table gives the CPU time of rows and baselines run with
-``scripts/mutants.sh --ci`` in this release (``MUTANT_IDS`` set to the rows,
-two at a time, with the cache filled by each testbench's first baseline), and
-of the product's testbenches run a second time on their finished build.
+The whole step was run once in one piece with the schemata builds, with
+``MUTANT_JOBS=2 scripts/mutants.sh --ci build/mutants`` in a fresh build
+folder. The machine was shared and loaded (a load average between 15 and
+35 on 8 cores), and the run had its own empty compiler cache, without the
+objects of ``make test``'s top-level builds that ``make ci`` shares. Every
+row gave the result class that this guide gives it: 191 killed, 8 proved equivalent,
+the two waivers M27 and M39, and M82, M90, M92, M125 and M163 (not built)
+and M149, M151 and M158 to M160 (line gone) leave the table. All 61
+baselines passed. The step used 5,403 s of CPU and 51 minutes of wall-clock
+time, against 6,621 s of CPU in the last clean ``make ci`` run.
+
+.. list-table::
+   :header-rows: 1
+
+   * - part of the run
+     - CPU time (s)
+   * - 59 baselines of the unit scripts, which build the schemata testbenches
+     - 815
+   * - 158 rows on the schemata builds
+     - 50
+   * - 50 rows on their own builds, equivalence and line-gone rows included
+     - 724
+   * - two top-level baselines and the three top-level rows
+     - 3,813
+
+That run used an earlier generator, which put no waiver on the selection
+variable. M168's line lies in a generate branch that the default top-level
+build leaves out, so that build failed ``UNUSEDSIGNAL`` on the variable, and
+all three top-level rows took their own builds (M168 707 s, M169 788 s, and
+140 s for the failed attempt). It also left M80 and M169 on their own
+builds. The generator now waives the warning and selects both rows. A
+Verilator lint of the top-level copy in the default and ``no_encoder_arq``
+builds passed, and the statistics rows ran again with M80 selected (63 s,
+every row as recorded). The top-level rows and the whole step have not been
+run again with it. The runner file was also edited while the run was in
+progress, which stopped its closing tally, so the tally above was taken
+again from the rows' result files by the same code.
+
+The schemata builds compile at ``-O0``, as the rows' own builds do, because
+the targeted tests are short. The rows and baselines of ``dv/ctrl/run.sh`` and
+``dv/enc/run_encoder.sh`` (50 rows on the schemata builds, 13 baselines)
+were run once at each level, each time with an empty cache and
+``MUTANT_IDS`` set to those rows. At ``-O1`` (in the full run above) the
+baselines used 163 s and the rows 19 s, and at ``-O0`` (one at a time) the
+baselines used 74 s and the rows 79 s, 152 s against 182 s in all. The full
+run above still used ``-O1``.
+
+The figures below were measured before the schemata builds, when every row
+compiled its own testbench. They give the CPU time of rows and baselines
+run with ``scripts/mutants.sh --ci`` (``MUTANT_IDS`` set to the rows, two at
+a time, with the cache filled by each testbench's first baseline), and of the
+product's testbenches run a second time on their finished build.
 
 .. list-table::
    :header-rows: 1
@@ -251,10 +450,6 @@ tried on M143, M158, M67 and M162. It cut the recovery row from 20 to 15
 seconds of CPU and left the others within 2 seconds, so the runner does not
 use it.
 
-The whole step has not been run in one piece since these changes, so its
-CPU time after them is not measured. At the load of the shared machine
-during this release (a load average above 30 on 8 cores), the 156 rows would
-have taken more than two hours of wall-clock time at two at a time.
 
 Results
 -------

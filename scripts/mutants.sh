@@ -3,13 +3,16 @@
 set -u
 # Usage: scripts/mutants.sh [--ci] [build folder] [UNIT...]
 # With --ci, only rows with a targeted command run, each against that command,
-# and the committed record is left alone.
+# and the committed record is left alone. The rows of one test script then
+# share one build of a generated copy that selects each row's change by the
+# plusarg +crn_mutant=N (scripts/mutant_schemata.py, see doc/mutants.rst).
 # Environment: MUTANT_JOBS (default 4, with --ci the number of cores),
 # MUTANT_TIMEOUT in CPU seconds per process (default 2400, with --ci 1500;
 # wall-clock backstop four times as long, with --ci eight times),
 # MUTANT_IDS (space-separated row ids, default every row), SEED (default 1),
 # CRN_CCACHE_DIR (compiler cache, default one in the build folder),
-# MUTANT_TOP_GATE (a file that top-level rows wait for, none by default)
+# MUTANT_TOP_GATE (a file that top-level rows wait for, none by default),
+# MUTANT_SCHEMATA_OPT (compiler optimisation of the shared builds, default -O0)
 root=$(cd "$(dirname "$0")/.." && pwd)
 ci=0
 if [ "${1:-}" = --ci ]; then
@@ -158,6 +161,59 @@ if [ "$need_vectors" -eq 1 ] && [ ! -s "$out/vectors/cases.txt" ]; then
   fi
 fi
 
+# With --ci, each test script gets a generated copy of the tree that carries
+# every one of its rows that can be selected at run time, and builds it once.
+# The other rows keep their own copy and build.
+schemata=""
+declare -A script_rows
+if [ $ci -eq 1 ]; then
+  schemata=$out/schemata
+  rm -rf "$schemata"
+  mkdir -p "$schemata"
+  for id in "${rows[@]}"; do
+    test=$(row_test "$id")
+    [[ $test == "equiv "* ]] || script_rows[${test%% *}]+=" $id"
+  done
+fi
+
+# Schemata folder of a test command's script
+script_dir() {
+  local script=${1%% *}
+  echo "$schemata/${script//\//_}"
+}
+
+# Generate a script's copy with its rows, less those given after the folder
+generate() {
+  local folder=$1 ids=() id
+  shift
+  for id in ${script_rows[$script]}; do
+    [[ " $* " == *" $id "* ]] || ids+=("$id")
+  done
+  copy_tree "$folder/tree"
+  [ ${#ids[@]} -eq 0 ] && { : >"$folder/rows.tsv"; return 0; }
+  python3 "$root/scripts/mutant_schemata.py" --table "$table" --tree "$folder/tree" \
+    --report "$folder/rows.tsv" "${ids[@]}" >"$folder/generate.log" 2>&1
+}
+
+# Rows of a script's copy whose generated line a failed build names
+blamed() {
+  local folder=$1 place
+  grep -ohE '(rtl|dv)/[A-Za-z0-9_/.]+\.s?vh?:[0-9]+' "$folder"/build/*.log "$folder"/build/*/*.log \
+    "$folder"/build/logs/*.log "$folder"/build/*/logs/*.log 2>/dev/null | sort -u | while read -r place; do
+    awk -F '\t' -v place="$place" '$2 == "selectable" && $4 == place { print $1 }' "$folder/rows.tsv"
+  done
+}
+
+# Point a row's build folder at every compiled testbench of the shared one
+link_build() {
+  local shared=$1 build=$2 obj
+  mkdir -p "$build"
+  find "$shared" -name '*.mk' -printf '%h\n' 2>/dev/null | sort -u | while read -r obj; do
+    mkdir -p "$(dirname "$build/${obj#"$shared"/}")"
+    ln -sfn "$obj" "$build/${obj#"$shared"/}"
+  done
+}
+
 # Apply one row to a copy: nearest exact match of the stripped old text
 apply_mutant() {
   python3 - "$@" <<'EOF'
@@ -233,7 +289,7 @@ prove_equivalent() {
 # Run one row in its own copy and write its result file
 run_one() {
   local id=$1
-  local unit kind file line old new test dir result evidence args start rc changed where
+  local unit kind file line old new test dir result evidence args start rc changed where script
   unit=$(field "$id" 2)
   kind=$(field "$id" 3)
   file=$(field "$id" 4)
@@ -254,20 +310,48 @@ run_one() {
     echo "mutant $id: $1 after $(($(date +%s) - start)) s${cpu:+ ($cpu s CPU)}${2:+, $2}"
   }
 
-  copy_tree "$dir/tree"
-  if [[ $id == BASELINE_* ]]; then
-    where="unmutated"
+  # A schemata row or baseline runs in the generated copy, any other row in its own
+  local tree=$dir/tree shared="" select="" folder=""
+  [ -n "$schemata" ] && [[ $test != "equiv "* ]] && folder=$(script_dir "$test")
+  if [ -n "$folder" ] && { [[ $id == BASELINE_* ]] ||
+      grep -q -P "^$id\tselectable\t" "$folder/rows.tsv" 2>/dev/null; }; then
+    tree=$folder/tree
+    shared=$folder/build
+    script=${test%% *}
+    # The first baseline of a script generates its copy
+    if [[ $id == BASELINE_* ]] && [ ! -d "$tree" ]; then
+      mkdir -p "$shared"
+      if ! generate "$folder"; then
+        finish ERROR "schemata generation failed, see $folder/generate.log"
+        return
+      fi
+    fi
+    if [[ $id == BASELINE_* ]]; then
+      where="unmutated, schemata build without a selection"
+    else
+      select=${id#M}
+      select=$((10#$select))
+    fi
+    mkdir -p "$dir/copy/$(dirname "$file")"
+    [[ $id == BASELINE_* ]] || cp "$file" "$dir/copy/$file"
   else
-    if ! where=$(apply_mutant "$dir/tree/$file" "$line" "$old" "$new"); then
+    copy_tree "$tree"
+    [[ $id == BASELINE_* ]] && where="unmutated"
+  fi
+  if [[ $id != BASELINE_* ]]; then
+    local target=$tree/$file
+    [ -n "$shared" ] && target=$dir/copy/$file
+    if ! where=$(apply_mutant "$target" "$line" "$old" "$new"); then
       finish LINE_GONE "$file: $old"
       return
     fi
-    changed=$(diff "$file" "$dir/tree/$file" | grep -c '^[<>]')
+    changed=$(diff "$file" "$target" | grep -c '^[<>]')
     if [ "$changed" -ne 2 ]; then
       finish ERROR "$changed changed lines instead of one"
       return
     fi
-    diff "$file" "$dir/tree/$file" >"$dir/mutant.diff"
+    diff "$file" "$target" >"$dir/mutant.diff"
+    [ -n "$select" ] && where="$where, schemata selection +crn_mutant=$select"
   fi
 
   if ! args=$(test_args "$test" "$dir"); then
@@ -279,20 +363,51 @@ run_one() {
     read -r _ module list options <<<"$test"
     (ulimit -t "$limit"; /usr/bin/time -f '%U %S' -o "$dir/cpu.txt" timeout -k 60 "$wall" bash -c "$(declare -f prove_equivalent); root=$root; \
       prove_equivalent $dir/tree $dir/build $module $list '${options:-}'") >"$dir/test.log" 2>&1
+    rc=$?
+  elif [ -n "$shared" ]; then
+    # A baseline builds in its script's shared folder, or reuses what an
+    # earlier baseline of the script built there. A row links to those
+    # builds and selects its own change.
+    local build=$shared opt=${MUTANT_SCHEMATA_OPT:--O0} attempt dropped="" more
+    if [ -n "$select" ]; then
+      build=$dir/build
+      link_build "$shared" "$build"
+    fi
+    # A row whose generated line does not build leaves the copy for its own
+    # build, as its one-line mutant fails the same check there
+    for attempt in 1 2 3 4; do
+      (cd "$tree" && ulimit -t "$limit" && BUILD=$build SEED=$seed VECTORS=$out/vectors \
+        CRN_JOBS=$share MAKEFLAGS="OPT_FAST=$opt OPT_GLOBAL=$opt" OMP_NUM_THREADS=$share \
+        CRN_PREBUILT=1 CRN_SIM_PLUSARGS=${select:++crn_mutant=$select} \
+        /usr/bin/time -a -f '%U %S' -o "$dir/cpu.txt" timeout -k 60 "$wall" bash -c "$test") \
+        >"$dir/test.log" 2>&1
+      rc=$?
+      [ -z "$select" ] && grep -qE '^FAIL (build|[A-Za-z0-9_]+ \(?build\b)' "$dir/test.log" &&
+        grep -q -P '\tselectable\t' "$folder/rows.tsv" || break
+      more=$(blamed "$folder" | tr '\n' ' ')
+      # With no generated line named, every row of the script builds on its own
+      [ -z "${more// /}" ] && more=${script_rows[$script]}
+      dropped+=" $more"
+      echo "mutant $id: schemata build failed, rows ${more% } leave the copy"
+      mv "$dir/test.log" "$dir/test_$attempt.log"
+      generate "$folder" $dropped
+      for more in $dropped; do printf '%s\tdropped\tits generated line does not build\t-\n' "$more"; done >>"$folder/rows.tsv"
+    done
   elif [ $ci -eq 1 ]; then
-    # Compile the mutated testbench without optimisation: its build costs far
+    # Compile a row's own testbench without optimisation: its build costs far
     # more than the few seconds of simulation that a targeted test runs.
     (cd "$dir/tree" && ulimit -t "$limit" && BUILD=$dir/build SEED=$seed VECTORS=$out/vectors \
       CRN_JOBS=$share MAKEFLAGS="OPT_FAST=-O0 OPT_GLOBAL=-O0" OMP_NUM_THREADS=$share \
       /usr/bin/time -f '%U %S' -o "$dir/cpu.txt" timeout -k 60 "$wall" bash -c "$test") \
       >"$dir/test.log" 2>&1
+    rc=$?
   else
     # shellcheck disable=SC2086
     (cd "$dir/tree" && ulimit -t "$limit" && OMP_NUM_THREADS=$share \
       /usr/bin/time -f '%U %S' -o "$dir/cpu.txt" timeout -k 60 "$wall" bash "$test" $args) \
       >"$dir/test.log" 2>&1
+    rc=$?
   fi
-  rc=$?
 
   # Prefer a failing check over a summary line that only points at a log
   evidence=$(grep -E '^FAIL' "$dir/test.log" | grep -v -m 1 ' (see ')
@@ -348,7 +463,7 @@ run_one() {
 # builds a whole testbench, and two hundred of them do not fit on the disk.
 prune() {
   local dir=$out/$1
-  rm -rf "$dir/tree"
+  rm -rf "$dir/tree" "$dir/copy"
   [ -d "$dir/build" ] && find "$dir/build" -type f ! -name '*.log' -delete
   [ -d "$dir/build" ] && find "$dir/build" -depth -type d -empty -delete
   return 0
@@ -383,18 +498,15 @@ base_field() {
   esac
 }
 
-# Run the baselines and rows, at most $jobs at a time. The first baseline of
-# each test script runs ahead of the other baselines of that script, and each
-# row waits for its own baseline, so that a build finds the objects of the
-# same testbench cached instead of compiling them side by side.
-declare -A first_of after
+# Run the baselines and rows, at most $jobs at a time. The baselines of each
+# test script run one after another, because they build into the script's
+# shared folder, and each row waits for its own baseline, so that the
+# testbench it runs on is there.
+declare -A last_of after
 for id in "${baselines[@]}"; do
   script=${base_test[$id]%% *}
-  if [ -z "${first_of[$script]:-}" ]; then
-    first_of[$script]=$id
-  else
-    after[$id]=${first_of[$script]}
-  fi
+  [ -n "${last_of[$script]:-}" ] && after[$id]=${last_of[$script]}
+  last_of[$script]=$id
 done
 for id in "${rows[@]}"; do
   after[$id]=${base_of[$id]}
@@ -453,6 +565,14 @@ while [ ${#pending[@]} -gt 0 ]; do
   pending=("${pending[@]}")
 done
 wait
+# Drop the shared builds, keeping their logs
+if [ -n "$schemata" ]; then
+  for folder in "$schemata"/*/; do
+    [ -d "$folder/build" ] && find "$folder/build" -type f ! -name '*.log' ! -name '*.out' -delete
+    rm -rf "$folder/tree"
+    echo "mutants: $(basename "$folder"): $(grep -c -P '\tselectable\t' "$folder/rows.tsv" 2>/dev/null) rows on the schemata build, $(grep -c -v -P '\tselectable\t' "$folder/rows.tsv" 2>/dev/null) on their own"
+  done
+fi
 [ -n "${OBJCACHE:-}" ] && ccache --show-stats 2>/dev/null | grep -iE '^(cacheable|  (hits|misses))' | sed 's/^ */mutants: ccache /'
 
 # Tally: a kill passes, a survivor, time-out or error fails
