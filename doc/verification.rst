@@ -166,8 +166,9 @@ Each build other than ``default`` lives in ``build/top/<build>``. The
 testbench's expected CAPABILITY follows the build, lane count included.
 
 The tests without the encoder and without the combiner share
-``no_encoder_arq``, because every top-level build costs 1,300 s of CPU or
-more even at 64 lanes. ``stats_absent`` keeps a build of its own, because
+``no_encoder_arq``, because neither group's expected values depend on the
+other option and each top-level build costs about 200 s of CPU or more even
+at 64 lanes. ``stats_absent`` keeps a build of its own, because
 without the statistics the corrected-bit field of every completion reads 0,
 while ``tx_unsupported``, ``arq_unsupported`` and ``cq_write_error`` expect
 the model's count, so they cannot share one build with all three options off.
@@ -210,10 +211,16 @@ much wall time.
 In that run the 45 tests of ``default`` took 344 s of CPU, against 514 s for
 the same tests run on the ``lanes256`` testbench on the same
 machine, while the ``default`` build itself took
-1,297 s of CPU with an empty compiler cache (``lanes256`` 1,509 s). The
-64-lane build therefore costs more CPU than its tests save, unless the
-top-level builds get cheaper. The merged top-level coverage of the two
-splits hits the same RTL points and the same cover points.
+1,297 s of CPU with an empty compiler cache (``lanes256`` 1,509 s), both with
+the test program of the time, which Verilator expanded into one function.
+With the test program as a class (below), the four builds with coverage took
+288 s (``default``), 335 s (``lanes256``), 213 s (``no_encoder_arq``) and
+227 s (``no_stats``) of CPU in one run of ``CRN_JOBS=4 CRN_TEST_JOBS=6
+CRN_COVERAGE=1 dv/top/run.sh all 1`` on a shared machine. The 64-lane build
+still costs somewhat more CPU than its tests save, but it keeps the figures
+on the default parameters and every other test at the lane count it needs.
+The merged top-level coverage of the two splits hits the same RTL points and
+the same cover points.
 
 The tests and the shared sequences of the test program are tasks and
 functions of one class, ``crn_tb_program``, declared inside ``crn_tb_top``

@@ -64,9 +64,8 @@ build_dir() {
 # measured figure run on lanes256, which keeps the default parameters and
 # so matches the builds of the lint, elaboration and mutant steps. A build
 # with an option off also runs at 64 lanes. The tests without the encoder and
-# without the combiner share one build, because each build costs 1,300 s of
-# CPU or more at 64 lanes and neither test's expected values depend on the
-# other option.
+# without the combiner share one build, because neither test's expected
+# values depend on the other option.
 build_options() {
   case "$1" in
     default) echo "-GLANES=64" ;;
