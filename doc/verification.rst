@@ -1040,6 +1040,22 @@ a cut frame is a prefix of the expected one followed by the discard beat.
 A cycle watchdog ends every test after 40,000 cycles, about ten times the
 longest test, and the test fails if a record is missing then.
 
+The suite runs the transmit path tests a second time on a testbench built at
+32 lanes, the smallest build, which reports them as ``tb_crn_encoder lanes32
+TEST``. The Z = 64 codes do not fit 32 lanes, so the generator
+(``--lanes 32``) puts ``z32_short_crc`` in their place, with 40 positions
+punctured in ``partial``. That build compiles at ``-O0``, because its tests
+run for about two seconds. Before the egress buffer was sized for a double
+push at every lane count, this run failed every test on the egress checker's
+``a_two_after_one``.
+
+Last, ``dv/enc/run_reset.sh`` runs ``crn_enc_out`` alone at 32 lanes in
+Icarus Verilog, a four-state simulator, from X with only the reset applied
+(``tb_crn_enc_out_reset``). It fails if ``tx_tvalid``, ``tx_tlast``,
+``tx_tuser``, ``tx_tdest`` or ``tx_tdata`` is unknown in reset or in any
+cycle after it, and if a field other than ``tx_tvalid`` is nonzero while
+``tx_tvalid`` is low. Verilator is two-state and cannot see either fault.
+
 ARQ combiner testbench
 ----------------------
 
