@@ -1051,10 +1051,13 @@ push at every lane count, this run failed every test on the egress checker's
 
 Last, ``dv/enc/run_reset.sh`` runs ``crn_enc_out`` alone at 32 lanes in
 Icarus Verilog, a four-state simulator, from X with only the reset applied
-(``tb_crn_enc_out_reset``). It fails if ``tx_tvalid``, ``tx_tlast``,
-``tx_tuser``, ``tx_tdest`` or ``tx_tdata`` is unknown in reset or in any
-cycle after it, and if a field other than ``tx_tvalid`` is nonzero while
-``tx_tvalid`` is low. Verilator is two-state and cannot see either fault.
+(``tb_crn_enc_out_reset``), with every input idle. It fails if
+``tx_tvalid``, ``tx_tlast``, ``tx_tuser``, ``tx_tdest``, ``tx_tdata`` or one
+of the unit's own handshakes is unknown in reset or in any checked cycle after
+it, or if the unit is not idle at the end. Verilator is two-state and cannot
+see an unknown output. The rule that every port field is zero while
+``tx_tvalid`` is low is an assertion of the egress checker
+(``a_tx_idle_low``), which the Verilator suites run.
 
 ARQ combiner testbench
 ----------------------
