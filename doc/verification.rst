@@ -2226,8 +2226,9 @@ The budget is CPU time, because CI must finish on a machine with two cores
 within two hours, and the whole run, coverage included, is held to 150
 CPU-minutes. Every testbench is built once per run: the top-level testbench
 once per build that ``dv/top/tests.txt`` names (``default`` at 64 lanes,
-``lanes256``, ``no_encoder_arq`` and ``no_stats``), each unit testbench once, and each
-mutant once in its own copy. The test builds carry the coverage counters, so
+``lanes256``, ``no_encoder_arq`` and ``no_stats``), each unit testbench once,
+each test script's schemata copy once for the mutant rows it can select, and
+each other mutant row once in its own copy. The test builds carry the coverage counters, so
 coverage needs no build of its own, and only the default top-level build is
 verilated a second time, without coverage and without compiling it, for the
 UNOPTFLAT check. The two reduced builds compile at ``-O0``, because they run
@@ -2362,103 +2363,101 @@ loaded machine. The largest elaboration process used 2.4 GB. No step of
 CPU time
 ~~~~~~~~
 
-The figures below are CPU seconds, user and system, of one run of ``bash
-.ci/run`` on a clean clone of the release before these changes, with 8 build
-jobs per testbench beside other work on the machine, and of the pieces that
-changed, run afterwards with at most two cores (``CRN_JOBS=2``).
+The budget is 150 CPU-minutes for the whole of ``bash .ci/run`` and 100
+minutes of wall time on a machine with two cores. The table gives CPU
+seconds, user and system, per step. The first column is one clean run of the
+release before the changes below, in a fresh clone on an otherwise idle
+8-core machine. The second is one clean run of the present release (commit
+``5c5806c``) in a fresh clone with an empty HOME, confined to two cores with
+``taskset -c 0,1 bash .ci/run`` on an otherwise idle machine, where ``nproc``
+reports 2. That run took 2,363 s (39.4 minutes) of wall time and 4,702
+CPU-seconds (78.4 CPU-minutes) in all, and ended with ``1214 passed, 0
+failed``. One clean run of the same code on all 8 cores, before the last
+coverage exclusion moved to its present line, took 1,040 s of wall time and
+4,902 CPU-seconds.
 
 .. list-table::
    :header-rows: 1
 
    * - step
-     - before
-     - after
-     - measured by
-   * - ``make test`` as a whole
-     - 12,047
-     - about 10,700
-     - ``bash .ci/run``, then the sum of the changed pieces
-   * - unit suites
-     - 2,118
-     - see Unit suite cost
-     - ``bash .ci/run``
-   * - ``dv/top/run.sh all`` as a whole
-     - 9,533
-     - about 8,200
-     - ``bash .ci/run``, then the sum of the changed pieces
-   * - default top-level build, 256 lanes, coverage
-     - 2,565
-     - unchanged
-     - ``bash .ci/run``
-   * - reduced top-level builds, 64 lanes, coverage, ``-O0``
-     - three builds: ``no_stats`` 1,463, ``no_arq`` 1,463, ``no_encoder``
-       stopped by the memory limit after 1,425
-     - two builds: ``no_encoder_arq`` 1,293 with an empty cache (1,182 on
-       the release with the TX abort fix, 214 of 219 objects compiled),
-       ``no_stats`` unchanged
-     - ``bash .ci/run``, then ``dv/top/run.sh build no_encoder_arq``
-   * - tests of the merged build
-     - ``arq_unsupported`` 21, ``tx_unsupported`` and ``cq_write_error`` not
-       run (build stopped)
-     - ``tx_unsupported`` 19, ``arq_unsupported`` 21, ``cq_write_error`` 8,
-       all passing, and passing again on the release with the TX abort fix
-       (18, 16 and 6)
-     - ``dv/top/run.sh TEST``
-   * - UNOPTFLAT check (verilation only, 64 lanes)
-     - did not run
-     - 165 and 189 in two runs, passing
-     - the plain verilation of ``dv/top/run.sh``, run on its own
-   * - the 58 top-level tests that ran, ``uc3_flips`` 637 of it
-     - 2,712
-     - unchanged
-     - ``bash .ci/run``
-   * - baseline of M168 and M169 (``tx_unsupported`` then ``cq_write_error``)
-     - 1,056 with an empty cache, 175 with a warm one
-     - 219, every one of the 219 compiled objects from the cache
-     - ``MUTANT_IDS="M168 M169" make mutants-ci``
-   * - M168
-     - 1,044
-     - 1,307, killed by ``tx_unsupported``, 5 of 219 objects from the cache
-     - same
-   * - M169
-     - 253
-     - 409, killed by ``cq_write_error``, 217 of 219 objects from the cache
-     - same
-   * - mutant step as a whole
-     - 5,472 for 205 of its 268 rows and baselines when this was written
-     - not measured
-     - ``bash .ci/run``
-   * - formal, elaboration, lint, coverage
-     - 1,402, 256, 139 and 8
-     - unchanged
-     - ``bash .ci/run``
+     - before, 8 cores
+     - after, 2 cores
+     - wall time after
+   * - ``make test``
+     - 8,313
+     - 2,652
+     - 1,533 s
+   * - of which the top-level builds
+     - not recorded
+     - 1,203 (four builds with coverage)
+     -
+   * - of which the top-level tests
+     - not recorded
+     - 838 (70 tests)
+     -
+   * - of which the unit suites
+     - not recorded
+     - 609
+     -
+   * - ``make coverage``
+     - not recorded
+     - 4
+     - 5 s
+   * - ``make lint``
+     - 101
+     - 80
+     - 688 s
+   * - ``make elab``
+     - 182
+     - 150
+     - 368 s
+   * - ``make formal``
+     - 687
+     - 24
+     - 116 s
+   * - ``make mutants-ci``
+     - 6,621
+     - 1,788
+     - 2,359 s
+   * - whole run
+     - 14,940 (249 minutes)
+     - 4,702 (78.4 minutes)
+     - 2,363 s
 
-Until this release, the UNOPTFLAT check passed without running: it wrote its
-time file into a log folder that the builds beside it had not made yet, and
-bash counts a failed redirection of a negated command group as a success.
-The builds' own time files were also empty, because bash writes the time of
-a redirected subshell into that redirection, so the figures above come from
-the last line of each build log.
+Four changes make up most of the difference:
 
-Every top-level build of the testbench costs 1,300 s of CPU or more even at
-64 lanes, because most of the generated C++ does not scale with the lanes.
-Of the 153 MB that the ``no_stats`` build generates with coverage, 67 MB are
-coroutines of the testbench, among them one function of 313,000 lines with
-10,292 suspension points that gcc takes 206 s to compile at ``-O0``, 79% of
-it in optimisation and code generation (``-ftime-report``). Verilator's ``-fno-inline-funcs`` would compile each task once, but
-it refuses tasks that use module variables (IMPURE), which nearly every task
-of the test program does. clang 14 compiled design files about as fast as
-gcc and the coverage set-up files in two thirds of the time, but ran out of
-memory at 7.5 GB on that function, so the builds stay on gcc. The compiler
-cache costs each top-level build a preprocessor run on a miss (0.5 s for a
-2 MB file, 1.8 s for the test program), about 3% of the build.
+* The test program of the top-level testbench is one class (see Testbench),
+  so Verilator compiles each test and shared sequence once instead of
+  expanding every task at each call. One top-level build fell from about
+  1,010 to 260 to 330 CPU-seconds and its largest process from 3.4 GB to
+  0.5 GB.
+* The mutant step builds one testbench per test script for every row that
+  can be selected at run time (mutation testing guide, Shared schemata
+  builds). 161 of the 203 simulated rows run on those builds.
+* The reorder buffer proofs close by k-induction on asserted invariants
+  (see Proofs).
+* The unit testbenches compile at ``-O0`` (the decoder core's at ``-O1``)
+  and share one compiled Verilator runtime (see Unit suite cost).
 
-The reduced builds keep their coverage counters. In the run above, with the
-``no_encoder`` build stopped, ``cg_entry.cp_status.tx_unsupported``,
-``cg_write_response.cp_resp.slverr`` and
-``cg_write_response.x_client_resp.completion_x_slverr`` were not hit. A build
-at 32 lanes cannot run the reduced tests, whose frames use a Z = 64 code,
-and the lane count changes the generated C++ little (see the build cost
-table under Coverage). The default build at ``-O0``, and compiling its
-testbench coroutines at ``-O0`` while the design stays at ``-O1``, were not
-measured.
+The run reports the same checks as the last release, 1,198 of them then and
+1,214 now. The 16 more are the encoder suite's 32-lane transmit path run (8)
+and egress reset test (1), the DMA suite's test of a return buffer error
+beside a bus error (1), ``rob_ecc_jobs`` and ``dma_buffer_flips``, which
+pass instead of being reported KNOWN (2), and the coverage step's check
+that each of the four top-level builds left data (4). The top-level suite
+still has 70 tests, the proofs are 6, the cover points 188 (181 hit, the
+other 7 known misses) and the mutant table 211 rows, whose step reports 260
+passed (199 rows killed or proved equivalent and 61 baselines), two waived
+and ten leaving the table, as before.
+
+On two cores the mutant step ends last. Its top-level rows wait for the
+top-level test builds, and then the baselines of the two top-level schemata
+builds (``no_encoder_arq`` 193 and ``lanes256`` 294 CPU-seconds) and the
+own build of M170 (46 CPU-seconds, nearly every object from the shared
+compiler cache) run one after the other with one compiler job each, about
+nine minutes at the end of the run.
+
+Until the release before this one, the UNOPTFLAT check passed without
+running: it wrote its time file into a log folder that the builds beside it
+had not made yet, and bash counts a failed redirection of a negated command
+group as a success.
