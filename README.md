@@ -165,9 +165,9 @@ layout figures are in `doc/implementation.rst`.
 | gate-level runs from X with only the reset applied | every control output known after reset, one decode and one top-level test pass | 32-lane decoder core 4 of 4 (reset, decode, unload); `crn_ctrl` 5 of 5 on the earlier RTL; the subsystem test `tb_gls_top` 3 of 7 on a netlist of `crn_top` at one core and 32 lanes synthesized with its hierarchy kept (see Known issues), 7 of 7 with two encoder egress faults fixed in a scratch copy | `make gls` (the top-level netlist by hand with the hierarchy kept) |
 | statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 32,334 cells, +374.4 ps after `repair_design` (31,938 cells and +292.8 ps before every single-event counter registered its event) | `DESIGN=crn_stats make synth` |
 | encoder core (`crn_enc_core`) at 256 lanes, slow corner, ideal clock | no negative slack | 339,525 cells, 43,645 µm², +139.7 ps as synthesized and after `repair_design` | `make synth` (its encoder core block) |
-| mutants | 30 or more, every survivor killed, proved equivalent or one of at most two waivers | 211 rows, each with a targeted command; five leave the table because their lines were rewritten (M149, M151, M158 to M160) and five because they do not build (M82, M90, M92, M125, M163); every other row is killed or proved equivalent (M58, M85, M95, M134, M161, M171 to M173), except the two waivers M27 and M39 | `make mutants-ci` (in `make ci`) |
+| mutants | 30 or more, every survivor killed, proved equivalent or one of at most two waivers | 211 rows, each with a targeted command, 161 of them run on one schemata build per test script and selected at run time; five leave the table because their lines were rewritten (M149, M151, M158 to M160) and five because they do not build (M82, M90, M92, M125, M163); every other row is killed or proved equivalent (M58, M85, M95, M134, M161, M171 to M173), except the two waivers M27 and M39 | `make mutants-ci` (in `make ci`) |
 | RTL coverage | at least 90% of lines and of branches in every unit, every cover point hit | unit and top-level suites together: every unit at 90% or more of lines and branches (lowest `crn_dma_rd` 92% of lines, `crn_enc_pack` 92% of branches); 181 of 188 cover points hit, the other 7 listed with their reasons as known misses | `make test`, then `make coverage` (both in `make ci`) |
-| `bash .ci/run` | about 30 minutes wall on 8 cores, at most 150 CPU-minutes | fails both. A clean run of this release in a fresh clone on 8 cores, which shared the machine with a full-design synthesis and a gate-level run for its first half, took 5,107 s (85 minutes) of wall time. `make test` took 2,914 s of wall time and 14,841 CPU-seconds (the top-level builds 7,174 and the top-level tests 3,870 of them), formal 1,201, elaboration 272, lint 140 and coverage 11, and the mutant step 12,014 CPU-seconds, 474 CPU-minutes in all. The three top-level test builds (256 lanes with coverage, and two 64-lane builds with options off) and the top-level mutant rows' builds are the largest part: one 313,000-line function of the test program takes gcc about 200 s and 3.2 GB of memory in each build | `bash .ci/run` |
+| `bash .ci/run` | at most 150 CPU-minutes, at most 100 minutes wall on 2 cores, about 30 minutes wall on 8 cores | passes all three. Commit `5c5806c` in a fresh clone with an empty HOME, confined to two cores (`taskset -c 0,1`) on an otherwise idle machine: 2,363 s (39.4 minutes) of wall time and 4,702 CPU-seconds (78.4 CPU-minutes), `1214 passed, 0 failed`. CPU-seconds per step: `make test` 2,652 (top-level builds 1,203, top-level tests 838, unit suites 609), mutants 1,788, elaboration 150, lint 80, formal 24, coverage 4. The same code on 8 cores took 1,040 s of wall time and 4,902 CPU-seconds. The release before took 249 CPU-minutes on an idle 8-core machine (`make test` 8,313, mutants 6,621, formal 687, elaboration 182, lint 101); the figures before and after are in Top-level verification, CPU time | `bash .ci/run` |
 | protocol models | no error, counterexamples where expected | 7 of 7 configurations as expected (not run on this release) | `make model` |
 | proofs | pass | 6 of 6 pass, all unbounded; the dispatch and reorder buffer proofs by k-induction. On a shared machine with a load average above 20 on 8 cores, the six proofs took 23 s of wall time and 17 CPU-seconds, against 849 s and 564 CPU-seconds (`rob_progress` 383, `rob_order` 161) before the reorder buffer proofs asserted their state invariants | `make formal` |
 
@@ -308,13 +308,6 @@ as KNOWN by `make test`.
   of a fault record but not its encoding. The DMA engines log the errors of
   their return and staging buffers with the staging source, so no record
   uses the DMA source that the package defines.
-- The CPU time of `bash .ci/run` is over the 150 CPU-minute target and over
-  the 120-minute limit on a 2-core machine (see Measured results). The
-  top-level builds are the largest part: each costs 1,300 s of CPU or more
-  even at 64 lanes, and about 40% of the C++ that Verilator generates for it
-  is the test program, whose tasks are inlined at each call. The mutant step is the next, with one
-  unit testbench build for each distinct command's baseline and each row.
-  Sharing the code vectors and their GF(2) check between tests is not done.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
   with the team's weight table and are reported DECODE_FAIL (`make
   montecarlo`).
