@@ -142,17 +142,17 @@ layout figures are in `doc/implementation.rst`.
 
 | figure | target | measured | target that measured it |
 |---|---|---|---|
-| use case 1: information throughput, rate-13/16 code, N = 32,768, Z = 256, 480 circulants, ten iterations, back-to-back line frames, four cores | at least 10 Gb/s | 12.75 Gb/s (12 frames, 319,488 bits in 15,039 cycles) | `make test`, top-level test `uc1_throughput` |
-| use case 1 from memory: the same frames as RX_MEM jobs, every read answered 200 cycles after its address | at least 10 Gb/s | 12.77 Gb/s (12 frames, 319,488 bits in 15,017 cycles) | `make test`, top-level test `uc1_mem_throughput` |
-| use case 2: last input beat to last output beat, ten iterations, idle core | at most 7,500 cycles | 4,989 cycles | `make test`, top-level test `uc2_latency` |
+| use case 1: information throughput, rate-13/16 code, N = 32,768, Z = 256, 480 circulants, ten iterations, back-to-back line frames, four cores | at least 10 Gb/s | 12.77 Gb/s (12 frames, 319,488 bits in 15,014 cycles) | `make test`, top-level test `uc1_throughput` |
+| use case 1 from memory: the same frames as RX_MEM jobs, every read answered 200 cycles after its address | at least 10 Gb/s | 12.75 Gb/s (12 frames, 319,488 bits in 15,031 cycles) | `make test`, top-level test `uc1_mem_throughput` |
+| use case 2: last input beat to last output beat, ten iterations, idle core | at most 7,500 cycles | 4,986 cycles | `make test`, top-level test `uc2_latency` |
 | one decode of the use case 1 code, ten iterations, start to unload done | at most 6,389 cycles | 5,043 cycles (4,838 of them decoding), no stall of any cause | `make test`, decoder-core suite (`uc1_fixed10_0`) |
-| use case 3: 400 single-bit flips forced through the RAM wrappers during a back-to-back stream of 360 frames | no frame marked good with wrong data, every code flip corrected, every message or accumulator flip re-decoded once, every flip explained | 400 flips forced, 103 logged, 5 jobs re-decoded once, 19 repeat faults, 0 unexplained, 0 CORE_FAULT completions without a logged fault, 0 frames marked good with wrong data (seed 1; seeds 2 and 3 pass in `make soak`) | `make test`, top-level test `uc3_flips` |
+| use case 3: 400 single-bit flips forced through the RAM wrappers during a back-to-back stream of 360 frames | no frame marked good with wrong data, every code flip corrected, every message or accumulator flip re-decoded once, every flip explained | 400 flips forced, 101 logged, 1 job re-decoded once, 18 repeat faults, 0 unexplained, 0 CORE_FAULT completions without a logged fault, 0 frames marked good with wrong data (seed 1; seeds 2 and 3 passed `make soak` on an earlier release and were not run on this one) | `make test`, top-level test `uc3_flips` |
 | use case 4: a frame that exhausts its iterations | delivered flagged with its unsatisfied-check count and CRC result, rings keep running | as targeted | `make test`, top-level tests `decode_fail`, `arq_uc4` |
 | encoder core, use case 1 code (Z = 256), information columns without backpressure | one block column (256 bits) per cycle | 104 columns in 104 cycles, 256 bits per cycle | `make test`, encoder core suite |
 | TX back-to-back use case 1 frames, `tx_tready` always high, every read answered after 200 cycles | no idle egress cycle after the first frame | 0 idle cycles over 6 frames (3,072 beats in 3,072 cycles) | `make test`, top-level test `tx_b2b` |
 | TX back-to-back frames alternating the use case 1 code and a Z = 64 code, same conditions | no idle egress cycle | 0 idle cycles (2,136 beats in 2,136 cycles) | `make test`, top-level test `tx_b2b_alternate` |
 | TX back-to-back frames rotating the use case 1 code, a Z = 64 code of 512 circulants and a Z = 16 code, same conditions | no idle egress cycle after the first frame, except inside frames of Z below 64 | 0 idle cycles between 9 frames and inside the Z = 64 frames; 3 idle cycles inside the three Z = 16 frames, which the specification allows | `make test`, top-level test `tx_b2b_rotate` |
-| use case 1 TX frame, PRODUCER write to last egress beat, `tx_tready` always high | none given | 752 cycles (worst of three frames) | `make test`, top-level test `tx_uc1_cycles` |
+| use case 1 TX frame, PRODUCER write to last egress beat, `tx_tready` always high | none given | 744 cycles (worst of three frames) | `make test`, top-level test `tx_uc1_cycles` |
 | combined line frame at Z = 256: extra `rx_tready` low cycles at the start, beyond the first read's latency L, and later in the frame | at most L + 16, then none, for L up to 200 | L + 12, then none, at L = 20, 100 and 200 | `dv/rx/run_arq.sh`, test `arq_rate` |
 | line frame's wait for its descriptor, the descriptor read queued behind 22 to 25 frame and first-copy bursts, at unloaded read latency L = 22, 102 and 202 cycles | at most 2L + 80 (124, 284 and 484 at the unloaded L) | 242, 240 and 250 cycles: over the bound at L = 22 with the unloaded L, and within 770, 920 and 1,134 with L measured under that load (345, 420 and 527) | `make test`, top-level test `desc_wait` |
 | DMA bursts in flight | 32 reads, 16 writes | 32 reads, 16 writes | `make test`, DMA suite |
