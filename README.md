@@ -238,6 +238,11 @@ as KNOWN by `make test`.
   with their reasons in `dv/coverage/known_misses.txt`, which `make
   coverage` reports as KNOWN. Each is a gap in stimulus.
   There is no cover point for backpressure on the AXI B channel.
+- Two proved properties have no concurrent SVA twin run in Verilator: the
+  scoreboard proof's comparison of the hold and take decisions with a
+  reference of the pending columns (the scoreboard checker asserts related but
+  different properties), and the retirement bound of `rob_progress`. Found by
+  reading the proofs and checkers.
 - `crn_ctrl`, `crn_encoder` and `crn_parity_gen` have no mutant rows and
   `crn_shift`, `crn_stats_counter` and `crn_popcount` one each, because the
   fixed operator list finds no other line in them.
