@@ -2372,9 +2372,9 @@ release before the changes below, in a fresh clone on an otherwise idle
 ``taskset -c 0,1 bash .ci/run`` on an otherwise idle machine, where ``nproc``
 reports 2. That run took 2,363 s (39.4 minutes) of wall time and 4,702
 CPU-seconds (78.4 CPU-minutes) in all, and ended with ``1214 passed, 0
-failed``. One clean run of the same code on all 8 cores, before the last
-coverage exclusion moved to its present line, took 1,040 s of wall time and
-4,902 CPU-seconds.
+failed``. One clean run of the same code with only documents changed
+(commit ``c541668``) on all 8 cores of the idle machine took 875 s of wall
+time and 4,255 CPU-seconds, with the same result.
 
 .. list-table::
    :header-rows: 1
