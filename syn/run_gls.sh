@@ -35,25 +35,37 @@ done
 passed=0
 failed=0
 
-# Synthesize a block with the project flow and give its netlist. A netlist
-# newer than every RTL source is reused.
+# Synthesize a block with the project flow into its own folder. A netlist
+# newer than every RTL source is reused. The subsystem keeps its hierarchy
+# (SYNTH_HIERARCHICAL), because Abc does not finish the flattened design as
+# one network; each module above the platform's minimum size is mapped alone.
+netlist_of() {
+  echo "$out/synth_$1/results/asap7/${1}_lanes$2/base/1_2_yosys.v"
+}
 synthesize() {
-  local block=$1 block_lanes=$2 block_params=${3:-}
-  netlist=$out/synth_$block/results/asap7/${block}_lanes$block_lanes/base/1_2_yosys.v
+  local block=$1 block_lanes=$2 block_params=${3:-} hierarchical=${4:-0} netlist start
+  netlist=$(netlist_of "$block" "$block_lanes")
   if [ -s "$netlist" ] && [ -z "$(find rtl -newer "$netlist" -name '*.sv' | head -1)" ]; then
     echo "gls: netlist of $block LANES=$block_lanes is newer than the RTL and is reused"
-    return
+    return 0
   fi
-  echo "gls: synthesizing $block LANES=$block_lanes $block_params"
+  echo "gls: synthesizing $block LANES=$block_lanes $block_params hierarchical=$hierarchical"
+  start=$(date +%s)
   if ! DESIGN=$block LANES=$block_lanes HIER_BLOCKS= SYNTH_BUILDS=default \
-    SYNTH_PARAMS="$block_params" PATH_COUNT=1 \
+    SYNTH_PARAMS="$block_params" PATH_COUNT=1 SYNTH_HIERARCHICAL=$hierarchical \
     syn/run_synth.sh "$out/synth_$block" >"$out/synth_$block.log" 2>&1; then
     grep -E "^FAIL" "$out/synth_$block.log" | head -3
     # A block that misses timing is still simulated, its netlist is complete
-    grep -qE "^FAIL synth $block LANES=$block_lanes: " "$out/synth_$block.log" ||
-      fail "synthesis of $block failed, see $out/synth_$block.log"
+    grep -qE "^FAIL synth $block LANES=$block_lanes: " "$out/synth_$block.log" || {
+      echo "FAIL gls $block: synthesis failed, see $out/synth_$block.log"
+      return 1
+    }
   fi
-  [ -s "$netlist" ] || fail "netlist of $block missing"
+  [ -s "$netlist" ] || {
+    echo "FAIL gls $block: netlist missing"
+    return 1
+  }
+  echo "gls: $block synthesized in $(($(date +%s) - start)) s"
 }
 
 # Compile one testbench against a netlist and run it
@@ -78,12 +90,35 @@ run_bench() {
   failed=$((failed + $(grep -c "^FAIL" "$out/$name.log")))
 }
 
+# Synthesize the netlists of the chosen benches side by side, each in its own
+# folder and log, and stop if any of them failed
+pids=()
+names=()
+if [[ "$benches" == *" ctrl "* ]]; then
+  synthesize crn_ctrl 256 &
+  pids+=($!)
+  names+=(crn_ctrl)
+fi
+if [[ "$benches" == *" core "* ]]; then
+  synthesize crn_dec_core "$lanes" &
+  pids+=($!)
+  names+=(crn_dec_core)
+fi
+if [[ "$benches" == *" top "* ]]; then
+  synthesize crn_top 32 "NUM_CORES 1" 1 &
+  pids+=($!)
+  names+=(crn_top)
+fi
+for index in "${!pids[@]}"; do
+  wait "${pids[$index]}" || fail "synthesis of ${names[$index]} failed, see $out/synth_${names[$index]}.log"
+done
+
 # RAM macro models that start unknown
 python3 dv/gls/gen_macros.py "$out/macros.v" || fail "macro models not written"
 
 # Control unit, reset and one APB and ring sequence
 if [[ "$benches" == *" ctrl "* ]]; then
-  synthesize crn_ctrl 256
+  netlist=$(netlist_of crn_ctrl 256)
   plusargs=()
   run_bench tb_gls_ctrl rtl/crn_pkg.sv "${cell_models[@]}" "$netlist" dv/gls/tb_gls_ctrl.sv
 fi
@@ -96,7 +131,7 @@ if [[ "$benches" == *" core "* ]]; then
       fail "vectors not written, see $out/vectors.log"
   fi
   [ -s "$vectors/$case_name/code.hex" ] || fail "vector $case_name not found in $vectors"
-  synthesize crn_dec_core "$lanes"
+  netlist=$(netlist_of crn_dec_core "$lanes")
   plusargs=("+case=$vectors/$case_name")
   run_bench tb_gls_core -Ptb_gls_core.LANES="$lanes" rtl/crn_pkg.sv "${cell_models[@]}" \
     "$out/macros.v" "$netlist" dv/gls/tb_gls_core.sv
@@ -107,7 +142,7 @@ if [[ "$benches" == *" top "* ]]; then
   echo "gls: writing the subsystem vector to $out/top_vector"
   python3 dv/gls/gen_top_vector.py "$out/top_vector" "$top_code" >"$out/top_vector.log" 2>&1 ||
     fail "subsystem vector not written, see $out/top_vector.log"
-  synthesize crn_top 32 "NUM_CORES 1"
+  netlist=$(netlist_of crn_top 32)
   plusargs=("+vector=$out/top_vector")
   run_bench tb_gls_top rtl/crn_pkg.sv "${cell_models[@]}" "$out/macros.v" "$netlist" \
     dv/gls/tb_gls_top.sv

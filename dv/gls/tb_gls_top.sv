@@ -482,8 +482,55 @@ module tb_gls_top;
     );
   endfunction
 
+  // Every output, data included, must be known from the end of reset on
+  bit output_watch = 1'b0;
+  int output_unknown = 0;
+
+  function automatic bit outputs_known();
+    return !$isunknown(
+        {
+          irq,
+          apb_pready,
+          apb_pslverr,
+          apb_prdata,
+          axi_awid,
+          axi_awaddr,
+          axi_awlen,
+          axi_awsize,
+          axi_awburst,
+          axi_awcache,
+          axi_awprot,
+          axi_awvalid,
+          axi_wdata,
+          axi_wstrb,
+          axi_wlast,
+          axi_wvalid,
+          axi_bready,
+          axi_arid,
+          axi_araddr,
+          axi_arlen,
+          axi_arsize,
+          axi_arburst,
+          axi_arcache,
+          axi_arprot,
+          axi_arvalid,
+          axi_rready,
+          rx_tready,
+          tx_tvalid,
+          tx_tdata,
+          tx_tuser,
+          tx_tdest,
+          tx_tlast
+        }
+    );
+  endfunction
+
   always @(negedge clk) begin
     #0.5;
+    if (output_watch && !outputs_known()) begin
+      if (output_unknown == 0) $display("  note at cycle %0d: an output is unknown", cycle);
+      output_unknown = output_unknown + 1;
+    end
     if (control_watch && !control_known()) begin
       if (control_unknown == 0) $display("  error at cycle %0d: a control output is unknown", cycle);
       control_unknown = control_unknown + 1;
@@ -658,6 +705,7 @@ module tb_gls_top;
     report("top_known_in_reset", start);
     @(negedge clk);
     rst_n = 1'b1;
+    output_watch = 1'b1;
     repeat (3) @(negedge clk);
     #0.5;
     start = errors;
@@ -788,6 +836,9 @@ module tb_gls_top;
                                           control_unknown));
     check(mem_errors == 0, $sformatf("%0d memory errors", mem_errors));
     report("top_control_known", start);
+    start = errors;
+    check(output_unknown == 0, $sformatf("an output was unknown in %0d cycles", output_unknown));
+    report("top_outputs_known", start);
 
     $display("gls top: %0d cycles", cycle);
     $display("%0d passed, %0d failed", passed, failed);
