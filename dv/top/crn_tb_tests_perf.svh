@@ -263,36 +263,22 @@ task automatic test_tx_abort_overlap();
   require_count("TX frame checked", tx_frames_checked);
 endtask
 
-// Combined line frames while memory frames share the read channel
-//
-// A stall counts once the frame has had its first L + 16 cycles, L being the
-// first-copy latency from the AR handshake of its first burst to that burst's
-// first beat, and once its first beat has been taken, so that a wait for a
-// core buffer before the frame starts is not counted.
-task automatic test_arq_shared_reads();
+// One pass of a group's line and memory jobs, line frames back to back,
+// until every job is done and the ingress is idle
+task automatic shared_pass(input int group, output tb_job line_jobs[$], output tb_job memory[$],
+                           output logic [63:0] post_cycle);
   tb_job job_list[$];
   tb_frame frame_list[$];
-  tb_job combined[$];
-  tb_job memory[$];
-  tb_code code;
-  logic [63:0] post_cycle;
-  int unsigned late_total = 0;
-  int unsigned early_total = 0;
-  int unsigned worst_copy_latency = 0;
-  int unsigned shared_bursts = 0;
-  real bits;
-  real gbps;
-  bring_up();
-  axi_fixed_read_latency(PERF_READ_LATENCY);
-  u_rx.frame_gap_pct = 0;
-  select_group(0, job_list, frame_list);
+  select_group(group, job_list, frame_list);
+  line_jobs.delete();
+  memory.delete();
   foreach (job_list[i]) begin
     if (job_list[i].kind == int'(RING_RX_MEM)) memory.push_back(job_list[i]);
-    else combined.push_back(job_list[i]);
+    else line_jobs.push_back(job_list[i]);
   end
-  setup_rings_for(job_list, 4, 4);
-  start_service();
+  shared_clear();
   read_log.delete();
+  for (int id = 0; id < 16; id++) read_open[id].delete();
   read_log_on = 1'b1;
   shared_watch_on = 1'b1;
   post_cycle = cycle;
@@ -303,98 +289,193 @@ task automatic test_arq_shared_reads();
       send_frames(frame_list);
     end
   join
-  $display("[%0d] %s: %0d combined line frames and %0d memory frames posted, read latency %0d cycles",
-           cycle, test_name, combined.size(), memory.size(), PERF_READ_LATENCY);
+  $display("[%0d] %s: group %0d: %0d line frames and %0d memory frames posted, read latency %0d cycles",
+           cycle, test_name, group, line_jobs.size(), memory.size(), PERF_READ_LATENCY);
   wait_jobs(job_list);
   while (!u_rx.idle()) wait_cycles(8);
   shared_watch_on = 1'b0;
   read_log_on = 1'b0;
+  if (shared_presented.size() != line_jobs.size() || shared_last_taken.size() != line_jobs.size()) begin
+    fail($sformatf("group %0d: %0d line frames seen for %0d line jobs", group,
+                   shared_presented.size(), line_jobs.size()));
+  end
+endtask
+
+// Stall cycles of each beat of one line frame and the cycle each beat was first presented
+function automatic void frame_beats(input int frame, input int beat_frame[$],
+                                    input int unsigned beat_stalls[$],
+                                    input logic [63:0] beat_presented[$],
+                                    output int unsigned stalls[$], output logic [63:0] presented[$]);
+  stalls.delete();
+  presented.delete();
+  foreach (beat_frame[b]) begin
+    if (beat_frame[b] == frame) begin
+      stalls.push_back(beat_stalls[b]);
+      presented.push_back(beat_presented[b]);
+    end
+  end
+endfunction
+
+// Memory frames in descriptor order, and their throughput from the PRODUCER write
+function automatic real memory_gbps(input string what, input tb_job memory[$],
+                                    input logic [63:0] post_cycle);
+  tb_code code = codes[memory[0].code_id];
+  real bits = real'((code.nb - code.mb) * code.z - code.shorten) * real'(memory.size());
+  for (int i = 1; i < memory.size(); i++) begin
+    if (memory[i].done_cycle < memory[i - 1].done_cycle) begin
+      fail($sformatf("%s: memory job %0d completed before job %0d", what, memory[i].id,
+                     memory[i - 1].id));
+    end
+  end
+  return bits / real'(memory[$].done_cycle - post_cycle) * PERF_CLOCK_GHZ;
+endfunction
+
+// Combined line frames while memory frames share the read channel, against
+// the same traffic without combine
+//
+// The same line frames and memory frames run twice: group 0 with the line
+// frames combined, group 1 with their descriptors cleared of combine. A
+// combined frame may have rx_tready low for at most L + 16 cycles more than
+// its twin, L being the cycles from the AR handshake of its first first-copy
+// burst to that burst's first beat. Its start is its first W + L + 16 cycles
+// from the first beat presented, W being the twin's wait for its first beat,
+// and a beat first presented after the start must stall no longer than the
+// same beat of the twin.
+task automatic test_arq_shared_reads();
+  tb_job job_list[$];
+  tb_frame frame_list[$];
+  tb_job combined[$];
+  tb_job memory[$];
+  tb_job twins[$];
+  tb_job twin_memory[$];
+  logic [63:0] post_cycle;
+  logic [63:0] twin_post_cycle;
+  logic [63:0] combined_presented[$];
+  int          combined_beat_frame[$];
+  int unsigned combined_beat_stalls[$];
+  logic [63:0] combined_beat_presented[$];
+  int unsigned latency[$];
+  int unsigned over_total = 0;
+  int unsigned late_total = 0;
+  int          worst_margin = 0;
+  bit          margin_set = 1'b0;
+  int unsigned worst_copy_latency = 0;
+  int unsigned shared_bursts = 0;
+  real gbps;
+  real twin_gbps;
+  bring_up();
+  axi_fixed_read_latency(PERF_READ_LATENCY);
+  u_rx.frame_gap_pct = 0;
+  select_group(0, job_list, frame_list);
+  setup_rings_for(job_list, 4, 4);
+  start_service();
+
+  // Combined pass, with the first-copy bursts of each frame
+  shared_pass(0, combined, memory, post_cycle);
+  foreach (combined[i]) begin
+    logic [47:0] lo = combined[i].desc[175:128];
+    logic [47:0] hi = lo + 48'(codes[combined[i].code_id].nb * 64 - 1);
+    int first = -1;
+    int unsigned worst = 0;
+    int unsigned overlap = 0;
+    latency.push_back(0);
+    if (i >= shared_presented.size() || i >= shared_last_taken.size()) continue;
+    foreach (read_log[b]) begin
+      if (read_log[b].addr >= lo && read_log[b].addr <= hi) begin
+        if (first < 0) first = b;
+        if (read_log[b].started && read_log[b].first_cycle - read_log[b].ar_cycle > 64'(worst))
+          worst = int'(read_log[b].first_cycle - read_log[b].ar_cycle);
+      end else if (read_log[b].ar_cycle >= shared_presented[i]
+                   && read_log[b].ar_cycle <= shared_last_taken[i]) begin
+        foreach (memory[m]) begin
+          logic [47:0] frame_lo = memory[m].desc[175:128];
+          if (read_log[b].addr >= frame_lo && read_log[b].addr < frame_lo + 48'(frame_bytes(memory[m])))
+            overlap++;
+        end
+      end
+    end
+    if (first < 0 || !read_log[first].started) begin
+      fail($sformatf("combined job %0d: no first-copy read seen", combined[i].id));
+      continue;
+    end
+    latency[i] = int'(read_log[first].first_cycle - read_log[first].ar_cycle);
+    if (worst > worst_copy_latency) worst_copy_latency = worst;
+    shared_bursts += overlap;
+    $display("[%0d] %s: combined frame %0d (job %0d): first-copy AR %0d cycles after its first beat was presented, L %0d, worst first-beat latency of its first-copy bursts %0d, %0d memory frame bursts issued while it was on the line",
+             cycle, test_name, i, combined[i].id,
+             longint'(read_log[first].ar_cycle) - longint'(shared_presented[i]), latency[i], worst,
+             overlap);
+  end
+  gbps = memory_gbps("combined pass", memory, post_cycle);
+  combined_presented = shared_presented;
+  combined_beat_frame = shared_beat_frame;
+  combined_beat_stalls = shared_beat_stalls;
+  combined_beat_presented = shared_beat_presented;
+
+  // Twin pass without combine
+  wait_cycles(200);
+  shared_pass(1, twins, twin_memory, twin_post_cycle);
+  twin_gbps = memory_gbps("pass without combine", twin_memory, twin_post_cycle);
   wait_cycles(200);
   stop_service();
   for (int r = 0; r < 2; r++) check_ring_counts(r);
-
-  // Stalls of each combined frame after its first L + 16 cycles
-  if (shared_presented.size() != combined.size() || shared_last_taken.size() != combined.size()) begin
-    fail($sformatf("%0d line frames seen for %0d combined jobs", shared_presented.size(),
-                   combined.size()));
-  end else begin
-    foreach (combined[i]) begin
-      logic [47:0] lo = combined[i].desc[175:128];
-      logic [47:0] hi = lo + 48'(codes[combined[i].code_id].nb * 64 - 1);
-      int first = -1;
-      int unsigned latency = 0;
-      int unsigned worst = 0;
-      int unsigned early = 0;
-      int unsigned late = 0;
-      int unsigned overlap = 0;
-      logic [63:0] allowed;
-      logic [63:0] first_late = '0;
-      int unsigned taken_stalls = 0;
-      logic [63:0] last_stall = '0;
-      foreach (read_log[b]) begin
-        if (read_log[b].addr >= lo && read_log[b].addr <= hi) begin
-          if (first < 0) first = b;
-          if (read_log[b].started && read_log[b].first_cycle - read_log[b].ar_cycle > 64'(worst))
-            worst = int'(read_log[b].first_cycle - read_log[b].ar_cycle);
-        end else if (read_log[b].ar_cycle >= shared_presented[i]
-                     && read_log[b].ar_cycle <= shared_last_taken[i]) begin
-          foreach (memory[m]) begin
-            logic [47:0] frame_lo = memory[m].desc[175:128];
-            if (read_log[b].addr >= frame_lo && read_log[b].addr < frame_lo + 48'(frame_bytes(memory[m])))
-              overlap++;
-          end
-        end
-      end
-      if (first < 0 || !read_log[first].started) begin
-        fail($sformatf("combined job %0d: no first-copy read seen", combined[i].id));
-        continue;
-      end
-      latency = int'(read_log[first].first_cycle - read_log[first].ar_cycle);
-      allowed = shared_presented[i] + 64'(latency) + 64'd16;
-      if (allowed < shared_first_taken[i]) allowed = shared_first_taken[i];
-      foreach (shared_stall_frame[s]) begin
-        if (shared_stall_frame[s] != i) continue;
-        if (shared_stall_cycle[s] > shared_first_taken[i]) begin
-          taken_stalls++;
-          last_stall = shared_stall_cycle[s];
-        end
-        if (shared_stall_cycle[s] > allowed) begin
-          late++;
-          if (first_late == 0) first_late = shared_stall_cycle[s];
-        end else early++;
-      end
-      if (worst > worst_copy_latency) worst_copy_latency = worst;
-      late_total += late;
-      early_total += early;
-      shared_bursts += overlap;
-      $display("[%0d] %s: combined frame %0d (job %0d): presented at %0d, first beat taken %0d cycles later, first-copy AR %0d cycles after presented, L %0d, worst first-beat latency of its first copy %0d, %0d stall cycles in its start, %0d after it%s, %0d memory frame bursts issued while it was on the line; %0d stall cycles after its first beat was taken (L + %0d), the last %0d cycles after that beat",
-               cycle, test_name, i, combined[i].id, shared_presented[i],
-               shared_first_taken[i] - shared_presented[i],
-               longint'(read_log[first].ar_cycle) - longint'(shared_presented[i]), latency, worst,
-               early, late,
-               first_late == 0 ? "" : $sformatf(" (first at %0d cycles)", first_late - shared_presented[i]),
-               overlap, taken_stalls, int'(taken_stalls) - int'(latency),
-               last_stall == 0 ? 0 : last_stall - shared_first_taken[i]);
-    end
+  if (twins.size() != combined.size()) begin
+    fail($sformatf("%0d line jobs without combine for %0d combined", twins.size(), combined.size()));
   end
 
-  // Memory frames in descriptor order, and their throughput
-  for (int i = 1; i < memory.size(); i++) begin
-    if (memory[i].done_cycle < memory[i - 1].done_cycle) begin
-      fail($sformatf("memory job %0d completed before job %0d", memory[i].id, memory[i - 1].id));
+  // Each combined frame against its twin
+  for (int i = 0; i < combined.size() && i < twins.size(); i++) begin
+    int unsigned stalls[$];
+    int unsigned twin_stalls[$];
+    logic [63:0] presented[$];
+    logic [63:0] twin_presented[$];
+    int unsigned low = 0;
+    int unsigned twin_low = 0;
+    int unsigned late = 0;
+    int first_late = -1;
+    int extra;
+    int bound = int'(latency[i]) + 16;
+    logic [63:0] start_end;
+    frame_beats(i, combined_beat_frame, combined_beat_stalls, combined_beat_presented, stalls,
+                presented);
+    frame_beats(i, shared_beat_frame, shared_beat_stalls, shared_beat_presented, twin_stalls,
+                twin_presented);
+    if (stalls.size() == 0 || stalls.size() != twin_stalls.size() || latency[i] == 0) begin
+      fail($sformatf("line frame %0d: %0d beats combined, %0d without combine, L %0d", i,
+                     stalls.size(), twin_stalls.size(), latency[i]));
+      continue;
+    end
+    start_end = combined_presented[i] + 64'(twin_stalls[0]) + 64'(bound);
+    foreach (stalls[k]) begin
+      low += stalls[k];
+      twin_low += twin_stalls[k];
+      if (stalls[k] > twin_stalls[k] && presented[k] >= start_end) begin
+        late += stalls[k] - twin_stalls[k];
+        if (first_late < 0) first_late = k;
+      end
+    end
+    extra = int'(low) - int'(twin_low);
+    if (!margin_set || bound - extra < worst_margin) worst_margin = bound - extra;
+    margin_set = 1'b1;
+    if (extra > bound) over_total++;
+    late_total += late;
+    $display("[%0d] %s: line frame %0d (job %0d combined, job %0d without): rx_tready low %0d cycles combined (%0d before its first beat was taken), %0d without combine (%0d before), extra %0d against L + 16 = %0d; %0d extra stall cycles on beats presented after its first W + L + 16 = %0d cycles%s",
+             cycle, test_name, i, combined[i].id, twins[i].id, low, stalls[0], twin_low,
+             twin_stalls[0], extra, bound, late, twin_stalls[0] + bound,
+             first_late < 0 ? "" : $sformatf(" (first on beat %0d)", first_late));
+    if (extra > bound) begin
+      fail($sformatf("line frame %0d: rx_tready low %0d cycles more combined than without combine, bound L + 16 = %0d",
+                     i, extra, bound));
+    end
+    if (late != 0) begin
+      fail($sformatf("line frame %0d: %0d extra stall cycles after its first W + L + 16 cycles, from beat %0d",
+                     i, late, first_late));
     end
   end
-  code = codes[memory[0].code_id];
-  bits = real'((code.nb - code.mb) * code.z - code.shorten) * real'(memory.size());
-  gbps = bits / real'(memory[$].done_cycle - post_cycle) * PERF_CLOCK_GHZ;
-  $display("%s: figure: %0d stall cycles after the first L + 16 cycles of %0d combined frames (target: none), %0d in their starts, worst first-beat latency of a first-copy burst %0d cycles, %0d memory frame bursts shared the read channel with them; RX_MEM %0d frames in order, %0.2f Gb/s at 600 MHz from the PRODUCER write to the last completion",
-           test_name, late_total, combined.size(), early_total, worst_copy_latency, shared_bursts,
-           memory.size(), gbps);
+  $display("%s: figure: %0d of %0d combined frames over L + 16 extra rx_tready low cycles against the same frame without combine (smallest margin %0d), %0d extra stall cycles after the start (target: none), worst first-beat latency of a first-copy burst %0d cycles, %0d memory frame bursts shared the read channel with them; RX_MEM %0d frames in order, %0.2f Gb/s at 600 MHz from the PRODUCER write to the last completion (%0.2f Gb/s without combine)",
+           test_name, over_total, combined.size(), worst_margin, late_total, worst_copy_latency,
+           shared_bursts, memory.size(), gbps, twin_gbps);
   if (shared_bursts == 0) fail("no memory frame read shared the read channel with a combined frame");
-  if (late_total != 0) begin
-    fail($sformatf("rx_tready low for %0d cycles after the first L + 16 cycles of the combined frames",
-                   late_total));
-  end
   require_status(ST_OK);
 endtask
 

@@ -63,29 +63,47 @@ always @(posedge clk) begin
 end
 
 // Line frames with the cycles their first beat was presented and taken, and
-// every cycle of TVALID without TREADY
+// each beat taken with the cycle it was first presented and its cycles of
+// TVALID without TREADY
 bit          shared_watch_on = 1'b0;
 bit          shared_in_frame = 1'b0;
 bit          shared_taken = 1'b0;
+bit          shared_beat_open = 1'b0;
+int          shared_beat_count = 0;
+logic [63:0] shared_beat_start = '0;
+int unsigned shared_beat_low = 0;
 logic [63:0] shared_presented[$];
 logic [63:0] shared_first_taken[$];
 logic [63:0] shared_last_taken[$];
-int          shared_stall_frame[$];
-logic [63:0] shared_stall_cycle[$];
+int          shared_beat_frame[$];
+int          shared_beat_index[$];
+logic [63:0] shared_beat_presented[$];
+int unsigned shared_beat_stalls[$];
 
 always @(posedge clk) begin
   if (shared_watch_on && rx_tvalid) begin
     if (!shared_in_frame) begin
       shared_in_frame = 1'b1;
       shared_taken = 1'b0;
+      shared_beat_count = 0;
       shared_presented.push_back(cycle);
     end
+    if (!shared_beat_open) begin
+      shared_beat_open = 1'b1;
+      shared_beat_start = cycle;
+      shared_beat_low = 0;
+    end
     if (!rx_tready) begin
-      shared_stall_frame.push_back(shared_presented.size() - 1);
-      shared_stall_cycle.push_back(cycle);
+      shared_beat_low++;
     end else begin
       if (!shared_taken) shared_first_taken.push_back(cycle);
       shared_taken = 1'b1;
+      shared_beat_frame.push_back(shared_presented.size() - 1);
+      shared_beat_index.push_back(shared_beat_count);
+      shared_beat_presented.push_back(shared_beat_start);
+      shared_beat_stalls.push_back(shared_beat_low);
+      shared_beat_count++;
+      shared_beat_open = 1'b0;
       if (rx_tlast) begin
         shared_last_taken.push_back(cycle);
         shared_in_frame = 1'b0;
@@ -93,3 +111,14 @@ always @(posedge clk) begin
     end
   end
 end
+
+// Forget the line frames seen so far
+function automatic void shared_clear();
+  shared_presented.delete();
+  shared_first_taken.delete();
+  shared_last_taken.delete();
+  shared_beat_frame.delete();
+  shared_beat_index.delete();
+  shared_beat_presented.delete();
+  shared_beat_stalls.delete();
+endfunction

@@ -16,8 +16,9 @@ sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
 
 import gen_top_vectors as top  # noqa: E402
 from crn_model import txn  # noqa: E402
-from crn_model.encoder import to_beats  # noqa: E402
+from crn_model.encoder import to_beats, transmitted_mask  # noqa: E402
 from gen_tx_vectors import checker_line, combine_job, merge_pattern, tx_job  # noqa: E402
+from gen_unload_vectors import mem_job_kept  # noqa: E402
 
 TX_RING = 4
 MEM_RING = 1
@@ -69,8 +70,11 @@ def build_tx_abort_overlap(vec):
 
 
 def build_arq_shared_reads(vec):
-    # Combined use case 1 line frames on ring 0 and use case 1 memory frames on ring 1
+    # Group 0: combined use case 1 line frames on ring 0 and use case 1 memory frames on ring 1.
+    # Group 1: the same line frames without combine and the same memory frames.
     code_id, code = vec.code("uc1")
+    retries = []
+    channels = []
     for index in range(max(SHARED_COMBINED, SHARED_MEMORY)):
         if index < SHARED_COMBINED:
             first_hard, first_erase, retry_hard, retry_erase = merge_pattern(vec, code,
@@ -82,8 +86,31 @@ def build_arq_shared_reads(vec):
             combine_job(vec, "uc1", LINE_RING, retry_hard, retry_erase, addr, image,
                         max_iter=10)
             vec.admit(LINE_RING, top.KIND_LINE, True)
+            retries.append((retry_hard, retry_erase))
         if index < SHARED_MEMORY:
-            vec.mem_job("uc1", MEM_RING, flip=0.002, max_iter=10)
+            _, _, hard, erase, _ = mem_job_kept(vec, "uc1", MEM_RING, flip=0.002, max_iter=10)
+            channels.append((hard, erase))
+    for index in range(max(SHARED_COMBINED, SHARED_MEMORY)):
+        if index < SHARED_COMBINED:
+            vec.line_job("uc1", LINE_RING, max_iter=10, group=1, hard=retries[index][0],
+                         erased=retries[index][1])
+        if index < SHARED_MEMORY:
+            mem_job_from_channel(vec, "uc1", MEM_RING, *channels[index], max_iter=10, group=1)
+
+
+def mem_job_from_channel(vec, name, ring, chan_hard, chan_erase, max_iter, group):
+    """RX_MEM job of a channel copy already drawn, as vec.mem_job builds it."""
+    code_id, code = vec.code(name)
+    image = txn.column_words(chan_hard, chan_erase)
+    in_addr = vec.alloc(len(image))
+    vec.preload(in_addr, image)
+    received = int(chan_erase.reshape(-1)[transmitted_mask(code)].sum())
+    desc, expect, out_addr, output, save_addr, save_image, _ = vec.decode_expect(
+        name, ring, chan_hard, chan_erase, received, max_iter, True, False, False)
+    desc |= in_addr << 128
+    return vec.emit_job(ring, top.KIND_MEM, group, desc, expect,
+                        top.FULL_256 & ~top.MASK_CORE & ~top.MASK_PHASE, True, code_id, False,
+                        False, out_addr, output, save_addr, save_image)
 
 
 def build_uc1_mem_throughput(vec):
