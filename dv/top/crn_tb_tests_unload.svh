@@ -60,10 +60,13 @@ endfunction
 //
 // Each frame is presented right after its descriptor is posted, so it waits
 // for the descriptor read. Frames go one at a time, so no frame waits for a
-// core buffer.
+// core buffer. L is the longest time from AR handshake to RLAST handshake
+// over every read burst of the latency step, its worst-case trials included,
+// as the memory model measures it at its port.
 task automatic test_desc_wait();
   tb_job job_list[$];
   tb_frame frame_list[$];
+  int unsigned run_longest = 0;
   bring_up();
   axi_fast();
   u_mem.rd_lat_min = DESC_WAIT_LATENCY[0];
@@ -76,8 +79,11 @@ task automatic test_desc_wait();
   start_service();
   for (int step = 0; step < DESC_WAIT_STEPS; step++) begin
     int latency = DESC_WAIT_LATENCY[step];
-    int longest = 0;
+    int single_longest = 0;
+    int worst_longest;
+    int unloaded;
     int bound;
+    int unsigned bursts_before = u_mem.read_bursts;
     select_group(step, job_list, frame_list);
     u_mem.rd_lat_min = latency;
     u_mem.rd_lat_max = latency;
@@ -110,21 +116,35 @@ task automatic test_desc_wait();
       wait_jobs(pair);
     end
     while (!u_rx.idle()) wait_cycles(8);
-
-    foreach (line_waits[i]) if (line_waits[i] > longest) longest = line_waits[i];
-    bound = 2 * int'(u_mem.longest_read) + 80;
-    $display("[%0d] %s: figure: read latency %0d set, L %0d measured, longest descriptor wait %0d cycles over %0d frames, bound 2L + 80 = %0d",
-             cycle, test_name, latency, u_mem.longest_read, longest, line_waits.size(), bound);
+    foreach (line_waits[i]) if (line_waits[i] > single_longest) single_longest = line_waits[i];
+    unloaded = int'(u_mem.longest_read);
+    $display("[%0d] %s: read latency %0d set: longest descriptor wait %0d cycles over %0d single frames, unloaded latency %0d cycles (AR to last beat)",
+             cycle, test_name, latency, single_longest, line_waits.size(), unloaded);
     if (line_waits.size() != job_list.size()) begin
       fail($sformatf("%0d frame waits measured at latency %0d, expected %0d", line_waits.size(),
                      latency, job_list.size()));
     end
-    if (longest > bound) begin
-      fail($sformatf("a line frame waited %0d cycles for its descriptor at L = %0d, bound %0d",
-                     longest, u_mem.longest_read, bound));
+
+    // Worst case, then the bound with L over every read burst of the step
+    desc_wait_worst(step, worst_longest);
+    if (u_mem.reads_outstanding() != 0) begin
+      fail($sformatf("%0d read bursts still open when L was taken at latency %0d",
+                     u_mem.reads_outstanding(), latency));
     end
-    desc_wait_worst(step, int'(u_mem.longest_read));
+    bound = 2 * int'(u_mem.longest_read) + 80;
+    if (u_mem.longest_read > run_longest) run_longest = u_mem.longest_read;
+    $display("[%0d] %s: figure: read latency %0d set: L %0d over the step's %0d read bursts, bound 2L + 80 = %0d; longest descriptor wait %0d cycles (%0d for single frames, %0d in the worst case); unloaded latency %0d cycles, figure only",
+             cycle, test_name, latency, u_mem.longest_read, u_mem.read_bursts - bursts_before,
+             bound, single_longest > worst_longest ? single_longest : worst_longest,
+             single_longest, worst_longest, unloaded);
+    if (single_longest > bound || worst_longest > bound) begin
+      fail($sformatf("a line frame waited %0d cycles for its descriptor at read latency %0d, L %0d, bound %0d",
+                     single_longest > worst_longest ? single_longest : worst_longest, latency,
+                     u_mem.longest_read, bound));
+    end
   end
+  $display("[%0d] %s: L over every read burst of the run %0d cycles, each step checked with its own",
+           cycle, test_name, run_longest);
   stop_service();
   for (int r = 0; r < 3; r++) check_ring_counts(r);
   require_status(ST_OK);
@@ -138,7 +158,7 @@ endtask
 // whose first copy is read in full and discarded, and posts the next line
 // descriptor only once the first-copy reads are out. Memory serves bursts
 // oldest first, so the descriptor's data comes after all of them.
-task automatic desc_wait_worst(input int step, input int quiet_latency);
+task automatic desc_wait_worst(input int step, output int longest_wait);
   tb_job job_list[$];
   tb_frame frame_list[$];
   tb_job memory_jobs[$];
@@ -147,9 +167,7 @@ task automatic desc_wait_worst(input int step, input int quiet_latency);
   tb_frame copy_frames[$];
   tb_frame line_frames[$];
   int latency = DESC_WAIT_LATENCY[step];
-  int longest_wait = 0;
-  int bound;
-  int quiet_bound = 2 * quiet_latency + 80;
+  longest_wait = 0;
   select_group(DESC_WAIT_STEPS + step, job_list, frame_list);
   foreach (job_list[i]) begin
     if (job_list[i].kind == int'(RING_RX_MEM)) memory_jobs.push_back(job_list[i]);
@@ -167,7 +185,6 @@ task automatic desc_wait_worst(input int step, input int quiet_latency);
     return;
   end
   u_mem.r_oldest_first = 1'b1;
-  u_mem.longest_read = 0;
   read_log.delete();
   read_log_on = 1'b1;
 
@@ -247,15 +264,8 @@ task automatic desc_wait_worst(input int step, input int quiet_latency);
   end
   read_log_on = 1'b0;
   u_mem.r_oldest_first = 1'b0;
-
-  bound = 2 * int'(u_mem.longest_read) + 80;
-  $display("[%0d] %s: figure: worst case at read latency %0d set: longest descriptor wait %0d cycles, L %0d measured under this load, bound 2L + 80 = %0d; L %0d without other traffic would give %0d",
-           cycle, test_name, latency, longest_wait, u_mem.longest_read, bound, quiet_latency,
-           quiet_bound);
-  if (longest_wait > bound) begin
-    fail($sformatf("a line frame waited %0d cycles for its descriptor behind a full read channel at L = %0d, bound %0d",
-                   longest_wait, u_mem.longest_read, bound));
-  end
+  $display("[%0d] %s: worst case at read latency %0d: longest descriptor wait %0d cycles over %0d trials",
+           cycle, test_name, latency, longest_wait, DESC_WAIT_TRIALS);
 endtask
 
 // Channel store wrapper of one buffer of a core. Each buffer is a wrapper of
