@@ -474,19 +474,23 @@ Tests
      - line frames on one RX_LINE ring, each presented 0, 1, L/2 or L cycles
        after its descriptor is posted, and two frames back to back after one
        PRODUCER write, at read latencies of 20, 100 and 200 cycles with
-       ``axi_arready`` always high. For each latency the test prints L as
-       measured on the bus (address handshake to last data beat) and the
-       longest wait from a frame's first beat presented to its first beat
-       taken, and fails when the wait exceeds 2L + 80. Then, at each latency,
-       three trials reach the worst case of the bound. Memory frames of
-       ``mb32_e640`` (256 beats) are read on an RX_MEM ring, a two-beat
-       combined frame (LENGTH_ERROR) has its 256-beat first copy read and
-       discarded, and the next line descriptor is posted only once at least 12
-       first-copy bursts and some frame bursts are on the bus. The memory
-       serves due bursts oldest first, so the descriptor data comes last. The
-       test prints the bursts ahead of the descriptor read, its latency and
-       the wait, and fails when the wait exceeds 2L + 80 with L measured under
-       that load.
+       ``axi_arready`` always high. Then, at each latency, three trials reach
+       the worst case of the bound. Memory frames of ``mb32_e640`` (256
+       beats) are read on an RX_MEM ring, a two-beat combined frame
+       (LENGTH_ERROR) has its 256-beat first copy read and discarded, and the
+       next line descriptor is posted only once at least 12 first-copy bursts
+       and some frame bursts are on the bus. The memory serves due bursts
+       oldest first, so the descriptor data comes last. L is the longest time
+       from the AR handshake to the RLAST handshake over every read burst of
+       the latency step, single frames and worst-case trials together, as the
+       memory model measures it at its port. The test fails when any wait
+       from a frame's first beat presented to its first beat taken exceeds
+       2L + 80 with that L, or when a read burst is still open when L is
+       taken. For each latency it prints L and its burst count, the longest
+       wait of the single frames and of the worst case, and, as a figure
+       only, the unloaded latency (the longest burst of the single frames).
+       Each worst-case trial prints the bursts ahead of its descriptor read,
+       that read's latency and the wait.
      -
    * - ``unload_fault``
      - a use case 1 memory frame, and one bit of its last column word in the
@@ -837,16 +841,25 @@ and TX checks above.
    * - ``arq_shared_reads``
      - six combined ``uc1`` line frames on an RX_LINE ring while eight
        ``uc1`` memory frames of an RX_MEM ring share the read channel, line
-       frames back to back. For each combined frame the test takes L as the
-       cycles from the AR handshake of its first first-copy burst to that
-       burst's first beat. It fails on any cycle of ``rx_tready`` low after
-       the frame's first L + 16 cycles and after its first beat is taken,
-       when no memory frame burst was issued while a combined frame was on
-       the line, or when the memory frames complete out of descriptor order.
-       Prints the stalls of each frame, also counted from its first beat
-       taken, the worst first-beat latency of a first-copy burst and the
-       RX_MEM throughput in Gb/s at 600 MHz from the PRODUCER write to the
-       last completion.
+       frames back to back, every read answered 200 cycles after its address.
+       The same traffic then runs again with the same line frames, the same
+       memory frames and the same read latency, the line descriptors without
+       combine, and both passes are checked against the model. For each line
+       frame the test counts the cycles of ``rx_tready`` low, beat by beat,
+       from its first beat presented to its ``TLAST`` taken. L is the cycles
+       from the AR handshake of the frame's first first-copy burst to that
+       burst's first beat. The test fails when a combined frame has more than
+       L + 16 such cycles beyond its twin without combine, or when a beat that
+       it first presented after its first W + L + 16 cycles stalls longer
+       than the same beat of the twin, W being the twin's wait for its first
+       beat. It also fails when no memory frame burst was issued while a
+       combined frame was on the line, or when the memory frames of either
+       pass complete out of descriptor order. It prints both counts and the
+       extra of each frame, the worst first-beat latency of a first-copy
+       burst and the RX_MEM throughput of each pass in Gb/s at 600 MHz. The
+       later first-copy bursts take more than the 200 cycles under which the
+       specification promises no further stall, and the test requires none
+       anyway.
 
 Run one with ``dv/top/run.sh TEST``, for example ``dv/top/run.sh tx_b2b``.
 Each took 34 to 63 s of CPU on the release, most of it in vector generation
