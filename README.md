@@ -200,8 +200,8 @@ as KNOWN by `make test`. No test is listed on this release.
   combining. The later first-copy bursts reach their first beat up to 431
   cycles after the address, beyond the 200 cycles under which the
   specification promises no further stall. No frame stalled more than its
-  twin after its start anyway. The memory frames complete in order at 12.30
-  Gb/s (13.52 Gb/s without combine).
+  twin after its start anyway. With seed 1 the memory frames complete in
+  order at 12.30 Gb/s (13.52 Gb/s without combine).
 - Top-level test `desc_wait` (`make test`) meets 2L + 80 with L measured
   over every read burst of each read latency, as the specification defines
   L. That L is 345 to 528 cycles under the test's worst-case load, whereas
