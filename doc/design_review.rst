@@ -300,10 +300,10 @@ known-issues list in the README repeats the rows that have no test.
        (microarchitecture, DMA clients).
      - Top-level test ``arq_shared_reads``, DMA suite ``copy_priority``,
        ``read_reserve``, ``copy_line_rate`` and ``frame_cap``.
-     - Known failure: 301 stall cycles after the first L + 16 cycles of six
-       combined frames, each frame's wait until its first beat is taken plus
-       2; after that beat every frame has L + 12 stall cycles and none later
-       (README known issues).
+     - Passes. Against the same frames without combine, four of the six
+       combined frames have L + 10 to L + 13 extra stall cycles and none
+       later, 3 cycles under L + 16 at the closest (README, Measured
+       results).
    * - LR-11
      - A job whose decode fails with save on failure runs its save pass while
        the write engine holds ready low. A column of the save pass leaves two

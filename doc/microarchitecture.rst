@@ -482,8 +482,9 @@ is the frame client's rate beside a first copy, one burst per round trip or
 16 / (L + 26) beats a cycle, about 0.07 at L = 200. With combined frames back
 to back the frame client still gets about 0.28 beats a cycle, because each
 first copy is in flight for only about 450 of every 730 cycles. In
-``arq_shared_reads`` the worst first-copy burst latency fell from 650 to 432
-cycles and the memory frames went from 13.25 to 12.31 Gb/s. When
+``arq_shared_reads`` the worst first-copy burst latency fell from 650 to 431
+cycles, and the memory frames run at 12.30 Gb/s beside combined frames against
+13.52 Gb/s beside the same frames without combine (seed 1). When
 ``ENABLE_ARQ`` is 0 the tied-off client's 64-beat buffer keeps 4 slots.
 
 .. list-table:: Read client ports (arrays indexed by client)

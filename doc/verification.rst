@@ -734,9 +734,7 @@ entry of a pool word or the same 64-bit slice of a record or buffer word.
        own descriptor index and ring, in order, each with one uncorrectable
        reorder buffer record of its address. The single flip must be
        logged once as corrected and its job must match the model. Every
-       flipped word must be read while corrupted. On this release the
-       second of two adjacent ECC_ERROR entries carries the descriptor index
-       of the first, which ``dv/top/known_failures.txt`` lists.
+       flipped word must be read while corrupted.
    * - ``dma_buffer_flips``
      - 96 RX_MEM jobs of ``z64_crc``. Random words of the memory frame
        return buffer are flipped while read beats arrive with 90% gaps,
@@ -745,9 +743,7 @@ entry of a pool word or the same 64-bit slice of a record or buffer word.
        on the data staging buffer with ``axi_wready`` high 1% of the time.
        Each uncorrectable buffer record must retire one job with ECC_ERROR,
        every other job must match the model, and no core fault may be
-       logged. Each phase gives up after 200 flipped words. On this release
-       the job of an uncorrectable return buffer word completes
-       DMA_READ_ERROR, which ``dv/top/known_failures.txt`` lists.
+       logged. Each phase gives up after 200 flipped words.
    * - ``fault_status_types``
      - a long combined job (``z64_crc``, 120 iterations) is faulted on the
        core that decodes it and again on the core of its re-decode, with
