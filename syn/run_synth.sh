@@ -86,6 +86,11 @@ synthesize() {
   reports=$work/reports/asap7/${design}_lanes$lanes/base
   [ -f "$results/1_synth.odb" ] || fail "synthesized database of $design $label missing"
   cells=$(grep -m1 -E "cells$|Number of cells" "$reports/synth_stat.txt" | grep -oE "[0-9]+" | head -1)
+  # Take the count with submodules when the netlist keeps its hierarchy
+  if grep -q "=== design hierarchy ===" "$reports/synth_stat.txt"; then
+    cells=$(awk -v top="$design" '/=== design hierarchy ===/ {section = 1; next}
+      section && $3 == top {print $1; exit}' "$reports/synth_stat.txt")
+  fi
   area=$(grep -m1 -E "Chip area" "$reports/synth_stat.txt" | grep -oE "[0-9.]+$")
   [ -n "$cells" ] || fail "no cell count for $design $label in $reports/synth_stat.txt"
   [ -n "$area" ] || fail "no area for $design $label in $reports/synth_stat.txt"
