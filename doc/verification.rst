@@ -1320,7 +1320,7 @@ scripts/coverage.sh``, seed 1). The other rows are from the run above.
    * - ``cg_entry.cp_status``: ``line_``, ``mem_`` and ``arq_`` with
        ``ok``, ``decode_fail``, ``crc_error``, ``bad_descriptor``,
        ``code_invalid``, ``code_ecc_error``, ``dma_write_error``,
-       ``repeat_fault``, ``no_core``, ``aborted``, ``core_fault``,
+       ``repeat_fault``, ``no_core``, ``aborted``,
        ``ecc_error``, then ``line_length_error``, ``arq_length_error``,
        ``mem_dma_read_error``, ``arq_dma_read_error`` and
        ``arq_unsupported``
@@ -1335,10 +1335,7 @@ scripts/coverage.sh``, seed 1). The other rows are from the run above.
        jobs and CRC_ERROR of memory and ARQ jobs, ``code_ecc_jobs``,
        ``rob_ecc_jobs`` and ``dma_buffer_flips`` for the ECC statuses,
        ``fault_status_types`` for the fault statuses of combined and RX_MEM
-       jobs. No rule of the specification leaves a job with CORE_FAULT: a
-       core fault is decoded once more, a second ends in REPEAT_FAULT and one
-       with no other core in service in NO_CORE, so the ``core_fault`` bins
-       stay unhit
+       jobs. CORE_FAULT is reserved and never given, so it has no bin
    * - ``cg_entry.cp_status``: ``tx_ok``, ``tx_bad_descriptor``,
        ``tx_code_invalid``, ``tx_code_ecc_error``, ``tx_dma_read_error``,
        ``tx_aborted``, ``tx_unsupported``

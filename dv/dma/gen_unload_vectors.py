@@ -19,7 +19,7 @@ from crn_model.code import Code, CRC_BITS  # noqa: E402
 from crn_model.encoder import crc32_bits, transmitted_mask  # noqa: E402
 from crn_model import txn  # noqa: E402
 
-STATUS = {"OK": 0, "DECODE_FAIL": 1, "CRC_ERROR": 2, "DMA_WRITE_ERROR": 8, "CORE_FAULT": 13}
+STATUS = {"OK": 0, "DECODE_FAIL": 1, "CRC_ERROR": 2, "DMA_WRITE_ERROR": 8}
 BEAT_BYTES = 32
 LANES = 256
 
@@ -88,9 +88,9 @@ def main():
 
         crc_ok = txn.crc_matches(code, dec)
         good = not fault and converged and crc_ok is not False
-        if fault:
-            status = "CORE_FAULT"
-        elif wr_error:
+        # A faulted unload is killed by the dispatcher before its record, so
+        # a record that this bench takes without a kill keeps the other outcomes
+        if wr_error:
             status = "DMA_WRITE_ERROR"
         elif not converged:
             status = "DECODE_FAIL"

@@ -590,8 +590,7 @@ module crn_unload
     if (!job_q.result.converged) decode_status = ST_DECODE_FAIL;
     else if (job_q.code.crc_en && !crc_match) decode_status = ST_CRC_ERROR;
     else decode_status = ST_OK;
-    if (core_fault_seen_q) status = ST_CORE_FAULT;
-    else if (write_error_q) status = ST_DMA_WRITE_ERROR;
+    if (write_error_q) status = ST_DMA_WRITE_ERROR;
     else if (write_ecc_q) status = ST_ECC_ERROR;
     else status = decode_status;
   end
