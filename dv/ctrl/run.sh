@@ -24,7 +24,7 @@ echo "ctrl: building in $build"
 if ! prebuilt "$build/obj/tb_crn_ctrl" && ! verilator $coverage --binary --timing --assert -Wall -Wno-BLKSEQ -Wno-INITIALDLY \
     -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM -Wno-SYNCASYNCNET \
     --x-assign unique --x-initial unique -j "${CRN_JOBS:-0}" -MAKEFLAGS OPT_FAST=-O0 \
-    --top-module tb_crn_ctrl --Mdir "$build/obj" -o tb_crn_ctrl \
+    -Idv/ctrl --top-module tb_crn_ctrl --Mdir "$build/obj" -o tb_crn_ctrl \
     dv/ctrl/waivers.vlt rtl/crn_pkg.sv \
     rtl/ctrl/crn_regs.sv rtl/ctrl/crn_ring_mgr.sv rtl/ctrl/crn_cq.sv rtl/ctrl/crn_irq.sv \
     rtl/ctrl/crn_fault_log.sv rtl/ctrl/crn_log_hold.sv rtl/ctrl/crn_ctrl.sv \
