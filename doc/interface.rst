@@ -464,8 +464,8 @@ WO (reads return 0).
      - LOG_DATA1
      - RO
      - 0
-     - [3:0] kind, [6:4] memory or source, [9:8] core, [14:12] ring,
-       [31:16] descriptor index
+     - [3:0] kind, [6:4] memory or source (both under Faults and
+       recovery), [9:8] core, [14:12] ring, [31:16] descriptor index
    * - 0x004C
      - LOG_DATA2
      - RO
@@ -696,9 +696,12 @@ Ring states follow software commands:
      - every job of the ring has its completion written. Configuration and
        indices can be written and the ring can be enabled again.
    * - ERROR
-     - a descriptor fetch or completion write got SLVERR or DECERR. The ring
-       stops consuming descriptors and retires every job in flight without
-       writing its completion. When the last is retired the ring goes to
+     - a descriptor fetch or completion write got SLVERR or DECERR, or a
+       descriptor word was uncorrectable in the read engine's return buffer.
+       The ring stops consuming descriptors and retires every job in flight
+       without writing its completion. The descriptor whose fetch failed is
+       not consumed and produces no completion entry, and neither do the
+       descriptors after it. When the last job is retired the ring goes to
        STOPPED with STATUS[4] set.
 
 CONFIG, DESC_BASE, CQ_BASE, CONSUMER and CQ_TAIL can be written only in
@@ -719,6 +722,14 @@ descriptor produces exactly one completion entry, in descriptor order within
 its ring, whatever the outcome. An RX_LINE descriptor is consumed by the first
 beat of an accepted line frame. RX_MEM and TX descriptors are consumed only
 when a core buffer or the encoder can take the job.
+
+CONSUMER moves only when a descriptor is consumed, never when it is fetched.
+When a ring reaches STOPPED with STATUS[4] set, CONSUMER therefore holds the
+index of the ring's oldest descriptor that was not consumed. That is the
+descriptor whose fetch failed, or an earlier one that was fetched but not yet
+consumed. When you enable the ring again without writing CONSUMER, the block
+fetches that descriptor again, and its job and the later ones complete
+normally if memory now answers OKAY.
 
 The reorder buffer holds 32 entries per ring. A job takes its ring's next entry
 when it is created, and the completion entry of the oldest job of each ring is
@@ -849,7 +860,8 @@ Completion entries
      - erased transmitted positions received
    * - 24 to 27
      - [31:0]
-     - bytes written to ``addr_out``
+     - bytes written to ``addr_out``, the padded output length that the job
+       issued
    * - 28 to 31
      -
      - reserved, zero
@@ -858,6 +870,12 @@ A receive job that is not decoded (every status from 3 to 14 except
 DMA_WRITE_ERROR and ECC_ERROR after a decode) reports 0 in iterations, generation, converged,
 both CRC bits, core, retried, unsatisfied checks, corrected bits, erasures and
 bytes written.
+
+The bytes written of a decoded job count the output that the job issued to
+``addr_out``, padded to whole 32-byte beats, whatever the write responses
+were. A DMA_WRITE_ERROR completion therefore gives the same count as an OK
+completion of the same frame, and the output of such a job must not be
+trusted.
 
 When a job's completion record cannot be read whole from the reorder buffer,
 the entry has status ECC_ERROR, or the readable status when that ranks above
@@ -913,15 +931,16 @@ read, the tag among them, reads 0.
      - the job needs a unit that the build left out
    * - 13
      - CORE_FAULT
-     - a core fault that was not re-decoded
+     - reserved, never given. Every core fault is re-decoded or ends in
+       REPEAT_FAULT or NO_CORE (see Faults and recovery)
    * - 14
      - ECC_ERROR
      - an uncorrectable error in a shared RAM holding the job's record or data
 
 When several apply, the first in this order is given: BAD_DESCRIPTOR,
 UNSUPPORTED, CODE_INVALID, ABORTED, LENGTH_ERROR, DMA_READ_ERROR,
-CODE_ECC_ERROR, REPEAT_FAULT, CORE_FAULT, NO_CORE, DMA_WRITE_ERROR,
-ECC_ERROR, then the decode outcome.
+CODE_ECC_ERROR, REPEAT_FAULT, NO_CORE, DMA_WRITE_ERROR, ECC_ERROR, then the
+decode outcome.
 
 Receive jobs
 ------------
@@ -962,7 +981,7 @@ combining when the frame is combined.
 The decoded output is the information without shortened positions
 (K - S bits), or the whole codeword (N bits) when the descriptor asks. It is
 written to ``addr_out`` for every decoded frame, whatever its status. The
-byte count in the completion entry is the padded length actually written.
+byte count in the completion entry is the padded length of that output.
 When the output is empty (S = K without CRC and information output), nothing
 is written and the count is 0. When
 save is set and the frame is not good, the channel copy, after combining, is
@@ -1266,6 +1285,95 @@ a re-decode, so it ended the job with REPEAT_FAULT. Two faults in one cycle
 are logged lower core first. Every record of a fault found in a job's data in
 a core names the job's ring and descriptor index, also when the unload, the
 save pass or a copy reads the channel store word.
+
+LOG_DATA1 gives the kind of event in bits [3:0] and the memory or source in
+bits [6:4], with these values. Kinds 5 and 6 are never given, because bus
+errors are reported in the completion entry and in STATUS[4], not in the log.
+
+.. list-table:: Fault record kinds (LOG_DATA1[3:0])
+   :header-rows: 1
+
+   * - kind
+     - event
+     - memory or source
+   * - 0
+     - core parity: a parity error in a core RAM word, found by the decode,
+       the post-decode message sweep or the unload
+     - 0, 1 or 3
+   * - 1
+     - watchdog: a decode ran WATCHDOG cycles without finishing. The address
+       is 0
+     - 0
+   * - 2
+     - channel store parity: a parity error in a channel store word, read by
+       the decode, the unload, the save pass or a copy
+     - 2
+   * - 3
+     - code entry corrected: a single error in a code pool entry
+     - 4
+   * - 4
+     - code entry uncorrectable: a double error in a code pool entry
+     - 4
+   * - 5
+     - DMA read error, never given
+     -
+   * - 6
+     - DMA write error, never given
+     -
+   * - 7
+     - shared RAM corrected: a single error in a reorder buffer or DMA engine
+       buffer word
+     - 5 or 7
+   * - 8
+     - shared RAM uncorrectable: a double error in a reorder buffer or DMA
+       engine buffer word
+     - 5 or 7
+
+.. list-table:: Fault record memory or source (LOG_DATA1[6:4])
+   :header-rows: 1
+
+   * - value
+     - name
+     - RAM or engine
+     - kinds
+   * - 0
+     - accumulators
+     - the accumulator RAM of the core in [9:8], which holds the running sum
+       and the stored decision of every column. A watchdog record also gives
+       0
+     - 0, 1
+   * - 1
+     - messages
+     - the check-to-variable message RAM of the core
+     - 0
+   * - 2
+     - channel store
+     - the channel buffers of the core, spare buffer included
+     - 2
+   * - 3
+     - layer buffer
+     - the layer buffer of the core
+     - 0
+   * - 4
+     - code pool
+     - the code pool of the code store, on a read by any of its users, the
+       scrubber included
+     - 3, 4
+   * - 5
+     - reorder buffer
+     - the record RAM of the reorder buffer
+     - 7, 8
+   * - 6
+     - staging buffer
+     - reserved, never given. The write engine's staging buffers log as 7
+     -
+   * - 7
+     - DMA engine
+     - a buffer of a DMA engine: a return buffer of the read engine
+       (descriptor, memory frame, first copy or TX payload) or a staging
+       buffer of the write engine (output and saved copy, or completion
+       entry)
+     - 7, 8
 
 Meeting requests
 ----------------
