@@ -207,11 +207,6 @@ as KNOWN by `make test`.
   taken as the unloaded latency the wait at L = 22 is 242 cycles against a
   bound of 124. Its line frame is presented about 116 cycles after the
   descriptor read, so the worst case is approached but not reached.
-- The specification does not say what the byte count of a DMA_WRITE_ERROR
-  completion counts, nor whether a descriptor whose fetch failed counts as
-  consumed. `status_sweep` leaves that byte count unchecked, and
-  `bus_error_sweep` prints CONSUMER after a failed descriptor read and sets it
-  back to that descriptor before the ring is enabled again.
 - An uncorrectable word in the first-copy or TX payload return buffer of
   the DMA read engine still completes its job DMA_READ_ERROR, although the
   interface specification (Faults and recovery) gives ECC_ERROR for it, as
@@ -309,10 +304,10 @@ as KNOWN by `make test`.
   leave before its discard beat. The specification says the discard beat
   follows at once, which can be read as dropping those beats too, and no
   test checks either reading.
-- The interface specification gives LOG_DATA1 [6:4] as the memory or source
-  of a fault record but not its encoding. The DMA engines log the errors of
-  their return and staging buffers with the staging source, so no record
-  uses the DMA source that the package defines.
+- The DMA engines log the errors of their return and staging buffers with
+  memory or source 6 (staging buffer), while the fault record table of the
+  interface specification (Faults and recovery) gives them 7 (DMA engine)
+  and reserves 6, so no record uses 7 yet.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
   with the team's weight table and are reported DECODE_FAIL (`make
   montecarlo`).
