@@ -211,11 +211,6 @@ as KNOWN by `make test`. No test is listed on this release.
   worst-case trials do not reach the bound either. Each line frame is
   presented long after its descriptor read is issued, so that read takes 324
   to 524 cycles while the frame waits only 236 to 250.
-- The specification does not say what the byte count of a DMA_WRITE_ERROR
-  completion counts, nor whether a descriptor whose fetch failed counts as
-  consumed. `status_sweep` leaves that byte count unchecked, and
-  `bus_error_sweep` prints CONSUMER after a failed descriptor read and sets it
-  back to that descriptor before the ring is enabled again.
 - An uncorrectable word in the first-copy or TX payload return buffer of
   the DMA read engine still completes its job DMA_READ_ERROR, although the
   interface specification (Faults and recovery) gives ECC_ERROR for it, as
@@ -313,10 +308,18 @@ as KNOWN by `make test`. No test is listed on this release.
   leave before its discard beat. The specification says the discard beat
   follows at once, which can be read as dropping those beats too, and no
   test checks either reading.
-- The interface specification gives LOG_DATA1 [6:4] as the memory or source
-  of a fault record but not its encoding. The DMA engines log the errors of
-  their return and staging buffers with the staging source, so no record
-  uses the DMA source that the package defines.
+- The DMA engines log the errors of their return and staging buffers with
+  memory or source 6 (staging buffer), while the fault record table of the
+  interface specification (Faults and recovery) gives them 7 (DMA engine)
+  and reserves 6, so no record uses 7 yet.
+- After a descriptor fetch error, completion entries whose writes were
+  already issued still reach memory with their phase bit, although CQ_TAIL
+  never covers them and the ERROR state of the interface specification
+  (Descriptor rings) says the ring retires its jobs without writing their
+  completions. The control unit test `fetch_refetch` saw four entries
+  written with the tail at 2. Software that reads entries by their phase bit
+  alone can take them as written, and the restarted ring overwrites those
+  slots. Found while writing that test, not yet settled.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
   with the team's weight table and are reported DECODE_FAIL (`make
   montecarlo`).
