@@ -2,7 +2,9 @@
 
 module crn_code_table_chk
   import crn_pkg::*;
-(
+#(
+    localparam int JOBS_W = $clog2(ROB_RECORDS + 1)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -16,8 +18,27 @@ module crn_code_table_chk
     input logic          [NUM_CODES-1:0]                            cur_valid_q,
     input logic          [NUM_CODES-1:0][                GEN_W-1:0] cur_gen_q,
     input logic          [NUM_CODES-1:0][$clog2(ROB_RECORDS+1)-1:0] cur_jobs_q,
-    input logic          [NUM_CODES-1:0][$clog2(ROB_RECORDS+1)-1:0] prev_jobs_q
+    input logic          [NUM_CODES-1:0][$clog2(ROB_RECORDS+1)-1:0] prev_jobs_q,
+
+    // Job events and the counts they give
+    input logic                                                     disp_code_job_start,
+    input logic          [CODE_ID_W-1:0]                            disp_code_job_id,
+    input logic          [    GEN_W-1:0]                            disp_code_job_gen,
+    input logic                                                     enc_code_job_start,
+    input logic          [CODE_ID_W-1:0]                            enc_code_job_id,
+    input logic          [    GEN_W-1:0]                            enc_code_job_gen,
+    input logic                                                     rob_code_job_done,
+    input logic          [CODE_ID_W-1:0]                            rob_code_job_id,
+    input logic          [    GEN_W-1:0]                            rob_code_job_gen,
+    input logic          [NUM_CODES-1:0][                GEN_W-1:0] prev_gen_q,
+    input logic          [NUM_CODES-1:0][               JOBS_W-1:0] cur_jobs_next,
+    input logic          [NUM_CODES-1:0][               JOBS_W-1:0] prev_jobs_next,
+    input logic          [NUM_CODES-1:0]                            shift_down,
+    input logic                                                     check_good,
+    input logic                                                     install
 );
+
+  localparam int GENERATIONS = 1 << GEN_W;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -39,6 +60,63 @@ module crn_code_table_chk
   a_lookup_generation :
   assert property (code_disp_valid |-> code_disp_params.generation != '0);
 
+  // Count every job by code and generation, independently of the table
+  int jobs_by_generation[NUM_CODES][GENERATIONS];
+  int jobs_by_code[NUM_CODES];
+
+  // Net change of one code and generation, or of the whole code, this cycle
+  function automatic int job_delta(input int code, input int generation, input bit any_generation);
+    job_delta = 0;
+    if (disp_code_job_start && int'(disp_code_job_id) == code &&
+        (any_generation || int'(disp_code_job_gen) == generation))
+      job_delta++;
+    if (enc_code_job_start && int'(enc_code_job_id) == code &&
+        (any_generation || int'(enc_code_job_gen) == generation))
+      job_delta++;
+    if (rob_code_job_done && int'(rob_code_job_id) == code &&
+        (any_generation || int'(rob_code_job_gen) == generation))
+      job_delta--;
+  endfunction
+
+  // Touch only the entries named by this cycle's events
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (jobs_by_generation[code, generation]) jobs_by_generation[code][generation] <= 0;
+      foreach (jobs_by_code[code]) jobs_by_code[code] <= 0;
+    end else begin
+      if (disp_code_job_start) begin
+        jobs_by_generation[disp_code_job_id][disp_code_job_gen] <=
+            jobs_by_generation[disp_code_job_id][disp_code_job_gen] +
+            job_delta(int'(disp_code_job_id), int'(disp_code_job_gen), 1'b0);
+        jobs_by_code[disp_code_job_id] <= jobs_by_code[disp_code_job_id] +
+            job_delta(int'(disp_code_job_id), 0, 1'b1);
+      end
+      if (enc_code_job_start) begin
+        jobs_by_generation[enc_code_job_id][enc_code_job_gen] <=
+            jobs_by_generation[enc_code_job_id][enc_code_job_gen] +
+            job_delta(int'(enc_code_job_id), int'(enc_code_job_gen), 1'b0);
+        jobs_by_code[enc_code_job_id] <= jobs_by_code[enc_code_job_id] +
+            job_delta(int'(enc_code_job_id), 0, 1'b1);
+      end
+      if (rob_code_job_done) begin
+        jobs_by_generation[rob_code_job_id][rob_code_job_gen] <=
+            jobs_by_generation[rob_code_job_id][rob_code_job_gen] +
+            job_delta(int'(rob_code_job_id), int'(rob_code_job_gen), 1'b0);
+        jobs_by_code[rob_code_job_id] <= jobs_by_code[rob_code_job_id] +
+            job_delta(int'(rob_code_job_id), 0, 1'b1);
+      end
+    end
+  end
+
+  // A job only completes after it started
+  a_done_started :
+  assert property (rob_code_job_done |->
+      jobs_by_generation[rob_code_job_id][rob_code_job_gen] > 0);
+
+  // A good validation takes effect or is refused within 16 cycles
+  a_commit_bound :
+  assert property (check_good |-> ##[1:16] code_regs_done);
+
   // Job counts stay within the reorder buffer
   for (genvar code = 0; code < NUM_CODES; code++) begin : g_code
     a_cur_jobs :
@@ -49,6 +127,21 @@ module crn_code_table_chk
     assert property (!cur_valid_q[code] |-> cur_jobs_q[code] == '0);
     a_generation :
     assert property (cur_valid_q[code] |-> cur_gen_q[code] != '0);
+
+    // Counts neither wrap below zero nor lose a job
+    a_cur_no_underflow :
+    assert property (!(cur_jobs_q[code] == '0 && cur_jobs_next[code] == '1));
+    a_prev_no_underflow :
+    assert property (!(prev_jobs_q[code] == '0 && prev_jobs_next[code] == '1));
+    a_shift_keeps_jobs :
+    assert property (shift_down[code] |-> prev_jobs_next[code] == '0);
+    a_jobs_exact :
+    assert property (jobs_by_code[code] == int'(cur_jobs_q[code]) + int'(prev_jobs_q[code]));
+    a_cur_jobs_exact :
+    assert property (cur_valid_q[code] |->
+        int'(cur_jobs_q[code]) == jobs_by_generation[code][cur_gen_q[code]]);
+    a_prev_jobs_exact :
+    assert property (int'(prev_jobs_q[code]) == jobs_by_generation[code][prev_gen_q[code]]);
   end
 
 endmodule

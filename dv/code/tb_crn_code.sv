@@ -206,18 +206,6 @@ module tb_crn_code;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // Watch for a commit reported right after a job event of the watched code
-  int   install_watch_code = -1;
-  int   install_after_event = 0;
-  logic watched_event_q = 1'b0;
-
-  always @(posedge clk) begin
-    watched_event_q <= install_watch_code >= 0 &&
-        ((disp_code_job_start && int'(disp_code_job_id) == install_watch_code) ||
-         (rob_code_job_done && int'(rob_code_job_id) == install_watch_code));
-    if (install_watch_code >= 0 && code_regs_done && watched_event_q) install_after_event++;
-  end
-
   // Collect log events, sampling count_before the edge and driving after it
   always @(posedge clk) begin
     if (code_log_valid && log_code_ready) log_seen.push_back(code_log_event);
@@ -834,49 +822,221 @@ module tb_crn_code;
     end_test();
   endtask
 
-  task automatic test_install_wait();
+  // Commit and count the cycles from the commit pulse to the answer
+  task automatic timed_commit(input int code_id, input code_params_t params,
+                              output check_result_e result, output int waited);
+    @(negedge clk);
+    regs_code_sel = CODE_ID_W'(code_id);
+    regs_code_stage = params;
+    regs_code_commit = 1'b1;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      waited++;
+      regs_code_commit = 1'b0;
+    end while (!code_regs_done && waited < 5000);
+    if (!code_regs_done) error("commit not finished");
+    result = code_regs_result;
+  endtask
+
+  // Model of the jobs of one code by generation
+  int model_jobs[int];
+  int model_flight[$];
+
+  function automatic int model_count(input int generation);
+    return model_jobs.exists(generation) ? model_jobs[generation] : 0;
+  endfunction
+
+  function automatic int previous_generation(input int generation);
+    return (generation == 1) ? 255 : generation - 1;
+  endfunction
+
+  function automatic int following_generation(input int generation);
+    return (generation == 255) ? 1 : generation + 1;
+  endfunction
+
+  // Recommit code 1 while a job of it starts and one completes in every cycle
+  task automatic test_commit_traffic();
+    localparam int FILL_CYCLES = 8;
+    localparam int TAIL_CYCLES = 24;
+    localparam int COMMIT_BOUND = 16;
     int index;
-    int generation;
-    int entry;
     int info;
+    int idle_wait;
+    int busy_wait;
+    int old_generation;
+    int new_generation;
+    int done_cycle;
+    int traffic_cycle;
+    int commit_over;
+    int checked;
+    int history[$][2];
     check_result_e result;
     code_params_t params;
     bit valid;
-    begin_test("install waits for a cycle without job events of its code");
+    begin_test("commit takes effect within 16 cycles under job traffic of its code");
     index = find_case("valid_z16_mb3");
-    lookup(1, valid, params);
-    if (!valid) error("code 1 not valid");
-    generation = int'(params.generation);
+    read_info(1, info);
+    if (info[15:8] != 0 || info[23:16] != 0) error($sformatf("code 1 not idle, info %h", info));
+    model_jobs.delete();
+    model_flight.delete();
 
-    // Start and finish jobs of code 1 in every cycle while it is recommitted
-    install_watch_code = 1;
-    install_after_event = 0;
+    // Time the same commit on an idle table
+    timed_commit(1, stage_of(cases[index]), result, idle_wait);
+    if (result != CHK_OK) error($sformatf("idle commit gave %0d", result));
+    lookup(1, valid, params);
+    old_generation = int'(params.generation);
+    new_generation = following_generation(old_generation);
+
+    // Start a job in every cycle with the generation the lookup answers, and
+    // complete a random job in flight in every cycle once some are running
+    disp_code_lookup_id = CODE_ID_W'(1);
+    regs_code_sel = CODE_ID_W'(1);
+    done_cycle = -1;
+    commit_over = 0;
+    checked = 0;
     fork
-      commit(1, stage_of(cases[index]), result, entry);
       begin
-        for (int cycle_index = 0; cycle_index < 1000; cycle_index++) begin
+        wait_cycles(FILL_CYCLES + 4);
+        timed_commit(1, stage_of(cases[index]), result, busy_wait);
+        commit_over = 1;
+      end
+      begin
+        traffic_cycle = 0;
+        while (commit_over == 0 || traffic_cycle <= done_cycle + TAIL_CYCLES ||
+               model_flight.size() != 0) begin
+          bit starting;
           @(negedge clk);
-          disp_code_job_start = cycle_index % 2 == 0;
+
+          // Compare CODE_INFO with the model two cycles back
+          if (history.size() == 2) begin
+            int generation;
+            int expect_current;
+            int expect_previous;
+            generation = int'(code_regs_info[7:0]);
+            if (generation == new_generation) begin
+              expect_current  = history[0][1];
+              expect_previous = history[0][0];
+            end else begin
+              if (generation != old_generation)
+                error($sformatf("cycle %0d: generation %0d", traffic_cycle, generation));
+              expect_current  = history[0][0];
+              expect_previous = 0;
+            end
+            if (int'(code_regs_info[15:8]) != expect_current ||
+                int'(code_regs_info[23:16]) != expect_previous) begin
+              error($sformatf(
+                    "cycle %0d: info %h, expected %0d and %0d jobs",
+                    traffic_cycle,
+                    code_regs_info,
+                    expect_current,
+                    expect_previous
+                    ));
+            end
+            checked++;
+          end
+          if (code_regs_done && done_cycle < 0) done_cycle = traffic_cycle;
+
+          // Start a job, with the generation a lookup gives in this cycle
+          starting = commit_over == 0 || traffic_cycle <= done_cycle + TAIL_CYCLES;
+          disp_code_job_start = starting;
           disp_code_job_id = CODE_ID_W'(1);
-          disp_code_job_gen = GEN_W'(generation);
-          rob_code_job_done = cycle_index % 2 == 1;
+          disp_code_job_gen = code_disp_params.generation;
+          if (starting) begin
+            int generation;
+            generation = int'(code_disp_params.generation);
+            if (done_cycle >= 0 && traffic_cycle > done_cycle && generation != new_generation)
+              error($sformatf("start %0d cycles after the answer saw generation %0d",
+                              traffic_cycle - done_cycle, generation));
+            if (done_cycle < 0 && generation != old_generation)
+              error($sformatf("start before the answer saw generation %0d", generation));
+          end
+
+          // Complete a random job in flight
+          rob_code_job_done = traffic_cycle >= FILL_CYCLES && model_flight.size() != 0;
           rob_code_job_id = CODE_ID_W'(1);
-          rob_code_job_gen = GEN_W'(generation);
+          if (rob_code_job_done) begin
+            int pick;
+            pick = $urandom_range(model_flight.size() - 1);
+            rob_code_job_gen = GEN_W'(model_flight[pick]);
+            model_jobs[model_flight[pick]] = model_count(model_flight[pick]) - 1;
+            model_flight.delete(pick);
+          end
+          if (starting) begin
+            model_flight.push_back(int'(disp_code_job_gen));
+            model_jobs[int'(disp_code_job_gen)] = model_count(int'(disp_code_job_gen)) + 1;
+          end
+          history.push_back('{model_count(old_generation), model_count(new_generation)});
+          if (history.size() > 2) history.pop_front();
+          traffic_cycle++;
+          if (traffic_cycle > 5000) begin
+            error("traffic did not end");
+            break;
+          end
         end
         @(negedge clk);
         disp_code_job_start = 1'b0;
         rob_code_job_done   = 1'b0;
       end
     join
-    install_watch_code = -1;
-    $display("  recommit result %0d, %0d answers right after a job event", result,
-             install_after_event);
+    $display("  commit answered %0d cycles after its pulse under traffic, %0d on an idle table",
+             busy_wait, idle_wait);
+    $display("  %0d cycles of CODE_INFO compared with the model", checked);
 
-    // Check the install waited and every job was counted out
-    if (result != CHK_OK) error($sformatf("recommit gave %0d", result));
-    if (install_after_event != 0) error("commit answered in the cycle after a job event");
+    // Check the bound, the result and the drained counts
+    if (result != CHK_OK) error($sformatf("commit under traffic gave %0d", result));
+    if (busy_wait > idle_wait + COMMIT_BOUND)
+      error($sformatf("commit waited %0d cycles more than on an idle table", busy_wait - idle_wait));
+    if (checked < 3 * TAIL_CYCLES) error("too few cycles compared");
+    if (model_count(old_generation) != 0 || model_count(new_generation) != 0)
+      error("model not drained");
+    wait_cycles(3);
     read_info(1, info);
-    if (info[15:8] != 0 || info[23:16] != 0) error($sformatf("info %h after the jobs", info));
+    if (info[7:0] != 8'(new_generation) || info[15:8] != 0 || info[23:16] != 0)
+      error($sformatf("info %h after the traffic", info));
+    end_test();
+
+    // A late start of the previous generation in the install cycle, or just
+    // before it, leaves that generation with a job, so the commit is refused
+    begin_test("late start of the previous generation refuses the install in its cycle");
+    for (int lead = 0; lead < 3; lead++) begin
+      int start_cycle;
+      int answer_cycle;
+      fork
+        begin
+          timed_commit(1, stage_of(cases[index]), result, busy_wait);
+          answer_cycle = cycle;
+        end
+        begin
+          @(negedge clk);
+          repeat (idle_wait - 1 - lead) @(negedge clk);
+          disp_code_job_start = 1'b1;
+          disp_code_job_id = CODE_ID_W'(1);
+          disp_code_job_gen = GEN_W'(old_generation);
+          start_cycle = cycle;
+          @(negedge clk);
+          disp_code_job_start = 1'b0;
+        end
+      join
+      if (busy_wait != idle_wait) error($sformatf("validation took %0d cycles", busy_wait));
+      if (lead == 0 && answer_cycle != start_cycle + 1)
+        error($sformatf("late start %0d cycles before the answer", answer_cycle - start_cycle));
+      if (result != CHK_BUSY) error($sformatf("lead %0d: install gave %0d", lead, result));
+      lookup(1, valid, params);
+      read_info(1, info);
+      if (!valid || int'(params.generation) != new_generation ||
+          info[7:0] != 8'(new_generation) || info[15:8] != 0 || info[23:16] != 1)
+        error($sformatf("lead %0d: code changed by a refused install, info %h", lead, info));
+      job_done(1, old_generation);
+      wait_cycles(3);
+    end
+
+    // Once drained, the recommit installs
+    timed_commit(1, stage_of(cases[index]), result, busy_wait);
+    if (result != CHK_OK) error($sformatf("recommit after the drain gave %0d", result));
+    lookup(1, valid, params);
+    if (!valid || int'(params.generation) != following_generation(new_generation))
+      error("generation after the drain");
     end_test();
   endtask
 
@@ -1118,7 +1278,7 @@ module tb_crn_code;
     if ($value$plusargs("test=%s", only_test)) begin
       test_rules();
       if (only_test == "generation_starts") test_generation_starts();
-      else if (only_test == "install_wait") test_install_wait();
+      else if (only_test == "commit_traffic") test_commit_traffic();
       else if (only_test == "drain_refusals") test_drain_refusals();
       else begin
         $display("FAIL no test named %s", only_test);
@@ -1131,7 +1291,7 @@ module tb_crn_code;
       test_live_regions();
       test_generation_starts();
       test_drain_refusals();
-      test_install_wait();
+      test_commit_traffic();
       test_corrected_read();
       test_uncorrectable();
       test_scrubber();

@@ -71,10 +71,10 @@ module crn_code_table
   // Job counts after this cycle's starts and completions
   logic          [   NUM_CODES-1:0][      JOBS_W-1:0] cur_jobs_next;
   logic          [   NUM_CODES-1:0][      JOBS_W-1:0] prev_jobs_next;
+  logic          [   NUM_CODES-1:0]                   stale_start;
+  logic          [   NUM_CODES-1:0]                   prev_drained;
   logic                                               check_good;
-  logic                                               commit_events;
   logic                                               install_judge;
-  logic                                               install_wait_q;
   logic                                               table_busy;
 
   // Commit and invalidate
@@ -115,12 +115,14 @@ module crn_code_table
   );
 
   // Start a validation unless the previous generation still drains
-  assign table_busy = chk_busy || install_wait_q;
+  // The table stays busy through the cycle that installs the code, so
+  // CODE_STATUS shows no idle cycle before the new generation is in place.
+  assign table_busy = chk_busy || chk_done;
   assign commit_refused = regs_code_commit && !table_busy && (prev_jobs_q[regs_code_sel] != '0);
   assign chk_start = regs_code_commit && !table_busy && (prev_jobs_q[regs_code_sel] == '0);
   assign invalidate_take = regs_code_invalidate && !regs_code_commit && !table_busy;
   assign invalidate_refused = invalidate_take && cur_valid_q[regs_code_sel] &&
-      (prev_jobs_q[regs_code_sel] != '0);
+      !prev_drained[regs_code_sel];
 
   always_ff @(posedge clk) begin
     if (chk_start) begin
@@ -131,32 +133,26 @@ module crn_code_table
     end
   end
 
-  // Install a good code only if its previous generation has drained
-  // The drain is judged from the count register alone, in a cycle without a
-  // start or completion of the committed code, and a good check waits for such
-  // a cycle. This keeps the generation compares of the late job events off the
-  // install path, which enables most of the table.
+  // Install a good code as its check ends if the previous generation has drained
+  // Starts and completions of the current generation in that cycle are
+  // counted into it before it becomes the previous one, so traffic never
+  // delays the install. A late start of the previous generation itself in
+  // that cycle refuses it with busy, because the shift would lose that job.
   assign check_good = chk_done && chk_result == CHK_OK;
-  assign commit_events = (disp_code_job_start && disp_code_job_id == commit_id_q) ||
-      (enc_code_job_start && enc_code_job_id == commit_id_q) ||
-      (rob_code_job_done && rob_code_job_id == commit_id_q);
-  assign install_judge = (check_good || install_wait_q) && !commit_events;
-  assign install = install_judge && prev_jobs_q[commit_id_q] == '0;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) install_wait_q <= 1'b0;
-    else install_wait_q <= (check_good || install_wait_q) && commit_events;
-  end
+  assign install_judge = check_good;
+  assign install = install_judge && prev_drained[commit_id_q];
 
   assign next_gen = (cur_gen_q[commit_id_q] == '1) ? GEN_W'(1) : cur_gen_q[commit_id_q] + 1'b1;
 
   // Each code decides its own shift from its own count and valid flag and the
   // decoded code number, so the selected code's flags are not first
-  // multiplexed out and then decoded again into the table enables
+  // multiplexed out and then decoded again into the table enables. A late
+  // start only gates the compare of the count register through one AND.
   always_comb begin
     for (int code = 0; code < NUM_CODES; code++) begin
       logic prev_idle;
-      prev_idle = prev_jobs_q[code] == '0;
+      prev_drained[code] = prev_jobs_q[code] == '0 && !stale_start[code];
+      prev_idle = prev_drained[code];
       shift_down[code] = (install_judge && commit_id_q == CODE_ID_W'(code) && prev_idle) ||
           (invalidate_take && regs_code_sel == CODE_ID_W'(code) && cur_valid_q[code] &&
            prev_idle);
@@ -211,6 +207,7 @@ module crn_code_table
           cur_valid_q[code] && rob_code_job_gen == cur_gen_q[code];
       done_prev = rob_code_job_done && rob_code_job_id == CODE_ID_W'(code) && !done_cur &&
           rob_code_job_gen == prev_gen_q[code];
+      stale_start[code] = start_prev || enc_start_prev;
       cur_jobs_next[code] = count_step(cur_jobs_q[code], start_cur, enc_start_cur, done_cur);
       prev_jobs_next[code] = count_step(prev_jobs_q[code], start_prev, enc_start_prev, done_prev);
     end
