@@ -21,21 +21,21 @@ module crn_code_table_chk
     input logic          [NUM_CODES-1:0][$clog2(ROB_RECORDS+1)-1:0] prev_jobs_q,
 
     // Job events and the counts they give
-    input logic                                                     disp_code_job_start,
-    input logic          [CODE_ID_W-1:0]                            disp_code_job_id,
-    input logic          [    GEN_W-1:0]                            disp_code_job_gen,
-    input logic                                                     enc_code_job_start,
-    input logic          [CODE_ID_W-1:0]                            enc_code_job_id,
-    input logic          [    GEN_W-1:0]                            enc_code_job_gen,
-    input logic                                                     rob_code_job_done,
-    input logic          [CODE_ID_W-1:0]                            rob_code_job_id,
-    input logic          [    GEN_W-1:0]                            rob_code_job_gen,
-    input logic          [NUM_CODES-1:0][                GEN_W-1:0] prev_gen_q,
-    input logic          [NUM_CODES-1:0][               JOBS_W-1:0] cur_jobs_next,
-    input logic          [NUM_CODES-1:0][               JOBS_W-1:0] prev_jobs_next,
-    input logic          [NUM_CODES-1:0]                            shift_down,
-    input logic                                                     check_good,
-    input logic                                                     install
+    input logic                             disp_code_job_start,
+    input logic [CODE_ID_W-1:0]             disp_code_job_id,
+    input logic [    GEN_W-1:0]             disp_code_job_gen,
+    input logic                             enc_code_job_start,
+    input logic [CODE_ID_W-1:0]             enc_code_job_id,
+    input logic [    GEN_W-1:0]             enc_code_job_gen,
+    input logic                             rob_code_job_done,
+    input logic [CODE_ID_W-1:0]             rob_code_job_id,
+    input logic [    GEN_W-1:0]             rob_code_job_gen,
+    input logic [NUM_CODES-1:0][ GEN_W-1:0] prev_gen_q,
+    input logic [NUM_CODES-1:0][JOBS_W-1:0] cur_jobs_next,
+    input logic [NUM_CODES-1:0][JOBS_W-1:0] prev_jobs_next,
+    input logic [NUM_CODES-1:0]             shift_down,
+    input logic                             check_good,
+    input logic                             install
 );
 
   localparam int GENERATIONS = 1 << GEN_W;
@@ -65,53 +65,59 @@ module crn_code_table_chk
   int jobs_by_code[NUM_CODES];
 
   // Net change of one code and generation, or of the whole code, this cycle
-  function automatic int job_delta(input int code, input int generation, input bit any_generation);
+  function automatic int job_delta(input int code, input int generation, input bit whole_code);
     job_delta = 0;
     if (disp_code_job_start && int'(disp_code_job_id) == code &&
-        (any_generation || int'(disp_code_job_gen) == generation))
+        (whole_code || int'(disp_code_job_gen) == generation))
       job_delta++;
     if (enc_code_job_start && int'(enc_code_job_id) == code &&
-        (any_generation || int'(enc_code_job_gen) == generation))
+        (whole_code || int'(enc_code_job_gen) == generation))
       job_delta++;
     if (rob_code_job_done && int'(rob_code_job_id) == code &&
-        (any_generation || int'(rob_code_job_gen) == generation))
+        (whole_code || int'(rob_code_job_gen) == generation))
       job_delta--;
   endfunction
 
-  // Touch only the entries named by this cycle's events
+  // Step the entries named by this cycle's events
+  int event_code[3];
+  int event_generation[3];
+  bit event_valid[3];
+
+  always_comb begin
+    event_valid[0] = disp_code_job_start;
+    event_code[0] = int'(disp_code_job_id);
+    event_generation[0] = int'(disp_code_job_gen);
+    event_valid[1] = enc_code_job_start;
+    event_code[1] = int'(enc_code_job_id);
+    event_generation[1] = int'(enc_code_job_gen);
+    event_valid[2] = rob_code_job_done;
+    event_code[2] = int'(rob_code_job_id);
+    event_generation[2] = int'(rob_code_job_gen);
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       foreach (jobs_by_generation[code, generation]) jobs_by_generation[code][generation] <= 0;
       foreach (jobs_by_code[code]) jobs_by_code[code] <= 0;
     end else begin
-      if (disp_code_job_start) begin
-        jobs_by_generation[disp_code_job_id][disp_code_job_gen] <=
-            jobs_by_generation[disp_code_job_id][disp_code_job_gen] +
-            job_delta(int'(disp_code_job_id), int'(disp_code_job_gen), 1'b0);
-        jobs_by_code[disp_code_job_id] <= jobs_by_code[disp_code_job_id] +
-            job_delta(int'(disp_code_job_id), 0, 1'b1);
-      end
-      if (enc_code_job_start) begin
-        jobs_by_generation[enc_code_job_id][enc_code_job_gen] <=
-            jobs_by_generation[enc_code_job_id][enc_code_job_gen] +
-            job_delta(int'(enc_code_job_id), int'(enc_code_job_gen), 1'b0);
-        jobs_by_code[enc_code_job_id] <= jobs_by_code[enc_code_job_id] +
-            job_delta(int'(enc_code_job_id), 0, 1'b1);
-      end
-      if (rob_code_job_done) begin
-        jobs_by_generation[rob_code_job_id][rob_code_job_gen] <=
-            jobs_by_generation[rob_code_job_id][rob_code_job_gen] +
-            job_delta(int'(rob_code_job_id), int'(rob_code_job_gen), 1'b0);
-        jobs_by_code[rob_code_job_id] <= jobs_by_code[rob_code_job_id] +
-            job_delta(int'(rob_code_job_id), 0, 1'b1);
+      for (int index = 0; index < 3; index++) begin
+        if (event_valid[index]) begin
+          int code;
+          int generation;
+          int step;
+          code = event_code[index];
+          generation = event_generation[index];
+          step = job_delta(code, generation, 1'b0);
+          jobs_by_generation[code][generation] <= jobs_by_generation[code][generation] + step;
+          jobs_by_code[code] <= jobs_by_code[code] + job_delta(code, 0, 1'b1);
+        end
       end
     end
   end
 
   // A job only completes after it started
   a_done_started :
-  assert property (rob_code_job_done |->
-      jobs_by_generation[rob_code_job_id][rob_code_job_gen] > 0);
+  assert property (rob_code_job_done |-> jobs_by_generation[rob_code_job_id][rob_code_job_gen] > 0);
 
   // A good validation takes effect or is refused within 16 cycles
   a_commit_bound :

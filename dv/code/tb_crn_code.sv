@@ -840,7 +840,7 @@ module tb_crn_code;
   endtask
 
   // Model of the jobs of one code by generation
-  int model_jobs[int];
+  int model_jobs  [int];
   int model_flight[$];
 
   function automatic int model_count(input int generation);
@@ -946,15 +946,18 @@ module tb_crn_code;
             int generation;
             generation = int'(code_disp_params.generation);
             if (done_cycle >= 0 && traffic_cycle > done_cycle && generation != new_generation)
-              error($sformatf("start %0d cycles after the answer saw generation %0d",
-                              traffic_cycle - done_cycle, generation));
+              error($sformatf(
+                    "start %0d cycles after the answer saw generation %0d",
+                    traffic_cycle - done_cycle,
+                    generation
+                    ));
             if (done_cycle < 0 && generation != old_generation)
               error($sformatf("start before the answer saw generation %0d", generation));
           end
 
           // Complete a random job in flight
           rob_code_job_done = traffic_cycle >= FILL_CYCLES && model_flight.size() != 0;
-          rob_code_job_id = CODE_ID_W'(1);
+          rob_code_job_id   = CODE_ID_W'(1);
           if (rob_code_job_done) begin
             int pick;
             pick = $urandom_range(model_flight.size() - 1);
@@ -986,7 +989,7 @@ module tb_crn_code;
     // Check the bound, the result and the drained counts
     if (result != CHK_OK) error($sformatf("commit under traffic gave %0d", result));
     if (busy_wait > idle_wait + COMMIT_BOUND)
-      error($sformatf("commit waited %0d cycles more than on an idle table", busy_wait - idle_wait));
+      error($sformatf("commit waited %0d cycles longer than idle", busy_wait - idle_wait));
     if (checked < 3 * TAIL_CYCLES) error("too few cycles compared");
     if (model_count(old_generation) != 0 || model_count(new_generation) != 0)
       error("model not drained");
