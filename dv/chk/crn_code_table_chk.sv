@@ -35,7 +35,8 @@ module crn_code_table_chk
     input logic [NUM_CODES-1:0][JOBS_W-1:0] prev_jobs_next,
     input logic [NUM_CODES-1:0]             shift_down,
     input logic                             check_good,
-    input logic                             install
+    input logic                             install,
+    input logic [CODE_ID_W-1:0]             commit_id_q
 );
 
   localparam int GENERATIONS = 1 << GEN_W;
@@ -118,6 +119,10 @@ module crn_code_table_chk
   // A job only completes after it started
   a_done_started :
   assert property (rob_code_job_done |-> jobs_by_generation[rob_code_job_id][rob_code_job_gen] > 0);
+
+  // The install and the shift of the committed code agree
+  a_install_shift :
+  assert property (check_good |-> install == shift_down[commit_id_q]);
 
   // A good validation takes effect or is refused within 16 cycles
   a_commit_bound :

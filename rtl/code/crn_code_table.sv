@@ -74,6 +74,9 @@ module crn_code_table
   logic          [   NUM_CODES-1:0]                   stale_start;
   logic          [   NUM_CODES-1:0]                   prev_drained;
   logic                                               check_good;
+  logic                                               disp_stale_match;
+  logic                                               enc_stale_match;
+  logic                                               commit_stale_start;
   logic                                               install_judge;
   logic                                               table_busy;
 
@@ -140,7 +143,17 @@ module crn_code_table
   // that cycle refuses it with busy, because the shift would lose that job.
   assign check_good = chk_done && chk_result == CHK_OK;
   assign install_judge = check_good;
-  assign install = install_judge && prev_drained[commit_id_q];
+
+  // Match the start identities first, so the late start pulses come last
+  assign disp_stale_match = disp_code_job_id == commit_id_q &&
+      disp_code_job_gen == prev_gen_q[commit_id_q] &&
+      !(cur_valid_q[commit_id_q] && disp_code_job_gen == cur_gen_q[commit_id_q]);
+  assign enc_stale_match = enc_code_job_id == commit_id_q &&
+      enc_code_job_gen == prev_gen_q[commit_id_q] &&
+      !(cur_valid_q[commit_id_q] && enc_code_job_gen == cur_gen_q[commit_id_q]);
+  assign commit_stale_start = (disp_code_job_start && disp_stale_match) ||
+      (enc_code_job_start && enc_stale_match);
+  assign install = install_judge && prev_jobs_q[commit_id_q] == '0 && !commit_stale_start;
 
   assign next_gen = (cur_gen_q[commit_id_q] == '1) ? GEN_W'(1) : cur_gen_q[commit_id_q] + 1'b1;
 
