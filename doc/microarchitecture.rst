@@ -644,6 +644,17 @@ a job takes the snapshot, and the reorder buffer pulses ``rob_code_job_done``
 with the same when the job retires. The table keeps a count of jobs in flight
 for the current and the previous generation of each code.
 
+A good check installs the code in the cycle in which the validator's
+``chk_tbl_done`` is high, and ``code_regs_done`` pulses in the next cycle.
+Starts and completions of the current generation in the install cycle are
+counted into its count before that count becomes the previous generation's,
+so job traffic never delays the install. A start that carries the previous
+generation in that cycle refuses the install with busy, and an invalidate in
+the same way, because the shift would drop that job's count. The refusal is
+matched from the start's code and generation first, and the start pulse gates
+it last. ``code_regs_busy`` stays high through the install cycle, and a lookup
+answers the new generation from the cycle after the ``code_regs_done`` pulse.
+
 The encoder has a second, identical port (``enc_code_lookup_id``,
 ``code_enc_valid``, ``code_enc_params``, ``enc_code_job_start``,
 ``enc_code_job_id``, ``enc_code_job_gen``). Both start pulses can come in the

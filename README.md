@@ -228,9 +228,6 @@ as KNOWN by `make test`.
   requested per clock edge, so faults of two sources in one cycle meet only
   by chance at the top level. `fault_layer` in the decoder-core suite at 64
   lanes reaches 1 of 3 layer buffer flips.
-- A code commit waits until no job of that code starts or completes in a
-  cycle. Decode jobs are far longer than a cycle, but the wait has no stated
-  bound.
 - Coverage: see the verification guide for the figures of the last `make
   ci`. The cover points that no test of the suite reaches yet (among them
   uncorrectable code, reorder buffer, staging and DMA errors, a code with
