@@ -995,6 +995,31 @@ is killed.
      - control suite ``desc_posted``, the ring is not aborting in the cycle
        its abort write completes
 
+The install of a good code commit no longer waits for a cycle without job
+events of its code, which removed the line of M261. The row was moved to the
+line that now guards the install against a job of that code in its cycle,
+the drain test of the previous generation, and drops the late start from it.
+Its command is the code suite's ``commit_traffic``. Only the line numbers of
+M133 to M135 and M275 to M277 changed. The seven rows of
+``crn_code_table.sv`` were run again with ``MUTANT_IDS="M133 M134 M135 M261
+M275 M276 M277" scripts/mutants.sh --ci`` (160 s of CPU with the baselines).
+Every baseline passed, M134 is still proved equivalent and the other six are
+killed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - fault
+     - result
+     - first failing check
+   * - M261
+     - a start of the previous generation in the install cycle does not hold
+       off the shift
+     - killed
+     - ``a_install_shift`` in the code table checker, code suite
+       ``commit_traffic``
+
 Rows M65 to M79 were drawn from the transmit path files around the encoder
 core, four from ``crn_enc_in.sv``, two from ``crn_enc_pack.sv``, four from
 ``crn_enc_table.sv`` and five from ``crn_enc_out.sv``, eight on control lines
