@@ -459,9 +459,10 @@ worst slack after ``repair_design``.
      - +139.0, 31 levels
      - +285.6 or more
      - Each job count picks its next value from sums of the count alone.
-       A validated code is installed in a cycle without a start or
-       completion of that code, judged from the count register, and the
-       table stays busy until then.
+       The figure was measured when a validated code waited for a cycle
+       without a start or completion of that code. The table now installs
+       it in the cycle its check ends, charging that cycle's job events to
+       the current generation first, and that RTL has not been synthesized.
    * - ``u_dma_wr``
      - split address
      - +180.1, 26 levels

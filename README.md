@@ -317,6 +317,12 @@ as KNOWN by `make test`. No test is listed on this release.
   written with the tail at 2. Software that reads entries by their phase bit
   alone can take them as written, and the restarted ring overwrites those
   slots. Found while writing that test, not yet settled.
+- A job that takes its code's generation at admission and then waits for a
+  core buffer through a whole later commit of that code starts with a
+  generation that matches neither the current nor the previous one, so its
+  job count is lost. The code table's checker (`a_jobs_exact`) would report
+  it, and no test has reached it. Found by reading the dispatcher and the
+  code table.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
   with the team's weight table and are reported DECODE_FAIL (`make
   montecarlo`).
