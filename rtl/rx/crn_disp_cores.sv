@@ -105,11 +105,12 @@ module crn_disp_cores
     logic [CHAN_SEL_W-1:0] run;
 
     // Start a loaded frame on an idle core, copies first, then the older frame.
-    // A core that leaves service now starts nothing, because its faulted decode
-    // ends in the same cycle that it turns idle.
+    // The choice reads registers only, because the job goes straight to a
+    // port. A frame can therefore start in the first cycle of its ring's abort,
+    // or in the cycle it turns loaded while the ring aborts, and the abort kill
+    // below ends that decode in the next cycle with ABORTED.
     for (genvar s = 0; s < SLOTS; s++) begin : g_startable
-      assign startable[s] = buf_state_q[c][s] == BUF_LOADED && core_in_service_q[c] &&
-          !core_leaving[c] && !ring_aborting[buf_job_q[c][s].ring];
+      assign startable[s] = buf_state_q[c][s] == BUF_LOADED && core_in_service_q[c];
       assign first[s] = startable[s] && buf_first_q[c][s];
     end
 
@@ -122,7 +123,9 @@ module crn_disp_cores
       else core_start_buffer[c] = CHAN_SEL_W'(1);
     end
 
-    assign core_start[c] = core_disp_start_ready[c] && startable != '0;
+    // Hold the start of a core that leaves service now, because its faulted
+    // decode ends in the same cycle that it turns idle
+    assign core_start[c] = core_disp_start_ready[c] && startable != '0 && !core_leaving[c];
     assign disp_core_start_valid[c] = core_start[c];
 
     always_comb begin

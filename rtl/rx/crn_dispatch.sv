@@ -130,6 +130,7 @@ module crn_dispatch
   status_e      [ NUM_CORES-1:0][     SLOTS-1:0]                 buf_rec_status_q;
   logic         [ NUM_CORES-1:0][     SLOTS-1:0]                 buf_free;
   logic         [ NUM_CORES-1:0][     SLOTS-1:0]                 buf_copy_wait;
+  logic         [ NUM_CORES-1:0][     SLOTS-1:0]                 buf_copy_held;
   logic         [ NUM_CORES-1:0][     SLOTS-1:0][      NB_W-1:0] buf_n_b;
   logic         [ NUM_CORES-1:0][     SLOTS-1:0]                 rec_take;
   logic         [ NUM_CORES-1:0]                                 core_older_q;
@@ -195,15 +196,18 @@ module crn_dispatch
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     for (genvar s = 0; s < SLOTS; s++) begin : g_slot
       assign buf_free[c][s] = buf_state_q[c][s] == BUF_FREE;
-      assign buf_copy_wait[c][s] = buf_state_q[c][s] == BUF_COPY_WAIT &&
-          !ring_aborting[buf_job_q[c][s].ring];
+      assign buf_copy_held[c][s] = buf_state_q[c][s] == BUF_COPY_WAIT;
+      assign buf_copy_wait[c][s] = buf_copy_held[c][s] && !ring_aborting[buf_job_q[c][s].ring];
       assign buf_n_b[c][s] = buf_code_q[c][s].n_b;
       assign disp_log_ring[c][s] = buf_job_q[c][s].ring;
       assign disp_log_desc_index[c][s] = buf_job_q[c][s].desc_index;
     end
   end
 
-  assign copy_pending = buf_copy_wait != '0;
+  // Hold new frames behind every waiting copy, also one whose ring aborts now,
+  // so that the abort stays off the paths to the ring pop and the code table.
+  // Such a buffer leaves BUF_COPY_WAIT in the next cycle.
+  assign copy_pending = buf_copy_held != '0;
   assign disp_ingr_in_service = core_in_service_q != '0;
 
   crn_disp_admit #(
