@@ -429,6 +429,52 @@ and takes its snapshot one cycle after the snapshot pulse, which keeps the
 snapshot rule of the specification. The code table decides each code's shift
 from its own state and picks precomputed job sums with an AND-OR.
 
+The dispatcher failed its own port budget and was changed on its start path.
+It was synthesized on its own with ``FLOW_CORES=2 DESIGN=crn_dispatch make
+synth``, before on commit ``630e37a`` and after on ``c26a09f``, on a shared
+machine with a load average of 3 to 9 (before) and 15 to 16 (after) on its 8
+cores. Each run took about 3 minutes. The slack is the same as synthesized
+and after ``repair_design`` in both runs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``crn_dispatch``
+     - before
+     - after
+   * - cells
+     - 61,495
+     - 63,615
+   * - area
+     - 8,220.4 um2
+     - 8,353.3 um2
+   * - worst slack
+     - -70.8 ps, 239 failing endpoints, TNS -6,754.1 ps
+     - +0.9 ps, no failing endpoint
+   * - worst path
+     - ``regs_disp_fault_limit`` to ``disp_core_job``, 16 levels
+     - ``ring_aborting`` to ``disp_core_start_valid``, 17 levels
+
+Before the change four groups of port paths failed: the fault limit to
+``disp_core_job`` (-70.8 ps), ``ring_aborting`` to ``disp_code_job_start``
+(-62.0 ps), to ``disp_rob_alloc`` (-14.1 ps) and to ``disp_core_job``
+(-3.2 ps). An earlier run had reported -188.7 ps from ``ring_aborting`` to
+``disp_core_job``. The core job is now chosen from registers only, the fault
+limit holds ``disp_core_start_valid`` alone, and admission waits behind every
+buffer in ``BUF_COPY_WAIT``, also one whose ring aborts in that cycle (see
+Dispatcher in the Microarchitecture). No path from an input reaches
+``disp_core_job`` any more.
+
+The worst path after the change passes with +0.9 ps, which is thin against
+the 40 ps that runs of the same RTL have moved. It runs from
+``ring_aborting`` through the abort kill, which cancels a watchdog kill of
+the same cycle, the fault count and the fault limit to the start hold of
+``disp_core_start_valid``. The next paths are ``ring_aborting`` to
+``disp_unld_kill_buffer`` (+47.9 ps) and to ``disp_regs_core_left``
+(+70.1 ps). In ``crn_top`` ``ring_aborting`` is decoded from ring manager
+registers, so these paths are expected to keep more margin there, but this
+was not measured.
+
 In the previous run of the full design (see Full design) several paths of the
 shared units had less than +300 ps at the slow corner before placement, through
 20 or more logic levels, and would fail once wires are added. The five below

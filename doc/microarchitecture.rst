@@ -339,13 +339,24 @@ A core starts a loaded buffer when it is idle and in service, taking copied
 jobs (``buf_first_q``) first, then the older of two loaded frames. A core
 starts nothing in the cycle it reaches its fault limit or is removed by
 CORE_CMD. Its faulted decode ends in the cycle the core turns idle, so without
-this hold the frame in its other buffer would start on the leaving core. The
-watchdog of each core (``crn_watchdog``) counts from the start, and on expiry
-the core is killed and the job faults. It decides the expiry one cycle ahead
-into a register, so that the compare with WATCHDOG stays off the paths to the
-core kill and the core start. A write to WATCHDOG therefore reaches a running
-decode one cycle later than the register itself. A decode that ends with a parity fault,
-or a watchdog kill, puts the buffer in ``BUF_COPY_WAIT`` for its first fault
+this hold the frame in its other buffer would start on the leaving core.
+
+The buffer and the job offered on ``disp_core_job`` are chosen from registers
+only. The fault limit hold acts on ``disp_core_start_valid`` alone, and
+``ring_aborting`` does not act on the start at all, so that neither input
+reaches a port through the buffer choice. A loaded frame whose ring is
+aborting can therefore start in the first cycle of the abort, or in the cycle
+it turns loaded while the abort is in force. The abort kill stops that decode
+in the next cycle, and the job completes ABORTED once. A loaded frame that
+does not start is in ``BUF_DONE`` with ABORTED one cycle after the abort
+reaches it, as before.
+
+The watchdog of each core (``crn_watchdog``) counts from the start, and on
+expiry the core is killed and the job faults. It decides the expiry one cycle
+ahead into a register, so that the compare with WATCHDOG stays off the paths
+to the core kill and the core start. A write to WATCHDOG therefore reaches a
+running decode one cycle later than the register itself. A decode that ends
+with a parity fault, or a watchdog kill, puts the buffer in ``BUF_COPY_WAIT`` for its first fault
 and in ``BUF_DONE`` with REPEAT_FAULT for its second.
 
 The copy unit runs one copy at a time. It picks a waiting buffer in rotation,
@@ -356,7 +367,10 @@ ends the job with NO_CORE. It reads column c of the source buffer in cycle t
 takes the word in cycle t + 2 (``core_copy_rd_word``) and puts it on the load
 bus. A copy of n_b columns ends n_b + 3 cycles after it starts, and the target
 buffer is ``BUF_LOADED`` one cycle later. While any buffer waits for a copy,
-admission places no new frame.
+admission places no new frame. This includes a buffer whose ring aborts in
+that cycle, which leaves ``BUF_COPY_WAIT`` in the next cycle, so that
+``ring_aborting`` stays off the paths to ``disp_ring_pop``,
+``disp_rob_alloc`` and ``disp_code_job_start``.
 
 An unload that reports a parity fault, or whose ring aborts, is ended with a
 kill. Each core has its own kill entry (``KILL_IDLE``, ``KILL_ASK``,

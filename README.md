@@ -160,7 +160,7 @@ layout figures are in `doc/implementation.rst`.
 | decoder core at 256 lanes, slow corner, ideal clock | no negative slack after `repair_design` | 335,932 cells, 90,320 µm², -386.4 ps as synthesized, +480.8 ps after `repair_design` | `make synth` (its decoder core block) |
 | full default `crn_top`, cores as timing models, slow corner, ideal clock | no negative slack | fails: 2,111,595 cells, 493,995 µm² (top level 428,347 cells, four decoder cores, one encoder core), -2,792.5 ps as synthesized and -774.4 ps after `repair_design` on 358 endpoints. The worst paths are the encoder table's build, from its bank register to the fill counts and the slot RAM write masks. Every other unit is at +75.0 ps or better as synthesized. Measured on the RTL before the table build was split into two stages and its bank register was replaced by registered per-bank enables, after which its unit run has +406.3 ps as synthesized and after `repair_design` | `make synth` |
 | cells of the builds without the encoder, the combiner or the statistics | counted | without the encoder 1,681,366 cells, 436,945 µm²; the builds without the combiner and without the statistics were not counted when these figures were written | `make synth` |
-| shared units on their own, slow corner, after `repair_design` | no negative slack | `crn_enc_table` 39,484 cells +406.3 ps, also as synthesized (39,235 cells, +398.8 ps and -755.0 ps as synthesized before its bank register became registered per-bank enables, +2.4 ps over 29 levels before its build was split into two stages), `crn_dma_rd` 34,599 cells +386.1 ps, `crn_dma_wr` 15,490 cells +550.7 ps, `crn_ctrl` 52,173 cells +338.3 ps (+229.9 ps before its completion queue and register decode were restructured), `crn_code_table` 37,199 cells +390.1 ps (+220.2 ps before), `crn_dispatch` 61,895 cells -188.7 ps on its port paths | `DESIGN=<unit> make synth` |
+| shared units on their own, slow corner, after `repair_design` | no negative slack | `crn_enc_table` 39,484 cells +406.3 ps, also as synthesized (39,235 cells, +398.8 ps and -755.0 ps as synthesized before its bank register became registered per-bank enables, +2.4 ps over 29 levels before its build was split into two stages), `crn_dma_rd` 34,599 cells +386.1 ps, `crn_dma_wr` 15,490 cells +550.7 ps, `crn_ctrl` 52,173 cells +338.3 ps (+229.9 ps before its completion queue and register decode were restructured), `crn_code_table` 37,199 cells +390.1 ps (+220.2 ps before), `crn_dispatch` 63,615 cells +0.9 ps, also as synthesized (61,495 cells and -70.8 ps before its core job was chosen from registers only and its admission waited behind every waiting copy; measured with `FLOW_CORES=2 DESIGN=crn_dispatch make synth` on a shared machine at a load average of 3 to 16 on 8 cores) | `DESIGN=<unit> make synth` |
 | layout of each block at both corners with extracted parasitics | every net routed, no DRC violation, no negative setup or hold slack | `crn_irq` passes (3,928 cells, setup +548.0 ps at WC and +833.8 ps at BC, hold +28.7 and +11.5 ps, 0 DRC violations). `crn_arq_combine` and `crn_rob` were stopped in detailed routing for time, and the other blocks were not run | `make pnr` (one block per run, see `doc/implementation.rst`) |
 | gate-level runs from X with only the reset applied | every control output known after reset, one decode and one top-level test pass | 32-lane decoder core 4 of 4 (reset, decode, unload); `crn_ctrl` 5 of 5 on the earlier RTL; the subsystem test `tb_gls_top` 3 of 7 on a netlist of `crn_top` at one core and 32 lanes synthesized with its hierarchy kept (see Known issues), 7 of 7 with two encoder egress faults fixed in a scratch copy | `make gls` (the top-level netlist by hand with the hierarchy kept) |
 | statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 32,334 cells, +374.4 ps after `repair_design` (31,938 cells and +292.8 ps before every single-event counter registered its event) | `DESIGN=crn_stats make synth` |
@@ -272,9 +272,10 @@ as KNOWN by `make test`.
   +300 ps there. The held descriptors of the ring manager (4,096 flops)
   stay in flops, because the ring manager offers every ring's oldest
   descriptor at once to up to four readers and the register-file macros
-  have one read port. `DESIGN=crn_dispatch make synth` fails at -188.7 ps on
-  its own port paths (`ring_aborting` to `disp_core_job`), where each side
-  is given 30 percent of the period.
+  have one read port. `DESIGN=crn_dispatch make synth` passes with only
+  +0.9 ps on its own port paths, where each side is given 30 percent of the
+  period. The worst runs from `ring_aborting` through the abort kill, the
+  fault count and the fault limit to `disp_core_start_valid` (17 levels).
 - One decoder core is 335,932 cells against the architecture's estimate of
   110,000 to 150,000. The encoder core has +139.7 ps at the slow corner,
   which leaves little for layout.
