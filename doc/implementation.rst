@@ -432,7 +432,7 @@ from its own state and picks precomputed job sums with an AND-OR.
 The dispatcher failed its own port budget and was changed on its start path.
 It was synthesized on its own with ``FLOW_CORES=2 DESIGN=crn_dispatch make
 synth``, before on commit ``630e37a`` and after on ``c26a09f``, on a shared
-machine with a load average of 3 to 9 (before) and 15 to 16 (after) on its 8
+machine with a load average of 3 to 9 (before) and about 15 (after) on its 8
 cores. Each run took about 3 minutes. The slack is the same as synthesized
 and after ``repair_design`` in both runs.
 
