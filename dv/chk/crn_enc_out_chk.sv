@@ -41,6 +41,7 @@ module crn_enc_out_chk
     input logic     [           1:0] cpl_count_q,
     input logic     [TX_COUNT_W-1:0] ahead_q,
     input logic                      unsent_cut,
+    input logic                      abort_cut,
     input logic                      any_take,
     input logic     [       Z_W-1:0] core_out_keep
 );
@@ -111,6 +112,13 @@ module crn_enc_out_chk
 
   a_unsent_no_discard :
   assert property (@(posedge clk) disable iff (!rst_n) unsent_cut |=> beats_sent_q == '0);
+
+  // An abort of a frame on the port leaves only the beat offered and not taken
+  a_abort_keeps_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abort_cut && ahead_q == '0 |=> tx_count_q == TX_COUNT_W'($past(
+      tx_tvalid && !tx_tready
+  )));
 
   a_fill_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fill_q < FILL_W'(BUF_W));

@@ -59,6 +59,11 @@ TESTS = {
     "abort_held": [job for _ in range(18) for job in ((4, "z64_crc", ST_OK),
                                                       (4, "mb32_e640", ST_OK),
                                                       (5, "z16_mb3", ST_OK))],
+    # Rounds of job A and job B on TX ring 4 and job C on TX ring 5, one per
+    # abort point of the testbench's sweep inside A's frame
+    "abort_mid": [job for _ in range(13) for job in ((4, "z64_crc", ST_OK),
+                                                     (4, "z24_adjacent", ST_OK),
+                                                     (5, "z16_mb3", ST_OK))],
     "errors": [(4, "z64_crc", ST_OK), (4, "mb32_e640", ST_DMA_READ_ERROR),
                (4, "z64_crc", ST_DMA_READ_ERROR), (4, "z32_short_crc", ST_OK),
                (4, None, ST_CODE_INVALID), (4, "mb32_e640", ST_OK),
@@ -73,14 +78,18 @@ PUNCTURE = {"partial": {"z64_crc": 40, "z20_shift19": 7, "z24_adjacent": 13,
 # Codes of Z = 32 with CRC that stand in for the Z = 64 code below 64 lanes
 NARROW = {"z64_crc": "z32_short_crc", "z64_e512": "z32_short_crc"}
 
+# Stand-ins per test where the frame must stay long, as an abort inside it needs
+NARROW_LONG = {"abort_mid": {"z64_crc": "mb32_e640"}}
 
-def fitted(name, lanes):
+
+def fitted(name, lanes, test=None):
     """The code to run in place of name on a testbench built with lanes."""
     if name is None or lanes is None or read_code(os.path.join(CASES, name + ".code")).z <= lanes:
         return name
-    if name not in NARROW:
+    stand_in = NARROW_LONG.get(test, {}).get(name, NARROW.get(name))
+    if stand_in is None:
         raise SystemExit(f"code {name} does not fit {lanes} lanes and has no stand-in")
-    return NARROW[name]
+    return stand_in
 
 
 def main():
@@ -91,7 +100,7 @@ def main():
     parser.add_argument("--lanes", type=int, help="width of the testbench, every code as listed when not given")
     args = parser.parse_args()
     rng = np.random.default_rng(args.seed)
-    jobs = [(ring, fitted(name, args.lanes), status) for ring, name, status in TESTS[args.test]]
+    jobs = [(ring, fitted(name, args.lanes, args.test), status) for ring, name, status in TESTS[args.test]]
 
     lines = []
     codes = {}

@@ -395,6 +395,18 @@ module tb_crn_encoder
   bit     took_now;
   bit     hold_now;
 
+  // A beat of the current frame taken after the abort cycle is a late beat.
+  // Only the beat offered and not taken in the abort cycle may be one, and
+  // only in its own frame. An abort of ring abort_ring is raised once the
+  // frame hold_frame has taken abort_beat beats, with the port ready.
+  int     abort_beat = -1;
+  bit     held_at_abort = 1'b0;
+  int     held_frame = -1;
+  int     late_beats = 0;
+  int     late_worst = 0;
+  int     frame_beats_at_abort = 0;
+  int     late_cut_frames = 0;
+
   always @(posedge clk) begin
     hold_now = 1'b0;
     if (rst_n) begin
@@ -403,7 +415,12 @@ module tb_crn_encoder
       held = tx_tvalid && !tx_tready;
       held_payload = {tx_tdata, tx_tdest, tx_tlast, tx_tuser};
       took_now = tx_tvalid && tx_tready;
-      if (abort_ring >= 0 && ring_aborting[abort_ring] && abort_cycle < 0) abort_cycle = cycle;
+      if (abort_ring >= 0 && ring_aborting[abort_ring] && abort_cycle < 0) begin
+        abort_cycle = cycle;
+        held_at_abort = tx_tvalid && !tx_tready;
+        held_frame = frames_seen;
+        frame_beats_at_abort = current.data.size() + int'(tx_tvalid && tx_tready);
+      end
       if (tx_tvalid && current.data.size() == 0 && first_offer < 0) first_offer = cycle;
       if (tx_tvalid && tx_tlast && !tx_tuser && last_offer < 0) last_offer = cycle;
       if (tx_tvalid && tx_tready) begin
@@ -417,6 +434,9 @@ module tb_crn_encoder
         if (tx_tuser && !tx_tlast) fail("TUSER without TLAST");
         current.dest = int'(tx_tdest);
         current.data.push_back(tx_tdata);
+        if (abort_cycle >= 0 && cycle > abort_cycle && !tx_tuser) late_beats++;
+        if (tx_tlast && tx_tuser && abort_cycle >= 0 && ring_of_dest(int'(tx_tdest)) == abort_ring)
+          check_late_beats();
         if (tx_tlast) begin
           if (test_name == "uc1_rotate")
             $display("[%0d] frame %0d: %0d beats in cycles %0d to %0d, %0d idle before it", cycle,
@@ -433,6 +453,7 @@ module tb_crn_encoder
           idle_inside += int'(cycle - current.first_cycle) + 1 - current.data.size();
           frames.push_back(current);
           current.data.delete();
+          late_beats = 0;
         end
       end
 
@@ -457,9 +478,30 @@ module tb_crn_encoder
       end
       if (last_hold_offer >= 0 && abort_after > 1 && cycle + 1 == last_hold_offer + longint'(abort_after))
         raise_abort();
+      if (hold_frame == frames_seen && abort_beat >= 0 && current.data.size() == abort_beat &&
+          abort_cycle < 0)
+        raise_abort();
     end
     tx_tready <= !hold_now && $urandom_range(99) < ready_pct;
   end
+
+  // TX ring 5 sends to TDEST 4 to 7, ring 4 to 0 to 3
+  function automatic int ring_of_dest(input int dest);
+    return dest >= 4 ? FIRST_RING + 1 : FIRST_RING;
+  endfunction
+
+  // Judge the beats of a frame cut by the abort that left after its cycle
+  function automatic void check_late_beats();
+    int allowed = (held_at_abort && held_frame == frames_seen) ? 1 : 0;
+    $display("[%0d] %s: cut frame %0d of ring %0d: %0d data beats, %0d after the abort at %0d, %0d held there",
+             cycle, test_name, frames_seen, abort_ring, current.data.size() - 1, late_beats,
+             abort_cycle, allowed);
+    if (late_beats > late_worst) late_worst = late_beats;
+    late_cut_frames++;
+    if (late_beats > allowed)
+      fail($sformatf("cut frame %0d sent %0d data beats after the abort, %0d allowed", frames_seen,
+                     late_beats, allowed));
+  endfunction
 
   function automatic void raise_abort();
     ring_aborting[abort_ring] <= 1'b1;
@@ -723,6 +765,115 @@ module tb_crn_encoder
       fail("the sweep missed an abort alignment around A's last beat");
   endtask
 
+  // Abort ring 4 inside the frame of job A, with job B of ring 4 taken behind
+  // A and job C of ring 5 behind B. A round either keeps the port ready and
+  // raises the abort once A has taken a set number of beats, or holds one beat
+  // of A and raises the abort a set number of cycles after it is first offered.
+  // A short hold fills the queue, and its abort lands as the held beat is taken
+  // or one cycle later, with the port ready again.
+  localparam int MID_HOLD = 40;
+  localparam int MID_SHORT = 4;
+
+  typedef struct {
+    int beat;
+    int hold;
+    int after;
+  } mid_plan_t;
+
+  mid_plan_t mid_plans[$];
+
+  function automatic void plan_mid_rounds();
+    for (int beat = 1; beat <= 6; beat++) mid_plans.push_back('{beat, 0, 0});
+    mid_plans.push_back('{1, MID_HOLD, 1});
+    mid_plans.push_back('{2, MID_HOLD, 2});
+    mid_plans.push_back('{4, MID_HOLD, 1});
+    mid_plans.push_back('{4, MID_HOLD, 10});
+    mid_plans.push_back('{6, MID_HOLD, 3});
+    mid_plans.push_back('{3, MID_SHORT, MID_SHORT});
+    mid_plans.push_back('{3, MID_SHORT, MID_SHORT + 1});
+  endfunction
+
+  task automatic abort_mid_rounds();
+    int rounds;
+    int late_total = 0;
+    plan_mid_rounds();
+    rounds = jobs.size() / 3;
+    if (rounds != mid_plans.size())
+      fail($sformatf("vectors hold %0d rounds, the sweep has %0d", rounds, mid_plans.size()));
+    abort_ring = FIRST_RING;
+    abort_done = 1'b1;
+    for (int round = 0; round < rounds && round < mid_plans.size(); round++) begin
+      automatic mid_plan_t plan = mid_plans[round];
+      automatic int a = 3 * round;
+      automatic int b = a + 1;
+      automatic int c = a + 2;
+      automatic int a_data;
+      automatic int a_expected;
+
+      // Arm the abort for A's frame
+      hold_frame = frames_seen;
+      hold_offer = -1;
+      last_hold_offer = -1;
+      abort_cycle = -1;
+      hold_index.delete();
+      hold_length.delete();
+      if (plan.hold > 0) begin
+        hold_index.push_back(plan.beat);
+        hold_length.push_back(plan.hold);
+        abort_after = plan.after;
+      end else begin
+        abort_beat = plan.beat;
+      end
+
+      // Post A and B, then C once B is taken
+      hold_from = b + 1;
+      while (taken.size() < b + 1 && cycle < CYCLE_LIMIT) @(posedge clk);
+      hold_from = c + 1;
+      while (records < c + 1 && cycle < CYCLE_LIMIT) @(posedge clk);
+      if (cycle >= CYCLE_LIMIT) break;
+
+      // A is cut with the beats the port had taken or held, B sends nothing
+      a_data = job_frame.exists(a) ? job_frame[a].data.size() - 1 : 0;
+      a_expected = frame_beats_at_abort + int'(held_at_abort);
+      $display("[%0d] %s: round %0d beat %0d hold %0d after %0d: abort at %0d, A %0d with %0d data beats (%0d by the abort, %0d held), B %0d, C %0d",
+               cycle, test_name, round, plan.beat, plan.hold, plan.after, abort_cycle,
+               job_status[a], a_data, frame_beats_at_abort, held_at_abort, job_status[b],
+               job_status[c]);
+      if (abort_cycle < 0) begin
+        fail($sformatf("round %0d: the abort was never raised", round));
+        continue;
+      end
+      if (held_frame != hold_frame)
+        fail($sformatf("round %0d: the abort landed outside A's frame", round));
+      if (job_status[a] != int'(ST_ABORTED) || !job_frame.exists(a) || !job_frame[a].cut)
+        fail($sformatf("round %0d: job %0d completed %0d, not cut", round, a, job_status[a]));
+      else if (a_data != a_expected)
+        fail($sformatf("round %0d: job %0d sent %0d data beats, %0d taken or held by the abort",
+                       round, a, a_data, a_expected));
+      else if (plan.hold > plan.after && a_data != plan.beat + 1)
+        fail($sformatf("round %0d: job %0d sent %0d data beats around its held beat %0d", round,
+                       a, a_data, plan.beat));
+      if (job_frame.exists(a)) late_total += a_data - frame_beats_at_abort;
+      if (job_frame.exists(b) || job_status[b] != int'(ST_ABORTED))
+        fail($sformatf("round %0d: job %0d behind the cut frame completed %0d%0s", round, b,
+                       job_status[b], job_frame.exists(b) ? " with beats" : ""));
+      if (job_status[c] != int'(ST_OK))
+        fail($sformatf("round %0d: job %0d of the other ring completed %0d", round, c,
+                       job_status[c]));
+
+      // End the abort once the ring's jobs are done
+      ring_aborting[abort_ring] <= 1'b0;
+      ring_accepting[abort_ring] <= 1'b1;
+      hold_frame = -1;
+      abort_after = -1;
+      abort_beat = -1;
+      repeat (20) @(posedge clk);
+    end
+    hold_from = -1;
+    $display("%s: %0d rounds, %0d data beats of cut frames after their abort cycle", test_name,
+             rounds, late_total);
+  endtask
+
   initial begin
     string path;
     int expected_jobs;
@@ -735,14 +886,14 @@ module tb_crn_encoder
     foreach (slots[r]) slots[r] = ROB_SLOT_W'(r * 3);
     if (test_name == "stale") hold_from = 1;
     if (test_name == "lru") hold_from = 1;
-    if (test_name == "abort_held") hold_from = 0;
+    if (test_name == "abort_held" || test_name == "abort_mid") hold_from = 0;
     case (test_name)
       "codes", "errors": begin
         ready_pct = 70;
         rob_ready_pct = 80;
       end
       "abort": ready_pct = 90;
-      "abort_held": ready_pct = 100;
+      "abort_held", "abort_mid": ready_pct = 100;
       default: begin
         lat_min = 200;
         lat_max = 200;
@@ -756,6 +907,7 @@ module tb_crn_encoder
     rst_n <= 1'b1;
     if (test_name == "abort") abort_at(5, 3);
     if (test_name == "abort_held") abort_held_rounds();
+    if (test_name == "abort_mid") abort_mid_rounds();
     if (test_name == "stale") recommit_past_wrap();
     while (records < expected_jobs - ring_queue[0].size() - ring_queue[1].size() ||
            ring_queue[0].size() + ring_queue[1].size() > 0) begin
@@ -792,6 +944,9 @@ module tb_crn_encoder
         fail($sformatf("egress idle for %0d cycles between frames and %0d inside frames of Z 64 and above, target none",
                        gap_total, idle_wide));
     end
+    if (abort_done)
+      $display("%s: %0d frames cut by the abort, at most %0d data beats after its cycle", test_name,
+               late_cut_frames, late_worst);
     if (test_name == "abort" && (aborted == 0 || cut_frames == 0 || silent_ends == 0))
       fail("abort did not reach a frame on the egress and a job behind it");
     if (test_name == "errors" && (cut_frames == 0 || silent_ends == 0))

@@ -141,6 +141,7 @@ module crn_enc_out
   logic       [ TX_COUNT_W-1:0] ahead_q;
   logic       [   TX_PTR_W-1:0] frame_start_q;
   logic                         unsent_cut;
+  logic                         abort_cut;
   tx_beat_t                     tx_in;
   tx_beat_t                     tx_in_two;
   tx_beat_t                     tx_head;
@@ -223,6 +224,10 @@ module crn_enc_out
   // none of its own, so its queued beats are dropped and it sends nothing.
   // Those beats were queued early only to keep the port busy.
   assign unsent_cut = cut_now && ahead_q != '0;
+
+  // An abort of a frame on the port keeps only the beat offered there, which
+  // must wait for TREADY, and drops the rest, so the discard beat is next
+  assign abort_cut = state_q == OUT_RUN && aborting;
 
   // The core sends only columns with kept lanes. The cut is applied last, so
   // that the abort inputs reach the column handshake through few gates.
@@ -375,7 +380,7 @@ module crn_enc_out
     end
   end
 
-  // Move the queue pointers, taking back the beats of an unsent cut frame
+  // Move the queue pointers, taking back the beats of a cut frame
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_rd_q    <= '0;
@@ -386,6 +391,9 @@ module crn_enc_out
       if (unsent_cut) begin
         tx_wr_q    <= frame_start_q;
         tx_count_q <= ahead_q - TX_COUNT_W'(tx_pop);
+      end else if (abort_cut) begin
+        tx_wr_q    <= tx_rd_q + TX_PTR_W'(tx_tvalid);
+        tx_count_q <= TX_COUNT_W'(tx_tvalid && !tx_tready);
       end else begin
         tx_wr_q    <= tx_wr_next;
         tx_count_q <= tx_count_next;
