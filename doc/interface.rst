@@ -1122,8 +1122,11 @@ egress, and each of them is judged when the egress comes to it:
   still keeps that beat waiting, and also when the job's record has not yet
   entered the reorder buffer;
 * the job on the egress that has not queued its last beat is cut and
-  completes ABORTED. If it has sent at least one beat, its discard beat
-  follows at once;
+  completes ABORTED. Its beats that are queued inside the block but not yet
+  offered on the egress are dropped. A beat already offered (``tx_tvalid``
+  high, waiting on ``tx_tready``) stays until it is taken, as AXI4-Stream
+  requires. If the job has sent at least one beat, its discard beat is the
+  next beat on the egress after that;
 * every later job of that ring that the encoder has already taken sends no
   beat and completes ABORTED, whether the abort found it waiting for its table
   build, in its payload read or in the core. Its payload is still read in
@@ -1131,6 +1134,13 @@ egress, and each of them is judged when the egress comes to it:
   only after that;
 * a job of that ring that ended with BAD_DESCRIPTOR or CODE_INVALID keeps its
   status, and one that ended with CODE_ECC_ERROR completes ABORTED.
+
+The cut of the job on the egress is bounded from the cycle in which the APB
+write of CONTROL.abort completes (``PREADY`` high). From that cycle on, at
+most 8 more data beats of the job leave the egress, and its discard beat
+follows its last data beat directly, with no beat of another job between. If
+you hold ``tx_tready`` low across the abort, exactly the offered beat, if
+there is one, and then the discard beat leave when ``tx_tready`` returns.
 
 Jobs of other TX rings keep their place in the job order and complete as if
 no abort had happened. Their frames follow once the columns of the aborted

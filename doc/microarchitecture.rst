@@ -1115,14 +1115,19 @@ the core. The egress stage counts the beats of earlier frames that are still
 queued ahead of the frame it fills. While that count is not zero, none of the
 frame's beats has been offered on the port, so the cut moves the queue's write
 pointer back to the frame's first slot and the frame sends nothing. Its beats
-were queued early only to keep the port busy between frames. Once the count
-is zero, the beats already queued leave and the discard beat follows them. A
-job whose ring is aborted when the egress comes to it is cut before its first
-beat in the same way. Records go into the completion queue when a frame ends,
-and a record whose job sent beats leaves for the reorder buffer only after its
-frame's last beat has left the port, counted by the beats with TLAST that
-have left. Records of jobs that were not encoded go through the same queue in
-job order.
+were queued early only to keep the port busy between frames. Once the count is
+zero, an abort keeps only the head beat when it is offered and not taken in
+the cut cycle, and moves the write pointer to the slot behind it, so the
+discard beat is queued next. ``ring_aborting`` is high in the cycle in which
+the abort write completes, so from that cycle on at most one data beat of the
+cut frame leaves, either taken in that cycle or held by ``tx_tready`` until it
+is taken. A read error keeps the beats already queued, and the discard beat
+follows them. A job whose ring is aborted when the egress comes to it is cut
+before its first beat in the same way. Records go into the completion queue
+when a frame ends, and a record whose job sent beats leaves for the reorder
+buffer only after its frame's last beat has left the port, counted by the
+beats with TLAST that have left. Records of jobs that were not encoded go
+through the same queue in job order.
 
 At Z = 256 a column is 256 bits, four egress beats, so the egress port and
 not the core sets the rate of a frame. Below Z = 64 a column is less than a

@@ -997,7 +997,10 @@ generator ``dv/enc/gen_encoder_vectors.py`` writes each job's payload image
 and expected egress beats from the reference model. The testbench checks
 that records arrive in the order the jobs were taken, with their index, tag,
 status and generation, that every OK record follows its whole frame, and that
-a cut frame is a prefix of the expected one followed by the discard beat.
+a cut frame is a prefix of the expected one followed by the discard beat. In
+the tests that abort a ring, a frame that the abort cuts may send a data beat
+after the first cycle in which ``ring_aborting`` is high only when that beat
+was offered and not taken in that cycle.
 
 .. list-table:: Transmit path tests
    :header-rows: 1
@@ -1025,6 +1028,18 @@ a cut frame is a prefix of the expected one followed by the discard beat.
        when its last beat was offered at or before the abort, B may send
        beats only when its first beat was offered at or before the abort,
        and B ends ABORTED when it sends none. C must complete OK
+   * - ``abort_mid``
+     - 13 rounds of job A (``z64_crc``) and job B (``z24_adjacent``) on TX
+       ring 4 and job C (``z16_mb3``) on TX ring 5, C posted once B is taken.
+       Six rounds keep the egress ready and abort ring 4 once A has taken 1
+       to 6 beats. Five hold one beat of A for 40 cycles and abort 1 to 10
+       cycles after it is first offered, and two hold beat 3 for 4 cycles,
+       which fills the queue, and abort in the cycle the held beat is taken
+       or one cycle later. A must be cut with exactly the beats taken up to
+       the abort cycle and the beat held waiting in it, then its discard
+       beat, so a hold across the abort gives A exactly one beat more than it
+       had taken. B must send nothing and complete ABORTED, and C must
+       complete OK
    * - ``alternate``, ``b2b``
      - two codes alternating, and one code back to back, with the egress
        always ready and a read latency of 200 cycles. Each reports its idle
@@ -1044,7 +1059,8 @@ The suite runs the transmit path tests a second time on a testbench built at
 32 lanes, the smallest build, which reports them as ``tb_crn_encoder lanes32
 TEST``. The Z = 64 codes do not fit 32 lanes, so the generator
 (``--lanes 32``) puts ``z32_short_crc`` in their place, with 40 positions
-punctured in ``partial``. That build compiles at ``-O0``, because its tests
+punctured in ``partial``, and ``mb32_e640`` in ``abort_mid``, whose frame
+must outlast the abort points. That build compiles at ``-O0``, because its tests
 run for about two seconds. Before the egress buffer was sized for a double
 push at every lane count, this run failed every test on the egress checker's
 ``a_two_after_one``.
