@@ -1040,6 +1040,11 @@ was offered and not taken in that cycle.
        beat, so a hold across the abort gives A exactly one beat more than it
        had taken. B must send nothing and complete ABORTED, and C must
        complete OK
+   * - ``abort_wide``
+     - not in the default list, because it needs the testbench built at 256
+       lanes (``CRN_ENC_LANES=256``): the rounds of ``abort_mid`` with A on
+       the ``uc1`` code, whose columns of four beats let the egress queue run
+       up to seven beats ahead of the port
    * - ``alternate``, ``b2b``
      - two codes alternating, and one code back to back, with the egress
        always ready and a read latency of 200 cycles. Each reports its idle

@@ -64,6 +64,11 @@ TESTS = {
     "abort_mid": [job for _ in range(13) for job in ((4, "z64_crc", ST_OK),
                                                      (4, "z24_adjacent", ST_OK),
                                                      (5, "z16_mb3", ST_OK))],
+    # The same rounds with A on the use case 1 code, whose frames run up to
+    # seven beats ahead of the port, so it needs a testbench built with 256 lanes
+    "abort_wide": [job for _ in range(13) for job in ((4, "uc1", ST_OK),
+                                                      (4, "z24_adjacent", ST_OK),
+                                                      (5, "z16_mb3", ST_OK))],
     "errors": [(4, "z64_crc", ST_OK), (4, "mb32_e640", ST_DMA_READ_ERROR),
                (4, "z64_crc", ST_DMA_READ_ERROR), (4, "z32_short_crc", ST_OK),
                (4, None, ST_CODE_INVALID), (4, "mb32_e640", ST_OK),

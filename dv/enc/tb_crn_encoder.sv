@@ -886,14 +886,15 @@ module tb_crn_encoder
     foreach (slots[r]) slots[r] = ROB_SLOT_W'(r * 3);
     if (test_name == "stale") hold_from = 1;
     if (test_name == "lru") hold_from = 1;
-    if (test_name == "abort_held" || test_name == "abort_mid") hold_from = 0;
+    if (test_name == "abort_held" || test_name == "abort_mid" || test_name == "abort_wide")
+      hold_from = 0;
     case (test_name)
       "codes", "errors": begin
         ready_pct = 70;
         rob_ready_pct = 80;
       end
       "abort": ready_pct = 90;
-      "abort_held", "abort_mid": ready_pct = 100;
+      "abort_held", "abort_mid", "abort_wide": ready_pct = 100;
       default: begin
         lat_min = 200;
         lat_max = 200;
@@ -907,7 +908,7 @@ module tb_crn_encoder
     rst_n <= 1'b1;
     if (test_name == "abort") abort_at(5, 3);
     if (test_name == "abort_held") abort_held_rounds();
-    if (test_name == "abort_mid") abort_mid_rounds();
+    if (test_name == "abort_mid" || test_name == "abort_wide") abort_mid_rounds();
     if (test_name == "stale") recommit_past_wrap();
     while (records < expected_jobs - ring_queue[0].size() - ring_queue[1].size() ||
            ring_queue[0].size() + ring_queue[1].size() > 0) begin
