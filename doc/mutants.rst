@@ -995,6 +995,15 @@ is killed.
      - control suite ``desc_posted``, the ring is not aborting in the cycle
        its abort write completes
 
+The egress drop of a frame that an abort cuts on the port added lines to
+``crn_enc_out.sv`` and moved every row of the file without changing its
+text, so only the line numbers of M75 to M79, M268, M278 and M279 were
+updated. M75 now names the push of the discard beat, as its fault says. Its
+old line number lay nearer the push of a data beat, which has the same text.
+The eight rows were run again with ``MUTANT_IDS="..." scripts/mutants.sh
+--ci`` (50 s of CPU with the baselines). All four baselines passed and every
+row is killed.
+
 Rows M65 to M79 were drawn from the transmit path files around the encoder
 core, four from ``crn_enc_in.sv``, two from ``crn_enc_pack.sv``, four from
 ``crn_enc_table.sv`` and five from ``crn_enc_out.sv``, eight on control lines

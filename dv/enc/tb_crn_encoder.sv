@@ -400,8 +400,8 @@ module tb_crn_encoder
   // only in its own frame. An abort of ring abort_ring is raised once the
   // frame hold_frame has taken abort_beat beats, with the port ready.
   int     abort_beat = -1;
-  bit     held_at_abort = 1'b0;
-  int     held_frame = -1;
+  bit     waiting_at_abort = 1'b0;
+  int     waiting_frame = -1;
   int     late_beats = 0;
   int     late_worst = 0;
   int     frame_beats_at_abort = 0;
@@ -417,8 +417,8 @@ module tb_crn_encoder
       took_now = tx_tvalid && tx_tready;
       if (abort_ring >= 0 && ring_aborting[abort_ring] && abort_cycle < 0) begin
         abort_cycle = cycle;
-        held_at_abort = tx_tvalid && !tx_tready;
-        held_frame = frames_seen;
+        waiting_at_abort = tx_tvalid && !tx_tready;
+        waiting_frame = frames_seen;
         frame_beats_at_abort = current.data.size() + int'(tx_tvalid && tx_tready);
       end
       if (tx_tvalid && current.data.size() == 0 && first_offer < 0) first_offer = cycle;
@@ -492,7 +492,7 @@ module tb_crn_encoder
 
   // Judge the beats of a frame cut by the abort that left after its cycle
   function automatic void check_late_beats();
-    int allowed = (held_at_abort && held_frame == frames_seen) ? 1 : 0;
+    int allowed = (waiting_at_abort && waiting_frame == frames_seen) ? 1 : 0;
     $display("[%0d] %s: cut frame %0d of ring %0d: %0d data beats, %0d after the abort at %0d, %0d held there",
              cycle, test_name, frames_seen, abort_ring, current.data.size() - 1, late_beats,
              abort_cycle, allowed);
@@ -834,16 +834,16 @@ module tb_crn_encoder
 
       // A is cut with the beats the port had taken or held, B sends nothing
       a_data = job_frame.exists(a) ? job_frame[a].data.size() - 1 : 0;
-      a_expected = frame_beats_at_abort + int'(held_at_abort);
+      a_expected = frame_beats_at_abort + int'(waiting_at_abort);
       $display("[%0d] %s: round %0d beat %0d hold %0d after %0d: abort at %0d, A %0d with %0d data beats (%0d by the abort, %0d held), B %0d, C %0d",
                cycle, test_name, round, plan.beat, plan.hold, plan.after, abort_cycle,
-               job_status[a], a_data, frame_beats_at_abort, held_at_abort, job_status[b],
+               job_status[a], a_data, frame_beats_at_abort, waiting_at_abort, job_status[b],
                job_status[c]);
       if (abort_cycle < 0) begin
         fail($sformatf("round %0d: the abort was never raised", round));
         continue;
       end
-      if (held_frame != hold_frame)
+      if (waiting_frame != hold_frame)
         fail($sformatf("round %0d: the abort landed outside A's frame", round));
       if (job_status[a] != int'(ST_ABORTED) || !job_frame.exists(a) || !job_frame[a].cut)
         fail($sformatf("round %0d: job %0d completed %0d, not cut", round, a, job_status[a]));
