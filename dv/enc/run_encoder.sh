@@ -14,6 +14,7 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 echo "encoder: building at $lanes lanes"
 if ! prebuilt "$build/obj/Vtb_crn_encoder" && ! (cd "$root" && verilator --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" -MAKEFLAGS OPT_FAST=-O0 \
     --x-assign unique --x-initial unique -Wno-fatal --top-module tb_crn_encoder -GLANES="$lanes" --Mdir "$build/obj" \
+    -I"$root/dv/enc" \
     -f dv/macros/macros.f "$root/rtl/crn_pkg.sv" "$root/rtl/tx/crn_enc_pkg.sv" \
     "$root/rtl/common/crn_ram_1r1w.sv" \
     "$root/rtl/rx/crn_crc32.sv" "$root/rtl/core/crn_shift.sv" \
