@@ -995,6 +995,15 @@ is killed.
      - control suite ``desc_posted``, the ring is not aborting in the cycle
        its abort write completes
 
+The egress drop of a frame that an abort cuts on the port added lines to
+``crn_enc_out.sv`` and moved every row of the file without changing its
+text, so only the line numbers of M75 to M79, M268, M278 and M279 were
+updated. M75 now names the push of the discard beat, as its fault says. Its
+old line number lay nearer the push of a data beat, which has the same text.
+The eight rows were run again with ``MUTANT_IDS="..." scripts/mutants.sh
+--ci`` (50 s of CPU with the baselines). All four baselines passed and every
+row is killed.
+
 The install of a good code commit no longer waits for a cycle without job
 events of its code, which removed the line of M261. The row was moved to the
 line that now guards the install against a job of that code in its cycle,

@@ -166,67 +166,7 @@ module tb_crn_encoder
     if (errors <= 20) $display("[%0d] ERROR %s", cycle, text);
   endfunction
 
-  // Read the vectors
-  task automatic load(input string path);
-    int fd = $fopen(path, "r");
-    string key;
-    int values[12];
-    logic [255:0] wide;
-    logic [63:0] narrow;
-    int code_base;
-    int code_entries;
-    if (fd == 0) $fatal(1, "cannot open %s", path);
-    while ($fscanf(fd, "%s", key) == 1 && key != "end") begin
-      case (key)
-        "code": begin
-          void'($fscanf(fd, "%d %d %d %d %d %d %d %d %d %d %d %d", values[0], values[1],
-                        values[2], values[3], values[4], values[5], values[6], values[7],
-                        values[8], values[9], values[10], values[11]));
-          params[values[0]] = '0;
-          params[values[0]].code_id = CODE_ID_W'(values[0]);
-          params[values[0]].generation = GEN_W'(values[0] + 1);
-          params[values[0]].z = Z_W'(values[1]);
-          params[values[0]].n_b = NB_W'(values[2]);
-          params[values[0]].m_b = MB_W'(values[3]);
-          params[values[0]].base = POOL_ENTRY_W'(values[4]);
-          params[values[0]].count = ENTRY_CNT_W'(values[5]);
-          params[values[0]].shorten = POS_W'(values[6]);
-          params[values[0]].puncture = POS_W'(values[7]);
-          params[values[0]].crc_en = values[8] != 0;
-          params[values[0]].parity_row = LAYER_W'(values[9]);
-          params[values[0]].parity_shift = SHIFT_W'(values[10]);
-          params_valid[values[0]] = 1'b1;
-          first_word[values[4] / ENTRIES_PER_WORD] = values[0];
-          code_base = values[4];
-          if (values[11] >= 0) pool_bad[code_base+values[11]] = 1'b1;
-          code_entries = values[5];
-          for (int i = 0; i < code_entries; i++) begin
-            void'($fscanf(fd, "%s %h", key, narrow));
-            pool[code_base+i] = narrow[25:0];
-          end
-        end
-        "job": begin
-          automatic tb_job_t job;
-          void'($fscanf(fd, "%d %d %h %d %d %d %d %d", job.ring, job.code_id, values[0], job.dest,
-                        job.status, job.error_beat, values[1], values[2]));
-          job.tag = 32'(values[0]);
-          job.addr = 48'(jobs.size()) << 16;
-          for (int i = 0; i < values[1]; i++) begin
-            void'($fscanf(fd, "%s %h", key, wide));
-            job.payload.push_back(wide);
-          end
-          for (int i = 0; i < values[2]; i++) begin
-            void'($fscanf(fd, "%s %h", key, narrow));
-            job.beats.push_back(narrow);
-          end
-          ring_queue[job.ring-FIRST_RING].push_back(jobs.size());
-          jobs.push_back(job);
-        end
-        default: $fatal(1, "vectors: unknown key %s", key);
-      endcase
-    end
-    $fclose(fd);
-  endtask
+  `include "tb_crn_encoder_load.svh"
 
   // Rings: one TX job queue per TX ring. Models that read queues drive
   // their outputs from the falling edge, because a queue does not wake an
@@ -395,6 +335,18 @@ module tb_crn_encoder
   bit     took_now;
   bit     hold_now;
 
+  // A beat of the current frame taken after the abort cycle is a late beat.
+  // Only the beat offered and not taken in the abort cycle may be one, and
+  // only in its own frame. An abort of ring abort_ring is raised once the
+  // frame hold_frame has taken abort_beat beats, with the port ready.
+  int     abort_beat = -1;
+  bit     waiting_at_abort = 1'b0;
+  int     waiting_frame = -1;
+  int     late_beats = 0;
+  int     late_worst = 0;
+  int     frame_beats_at_abort = 0;
+  int     late_cut_frames = 0;
+
   always @(posedge clk) begin
     hold_now = 1'b0;
     if (rst_n) begin
@@ -403,7 +355,12 @@ module tb_crn_encoder
       held = tx_tvalid && !tx_tready;
       held_payload = {tx_tdata, tx_tdest, tx_tlast, tx_tuser};
       took_now = tx_tvalid && tx_tready;
-      if (abort_ring >= 0 && ring_aborting[abort_ring] && abort_cycle < 0) abort_cycle = cycle;
+      if (abort_ring >= 0 && ring_aborting[abort_ring] && abort_cycle < 0) begin
+        abort_cycle = cycle;
+        waiting_at_abort = tx_tvalid && !tx_tready;
+        waiting_frame = frames_seen;
+        frame_beats_at_abort = current.data.size() + int'(tx_tvalid && tx_tready);
+      end
       if (tx_tvalid && current.data.size() == 0 && first_offer < 0) first_offer = cycle;
       if (tx_tvalid && tx_tlast && !tx_tuser && last_offer < 0) last_offer = cycle;
       if (tx_tvalid && tx_tready) begin
@@ -417,6 +374,9 @@ module tb_crn_encoder
         if (tx_tuser && !tx_tlast) fail("TUSER without TLAST");
         current.dest = int'(tx_tdest);
         current.data.push_back(tx_tdata);
+        if (abort_cycle >= 0 && cycle > abort_cycle && !tx_tuser) late_beats++;
+        if (tx_tlast && tx_tuser && abort_cycle >= 0 && ring_of_dest(int'(tx_tdest)) == abort_ring)
+          check_late_beats();
         if (tx_tlast) begin
           if (test_name == "uc1_rotate")
             $display("[%0d] frame %0d: %0d beats in cycles %0d to %0d, %0d idle before it", cycle,
@@ -433,6 +393,7 @@ module tb_crn_encoder
           idle_inside += int'(cycle - current.first_cycle) + 1 - current.data.size();
           frames.push_back(current);
           current.data.delete();
+          late_beats = 0;
         end
       end
 
@@ -457,9 +418,30 @@ module tb_crn_encoder
       end
       if (last_hold_offer >= 0 && abort_after > 1 && cycle + 1 == last_hold_offer + longint'(abort_after))
         raise_abort();
+      if (hold_frame == frames_seen && abort_beat >= 0 && current.data.size() == abort_beat &&
+          abort_cycle < 0)
+        raise_abort();
     end
     tx_tready <= !hold_now && $urandom_range(99) < ready_pct;
   end
+
+  // TX ring 5 sends to TDEST 4 to 7, ring 4 to 0 to 3
+  function automatic int ring_of_dest(input int dest);
+    return dest >= 4 ? FIRST_RING + 1 : FIRST_RING;
+  endfunction
+
+  // Judge the beats of a frame cut by the abort that left after its cycle
+  function automatic void check_late_beats();
+    int allowed = (waiting_at_abort && waiting_frame == frames_seen) ? 1 : 0;
+    $display("[%0d] %s: cut frame %0d of ring %0d: %0d data beats, %0d after the abort at %0d, %0d held there",
+             cycle, test_name, frames_seen, abort_ring, current.data.size() - 1, late_beats,
+             abort_cycle, allowed);
+    if (late_beats > late_worst) late_worst = late_beats;
+    late_cut_frames++;
+    if (late_beats > allowed)
+      fail($sformatf("cut frame %0d sent %0d data beats after the abort, %0d allowed", frames_seen,
+                     late_beats, allowed));
+  endfunction
 
   function automatic void raise_abort();
     ring_aborting[abort_ring] <= 1'b1;
@@ -587,141 +569,7 @@ module tb_crn_encoder
     hold_from = -1;
   endtask
 
-  // Abort one ring at a beat inside a frame, then restart it
-  task automatic abort_at(input int ring, input int beat);
-    while (!(current.data.size() >= beat && current.dest >= 4 == (ring == 5)) &&
-           cycle < CYCLE_LIMIT)
-      @(posedge clk);
-    $display("[%0d] %s: aborting ring %0d at beat %0d", cycle, test_name, ring, current.data.size());
-    abort_ring = ring;
-    abort_done = 1'b1;
-    ring_aborting[ring] <= 1'b1;
-    ring_accepting[ring] <= 1'b0;
-    repeat (3000) @(posedge clk);
-    ring_aborting[ring] <= 1'b0;
-    ring_accepting[ring] <= 1'b1;
-  endtask
-
-  // Abort ring 4 around the last beat of job A, with job B of ring 4 taken
-  // behind A and job C of ring 5 behind B. A round holds beats of A's frame
-  // and raises the abort a set number of cycles after the last held beat is
-  // first offered. Long holds give B time to be encoded and queued.
-  localparam int HOLD_LONG = 200;
-  localparam int HELD_MODE_LAST = 0;
-  localparam int HELD_MODE_SHORT = 1;
-  localparam int HELD_MODE_BEFORE = 2;
-
-  typedef struct {
-    int mode;
-    int short_hold;
-    int after;
-  } held_plan_t;
-
-  held_plan_t held_plans[$];
-
-  function automatic void plan_held_rounds();
-    int last_after[] = '{1, 100, HOLD_LONG - 1, HOLD_LONG, HOLD_LONG + 1, HOLD_LONG + 2};
-    int before_after[] = '{HOLD_LONG - 1, HOLD_LONG, HOLD_LONG + 1, HOLD_LONG + 2, HOLD_LONG + 3};
-    foreach (last_after[i]) held_plans.push_back('{HELD_MODE_LAST, 0, last_after[i]});
-    for (int after = 1; after <= 4; after++) held_plans.push_back('{HELD_MODE_SHORT, 2, after});
-    for (int after = 1; after <= 3; after++) held_plans.push_back('{HELD_MODE_SHORT, 1, after});
-    foreach (before_after[i]) held_plans.push_back('{HELD_MODE_BEFORE, 0, before_after[i]});
-  endfunction
-
-  task automatic abort_held_rounds();
-    int held_at_abort = 0;
-    int taken_at_abort = 0;
-    int b_silent = 0;
-    int b_cut = 0;
-    int rounds;
-    plan_held_rounds();
-    rounds = jobs.size() / 3;
-    if (rounds != held_plans.size())
-      fail($sformatf("vectors hold %0d rounds, the sweep has %0d", rounds, held_plans.size()));
-    abort_ring = FIRST_RING;
-    abort_done = 1'b1;
-    for (int round = 0; round < rounds && round < held_plans.size(); round++) begin
-      automatic held_plan_t plan = held_plans[round];
-      automatic int a = 3 * round;
-      automatic int b = a + 1;
-      automatic int c = a + 2;
-      automatic int a_beats = jobs[a].beats.size();
-      automatic bit a_last_held;
-      automatic longint a_last;
-      automatic longint a_taken;
-
-      // Hold A's beats as planned
-      hold_frame = frames_seen;
-      hold_offer = -1;
-      last_hold_offer = -1;
-      abort_cycle = -1;
-      abort_after = plan.after;
-      hold_index.delete();
-      hold_length.delete();
-      if (plan.mode == HELD_MODE_LAST) begin
-        hold_index.push_back(a_beats - 1);
-        hold_length.push_back(HOLD_LONG);
-      end else begin
-        hold_index.push_back(a_beats - 2);
-        hold_length.push_back(HOLD_LONG);
-        if (plan.mode == HELD_MODE_SHORT) begin
-          hold_index.push_back(a_beats - 1);
-          hold_length.push_back(plan.short_hold);
-        end
-      end
-      a_last_held = plan.mode != HELD_MODE_BEFORE;
-
-      // Post A and B, then C once B is taken
-      hold_from = b + 1;
-      while (taken.size() < b + 1 && cycle < CYCLE_LIMIT) @(posedge clk);
-      hold_from = c + 1;
-      while (records < c + 1 && cycle < CYCLE_LIMIT) @(posedge clk);
-      if (cycle >= CYCLE_LIMIT) break;
-
-      // Judge the round from the port cycles
-      a_last = job_frame.exists(a) && !job_frame[a].cut ? job_frame[a].last_offer : -1;
-      a_taken = job_frame.exists(a) && !job_frame[a].cut ? job_frame[a].last_cycle : -1;
-      $display("[%0d] %s: round %0d mode %0d (%0d, %0d): abort at %0d, A's last beat offered at %0d and taken at %0d, A %0d, B %0d with %0s, C %0d",
-               cycle, test_name, round, plan.mode, plan.short_hold, plan.after, abort_cycle, a_last,
-               a_taken, job_status[a], job_status[b],
-               job_frame.exists(b) ? $sformatf("%0d beats first offered at %0d",
-                                              job_frame[b].data.size(), job_frame[b].first_offer)
-                                   : "no beat", job_status[c]);
-      if (abort_cycle < 0) begin
-        fail($sformatf("round %0d: the abort was never raised", round));
-        continue;
-      end
-      if ((a_last_held || (a_last >= 0 && a_last <= abort_cycle)) && job_status[a] != int'(ST_OK))
-        fail($sformatf("round %0d: job %0d, its last beat offered before the abort, completed %0d",
-                       round, a, job_status[a]));
-      if (a_last >= 0 && a_last <= abort_cycle && a_taken >= abort_cycle) held_at_abort++;
-      if (a_taken == abort_cycle) taken_at_abort++;
-      if (job_frame.exists(b) && job_frame[b].cut) begin
-        b_cut++;
-        if (job_frame[b].first_offer > abort_cycle)
-          fail($sformatf("round %0d: job %0d sent %0d beats, the first offered at cycle %0d, after the abort at %0d",
-                         round, b, job_frame[b].data.size(), job_frame[b].first_offer,
-                         abort_cycle));
-      end else if (!job_frame.exists(b)) begin
-        b_silent++;
-        if (job_status[b] != int'(ST_ABORTED))
-          fail($sformatf("round %0d: job %0d sent no beat and completed %0d", round, b,
-                         job_status[b]));
-      end
-
-      // End the abort once the ring's jobs are done
-      ring_aborting[abort_ring] <= 1'b0;
-      ring_accepting[abort_ring] <= 1'b1;
-      hold_frame = -1;
-      abort_after = -1;
-      repeat (20) @(posedge clk);
-    end
-    hold_from = -1;
-    $display("%s: %0d rounds, %0d with A's last beat offered and not yet taken at the abort or taken in its cycle, %0d taken in its cycle, job B silent in %0d and cut after its first beat in %0d",
-             test_name, rounds, held_at_abort, taken_at_abort, b_silent, b_cut);
-    if (held_at_abort == 0 || taken_at_abort == 0 || b_cut == 0 || b_silent == 0)
-      fail("the sweep missed an abort alignment around A's last beat");
-  endtask
+  `include "tb_crn_encoder_aborts.svh"
 
   initial begin
     string path;
@@ -735,14 +583,15 @@ module tb_crn_encoder
     foreach (slots[r]) slots[r] = ROB_SLOT_W'(r * 3);
     if (test_name == "stale") hold_from = 1;
     if (test_name == "lru") hold_from = 1;
-    if (test_name == "abort_held") hold_from = 0;
+    if (test_name == "abort_held" || test_name == "abort_mid" || test_name == "abort_wide")
+      hold_from = 0;
     case (test_name)
       "codes", "errors": begin
         ready_pct = 70;
         rob_ready_pct = 80;
       end
       "abort": ready_pct = 90;
-      "abort_held": ready_pct = 100;
+      "abort_held", "abort_mid", "abort_wide": ready_pct = 100;
       default: begin
         lat_min = 200;
         lat_max = 200;
@@ -756,6 +605,7 @@ module tb_crn_encoder
     rst_n <= 1'b1;
     if (test_name == "abort") abort_at(5, 3);
     if (test_name == "abort_held") abort_held_rounds();
+    if (test_name == "abort_mid" || test_name == "abort_wide") abort_mid_rounds();
     if (test_name == "stale") recommit_past_wrap();
     while (records < expected_jobs - ring_queue[0].size() - ring_queue[1].size() ||
            ring_queue[0].size() + ring_queue[1].size() > 0) begin
@@ -792,6 +642,9 @@ module tb_crn_encoder
         fail($sformatf("egress idle for %0d cycles between frames and %0d inside frames of Z 64 and above, target none",
                        gap_total, idle_wide));
     end
+    if (abort_done)
+      $display("%s: %0d frames cut by the abort, at most %0d data beats after its cycle", test_name,
+               late_cut_frames, late_worst);
     if (test_name == "abort" && (aborted == 0 || cut_frames == 0 || silent_ends == 0))
       fail("abort did not reach a frame on the egress and a job behind it");
     if (test_name == "errors" && (cut_frames == 0 || silent_ends == 0))

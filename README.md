@@ -301,11 +301,6 @@ as KNOWN by `make test`. No test is listed on this release.
   suite runs the transmit path at 32 lanes and the egress from X in Icarus,
   but the netlist was not synthesized or run again. `make gls` does not yet
   keep the hierarchy, and the `crn_ctrl` part was not run again.
-- When a TX ring is aborted while one of its jobs is on the egress, the
-  beats that job had already queued (up to seven, with the egress lead) still
-  leave before its discard beat. The specification says the discard beat
-  follows at once, which can be read as dropping those beats too, and no
-  test checks either reading.
 - The DMA engines log the errors of their return and staging buffers with
   memory or source 6 (staging buffer), while the fault record table of the
   interface specification (Faults and recovery) gives them 7 (DMA engine)
