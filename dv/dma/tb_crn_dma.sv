@@ -659,18 +659,20 @@ module tb_crn_dma;
     end
   end
 
-  // Count return buffer ECC events, one per cycle because the log is always ready
+  // Count return buffer ECC events, one per cycle because the log is always ready.
+  // Both engines log their own buffers as the DMA engine (MEM_DMA), so an event
+  // with any other source counts as other.
   always @(negedge clk) begin
     if (rst_n && rd_log_valid) begin
-      if (rd_log_event.kind == FK_RAM_CORRECTED && rd_log_event.source == MEM_STAGE)
+      if (rd_log_event.kind == FK_RAM_CORRECTED && rd_log_event.source == MEM_DMA)
         log_corrected++;
-      else if (rd_log_event.kind == FK_RAM_UNCORR && rd_log_event.source == MEM_STAGE) log_uncorr++;
+      else if (rd_log_event.kind == FK_RAM_UNCORR && rd_log_event.source == MEM_DMA) log_uncorr++;
       else log_other++;
     end
     if (rst_n && wr_log_valid) begin
-      if (wr_log_event.kind == FK_RAM_CORRECTED && wr_log_event.source == MEM_STAGE)
+      if (wr_log_event.kind == FK_RAM_CORRECTED && wr_log_event.source == MEM_DMA)
         wr_log_corrected++;
-      else if (wr_log_event.kind == FK_RAM_UNCORR && wr_log_event.source == MEM_STAGE)
+      else if (wr_log_event.kind == FK_RAM_UNCORR && wr_log_event.source == MEM_DMA)
         wr_log_uncorr++;
       else wr_log_other++;
     end

@@ -616,7 +616,7 @@ module crn_dma_rd
         log_next.addr = 16'({CLIENT_W'(c), ecc_event_addr[c]});
       end
     end
-    log_next.source = MEM_STAGE;
+    log_next.source = MEM_DMA;
   end
 
   assign log_take = log_found && (!dma_log_valid || log_dma_ready);

@@ -586,7 +586,7 @@ module crn_dma_wr
   always_comb begin
     log_next        = '0;
     log_next.kind   = w_uncorr_s2 ? FK_RAM_UNCORR : FK_RAM_CORRECTED;
-    log_next.source = MEM_STAGE;
+    log_next.source = MEM_DMA;
     log_next.addr   = 16'({w_client_s2, w_slot_s2});
   end
 
