@@ -263,12 +263,14 @@ module crn_top
 
   // ARQ combiner
   logic                                                ingr_disp_loaded_error;
+  logic                                                ingr_disp_loaded_ecc;
   logic                                                ingr_arq_start;
   logic                                                ingr_arq_combine;
   logic          [   AXI_ADDR_W-1:0]                   ingr_arq_addr;
   logic                                                ingr_arq_flush;
   logic                                                arq_ingr_idle;
   logic                                                arq_ingr_error;
+  logic                                                arq_ingr_ecc;
   logic                                                line_arq_valid;
   logic                                                arq_line_ready;
   load_beat_t                                          line_arq_beat;
@@ -645,12 +647,14 @@ module crn_top
       .disp_ingr_rsp_buffer(disp_ingr_rsp_buffer),
       .ingr_disp_loaded    (ingr_disp_loaded),
       .ingr_disp_loaded_error(ingr_disp_loaded_error),
+      .ingr_disp_loaded_ecc(ingr_disp_loaded_ecc),
       .ingr_arq_start      (ingr_arq_start),
       .ingr_arq_combine    (ingr_arq_combine),
       .ingr_arq_addr       (ingr_arq_addr),
       .ingr_arq_flush      (ingr_arq_flush),
       .arq_ingr_idle       (arq_ingr_idle),
       .arq_ingr_error      (arq_ingr_error),
+      .arq_ingr_ecc        (arq_ingr_ecc),
       .ingr_disp_load_valid(line_arq_valid),
       .disp_ingr_load_ready(arq_line_ready),
       .ingr_disp_load_beat (line_arq_beat)
@@ -668,6 +672,7 @@ module crn_top
         .ingr_arq_flush      (ingr_arq_flush),
         .arq_ingr_idle       (arq_ingr_idle),
         .arq_ingr_error      (arq_ingr_error),
+        .arq_ingr_ecc        (arq_ingr_ecc),
         .derate_arq_valid    (line_arq_valid),
         .arq_derate_ready    (arq_line_ready),
         .derate_arq_beat     (line_arq_beat),
@@ -689,6 +694,7 @@ module crn_top
     assign ingr_disp_load_beat = line_arq_beat;
     assign arq_ingr_idle = 1'b1;
     assign arq_ingr_error = 1'b0;
+    assign arq_ingr_ecc = 1'b0;
     assign cl_dma_rd_req_valid[RD_ARQ] = 1'b0;
     assign cl_dma_rd_req[RD_ARQ] = '0;
     assign cl_dma_rd_ready[RD_ARQ] = 1'b1;
@@ -734,6 +740,7 @@ module crn_top
       .disp_ingr_rsp_buffer  (disp_ingr_rsp_buffer),
       .ingr_disp_loaded      (ingr_disp_loaded),
       .ingr_disp_loaded_error(ingr_disp_loaded_error),
+      .ingr_disp_loaded_ecc  (ingr_disp_loaded_ecc),
       .disp_ingr_in_service  (disp_ingr_in_service),
       .ingr_disp_load_valid  (ingr_disp_load_valid),
       .disp_ingr_load_ready  (disp_ingr_load_ready),

@@ -181,6 +181,7 @@ module tb_crn_recovery;
       .disp_ingr_rsp_buffer  (disp_ingr_rsp_buffer),
       .ingr_disp_loaded      (ingr_disp_loaded),
       .ingr_disp_loaded_error(1'b0),
+      .ingr_disp_loaded_ecc  (1'b0),
       .disp_ingr_in_service  (disp_ingr_in_service),
       .ingr_disp_load_valid  (ingr_disp_load_valid),
       .disp_ingr_load_ready  (disp_ingr_load_ready),

@@ -17,6 +17,7 @@ module crn_arq_combine
     input  logic                  ingr_arq_flush,
     output logic                  arq_ingr_idle,
     output logic                  arq_ingr_error,
+    output logic                  arq_ingr_ecc,
 
     // Column words from the gearbox
     input  logic       derate_arq_valid,
@@ -72,6 +73,7 @@ module crn_arq_combine
   logic                          flush_taken;
   logic     [     DISCARD_W-1:0] discard_add;
   logic                          error_q;
+  logic                          bus_error_q;
 
   // First-copy column assembly
   logic                          phase_erase_q;
@@ -186,18 +188,23 @@ module crn_arq_combine
     end
   end
 
-  // Keep any error of the frame's own beats until the next start
+  // Keep any error of the frame's own beats until the next start, and apart
+  // from it any SLVERR or DECERR, which outranks a return buffer error
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      error_q <= 1'b0;
+      error_q     <= 1'b0;
+      bus_error_q <= 1'b0;
     end else if (ingr_arq_start) begin
-      error_q <= 1'b0;
+      error_q     <= 1'b0;
+      bus_error_q <= 1'b0;
     end else if (beat_keep && dma_arq_rd_data.error) begin
-      error_q <= 1'b1;
+      error_q     <= 1'b1;
+      bus_error_q <= bus_error_q || !dma_arq_rd_data.ecc;
     end
   end
 
   assign arq_ingr_error = error_q;
+  assign arq_ingr_ecc   = error_q && !bus_error_q;
 
   // Pair the hard beat with the erasure beat
   always_ff @(posedge clk or negedge rst_n) begin

@@ -21,6 +21,7 @@ module crn_disp_bufs
     input code_params_t                  adm_place_code,
     input logic                          ingr_disp_loaded,
     input logic                          ingr_disp_loaded_error,
+    input logic                          ingr_disp_loaded_ecc,
     input logic                          mem_done,
     input logic         [    CORE_W-1:0] mem_done_core,
     input logic         [CHAN_SEL_W-1:0] mem_done_buffer,
@@ -83,6 +84,7 @@ module crn_disp_bufs
   logic                                     mem_done_ecc_q;
   logic                                     line_loaded_q;
   logic                                     line_error_q;
+  logic                                     line_ecc_q;
   logic         [    CORE_W-1:0]            line_core_q;
   logic         [CHAN_SEL_W-1:0]            line_buffer_q;
   logic         [ NUM_CORES-1:0][SLOTS-1:0] buf_copy_fault_q;
@@ -110,7 +112,10 @@ module crn_disp_bufs
       mem_done_error_q  <= mem_done_error;
       mem_done_ecc_q    <= mem_done_ecc;
     end
-    if (ingr_disp_loaded) line_error_q <= ingr_disp_loaded_error;
+    if (ingr_disp_loaded) begin
+      line_error_q <= ingr_disp_loaded_error;
+      line_ecc_q   <= ingr_disp_loaded_ecc;
+    end
     if (adm_place && adm_place_line) begin
       line_core_q   <= adm_place_core;
       line_buffer_q <= adm_place_buffer;
@@ -190,7 +195,7 @@ module crn_disp_bufs
           unld_killed_buffer == CHAN_SEL_W'(s);
       assign aborting = ring_aborting[buf_job_q[c][s].ring];
       assign load_error = here_mem_done ? mem_done_error_q : line_error_q;
-      assign load_ecc = here_mem_done && mem_done_ecc_q;
+      assign load_ecc = here_mem_done ? mem_done_ecc_q : line_ecc_q;
       assign faulted = core_end_fault[c] && !core_end_code_ecc[c];
       assign buf_loaded_now[c][s] = buf_state_q[c][s] != BUF_LOADED &&
           ((buf_state_q[c][s] == BUF_LOADING && (here_mem_done || here_line_done) &&

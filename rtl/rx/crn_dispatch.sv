@@ -49,6 +49,7 @@ module crn_dispatch
     output logic         [CHAN_SEL_W-1:0] disp_ingr_rsp_buffer,
     input  logic                          ingr_disp_loaded,
     input  logic                          ingr_disp_loaded_error,
+    input  logic                          ingr_disp_loaded_ecc,
     output logic                          disp_ingr_in_service,
 
     // Load bus
@@ -337,6 +338,7 @@ module crn_dispatch
       .adm_place_code        (adm_place_code),
       .ingr_disp_loaded      (ingr_disp_loaded),
       .ingr_disp_loaded_error(ingr_disp_loaded_error),
+      .ingr_disp_loaded_ecc  (ingr_disp_loaded_ecc),
       .mem_done              (mem_done),
       .mem_done_core         (mem_done_core),
       .mem_done_buffer       (mem_done_buffer),

@@ -44,6 +44,7 @@ module crn_ingress
     input  logic         [CHAN_SEL_W-1:0] disp_ingr_rsp_buffer,
     output logic                          ingr_disp_loaded,
     output logic                          ingr_disp_loaded_error,
+    output logic                          ingr_disp_loaded_ecc,
 
     // First-copy combiner
     output logic                  ingr_arq_start,
@@ -52,6 +53,7 @@ module crn_ingress
     output logic                  ingr_arq_flush,
     input  logic                  arq_ingr_idle,
     input  logic                  arq_ingr_error,
+    input  logic                  arq_ingr_ecc,
 
     // Load bus source
     output logic       ingr_disp_load_valid,
@@ -234,6 +236,7 @@ module crn_ingress
   assign path_idle = derate_idle && arq_ingr_idle;
   assign ingr_disp_loaded = state_q == IN_STREAM && last_seen_q && path_idle && !length_bad;
   assign ingr_disp_loaded_error = ingr_disp_loaded && arq_ingr_error;
+  assign ingr_disp_loaded_ecc = ingr_disp_loaded && arq_ingr_ecc;
 
   // Record of a frame that is not decoded
   assign ingr_rob_valid   = state_q == IN_RECORD;
