@@ -23,6 +23,7 @@ module crn_enc_core_chk
     input logic      [         Z_W-1:0]            core_out_keep,
     input logic                                    core_out_last,
     input logic                                    core_out_error,
+    input logic                                    core_out_ecc,
     input logic      [ OUT_COUNT_W-1:0]            out_count_q,
     input logic                                    out_push,
     input logic      [INFO_COUNT_W-1:0]            info_count_q,
@@ -39,7 +40,7 @@ module crn_enc_core_chk
     input logic      [            ROWS-1:0][LANES-1:0] lambda_par_q,
     input logic                                    p0_rot_s3,
     input logic      [       LANES-1:0]            p0_rotated_s3,
-    input logic      [$bits(enc_geom_t)+1:0]      par_job_q
+    input logic      [$bits(enc_geom_t)+2:0]      par_job_q
 );
 
   logic [LANES-1:0] last_row;
@@ -111,7 +112,14 @@ module crn_enc_core_chk
       core_out_last
   ) && $stable(
       core_out_error
+  ) && $stable(
+      core_out_ecc
   ));
+
+  // A return buffer error is always an error of the column
+  a_ecc_is_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      core_out_valid && core_out_ecc |-> core_out_error);
 
   // Geometry of a job
   a_geometry :

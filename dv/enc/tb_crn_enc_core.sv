@@ -14,6 +14,7 @@ module tb_crn_enc_core;
   logic                      core_in_ready;
   enc_geom_t                 in_core_geom;
   logic                      in_core_error;
+  logic                      in_core_ecc;
   logic      [    LANES-1:0] in_core_col;
   logic                      core_tbl_rd_en;
   logic      [    COL_W-1:0] core_tbl_rd_col;
@@ -24,12 +25,14 @@ module tb_crn_enc_core;
   logic      [      Z_W-1:0] core_out_keep;
   logic                      core_out_last;
   logic                      core_out_error;
+  logic                      core_out_ecc;
 
   // Expected output columns with their flags
   typedef struct {
     logic [LANES-1:0] col;
     logic             last;
     logic             error;
+    logic             ecc;
   } expect_t;
 
   enc_slot_t [ENC_SLOTS-1:0] table_q             [COL_MAX];
@@ -52,6 +55,7 @@ module tb_crn_enc_core;
       .core_in_ready  (core_in_ready),
       .in_core_geom   (in_core_geom),
       .in_core_error  (in_core_error),
+      .in_core_ecc    (in_core_ecc),
       .in_core_col    (in_core_col),
       .core_tbl_rd_en (core_tbl_rd_en),
       .core_tbl_rd_col(core_tbl_rd_col),
@@ -61,7 +65,8 @@ module tb_crn_enc_core;
       .core_out_col   (core_out_col),
       .core_out_keep  (core_out_keep),
       .core_out_last  (core_out_last),
-      .core_out_error (core_out_error)
+      .core_out_error (core_out_error),
+      .core_out_ecc   (core_out_ecc)
   );
 
   // Column table with one cycle of read latency
@@ -96,11 +101,12 @@ module tb_crn_enc_core;
         expect_t want;
         want = expected.pop_front();
         if (want.col !== core_out_col || want.last !== core_out_last ||
-            want.error !== core_out_error) begin
+            want.error !== core_out_error || want.ecc !== core_out_ecc) begin
           if (errors < 10) begin
-            $display("ERROR column %0d: got last %0b error %0b %h", checked, core_out_last,
-                     core_out_error, core_out_col);
-            $display("      expected last %0b error %0b %h", want.last, want.error, want.col);
+            $display("ERROR column %0d: got last %0b error %0b ecc %0b %h", checked,
+                     core_out_last, core_out_error, core_out_ecc, core_out_col);
+            $display("      expected last %0b error %0b ecc %0b %h", want.last, want.error,
+                     want.ecc, want.col);
           end
           errors++;
         end
@@ -110,7 +116,8 @@ module tb_crn_enc_core;
   end
 
   // Offer one column and wait until it is taken
-  task automatic send_column(input logic [LANES-1:0] col, input logic error, input int gap);
+  task automatic send_column(input logic [LANES-1:0] col, input logic error, input logic ecc,
+                             input int gap);
     repeat (gap) begin
       in_core_valid <= 1'b0;
       @(posedge clk);
@@ -118,6 +125,7 @@ module tb_crn_enc_core;
     in_core_valid <= 1'b1;
     in_core_col   <= col;
     in_core_error <= error;
+    in_core_ecc   <= ecc;
     // Ready is settled at the falling edge before the edge that takes the column
     do @(negedge clk); while (!core_in_ready);
     @(posedge clk);
@@ -127,6 +135,7 @@ module tb_crn_enc_core;
     in_core_valid <= 1'b0;
     in_core_col   <= 'x;
     in_core_error <= 1'bx;
+    in_core_ecc   <= 1'bx;
     @(posedge clk);
   endtask
 
@@ -179,20 +188,27 @@ module tb_crn_enc_core;
     geom.parity_sent = 1'b1;
     in_core_geom <= geom;
 
-    // Frames with random gaps, backpressure, and a read error in frame 1
+    // Frames with random gaps and backpressure. Frame 1 has a return buffer
+    // error where k_b allows and a bus error after it, frame 2 a return buffer
+    // error alone. Columns from the first error on carry the error, and
+    // report it as a return buffer error until the bus error.
     ready_percent = 60;
     for (int frame = 0; frame < frames; frame++) begin
-      int error_column;
-      error_column = (frame == 1) ? k_b / 2 : k_b + m_b;
+      int bus_column;
+      int ecc_column;
+      bus_column = (frame == 1) ? k_b / 2 : k_b + m_b;
+      ecc_column = (frame == 1 && k_b / 4 < k_b / 2) ? k_b / 4 : (frame == 2) ? k_b / 2 : k_b + m_b;
       for (int column = 0; column < k_b + m_b; column++) begin
         expect_t want;
         want.col   = word[frame][column];
         want.last  = column == k_b + m_b - 1;
-        want.error = column >= error_column;
+        want.error = column >= bus_column || column >= ecc_column;
+        want.ecc   = column >= ecc_column && column < bus_column;
         expected.push_back(want);
       end
       for (int column = 0; column < k_b; column++) begin
-        send_column(info[frame][column], column == error_column, $urandom_range(3) == 0 ? 1 : 0);
+        send_column(info[frame][column], column == bus_column || column == ecc_column,
+                    column == ecc_column, $urandom_range(3) == 0 ? 1 : 0);
       end
       end_columns();
     end
@@ -209,10 +225,11 @@ module tb_crn_enc_core;
         want.col   = word[0][column];
         want.last  = column == k_b + m_b - 1;
         want.error = 1'b0;
+        want.ecc   = 1'b0;
         expected.push_back(want);
       end
       start = cycle;
-      for (int column = 0; column < k_b; column++) send_column(info[0][column], 1'b0, 0);
+      for (int column = 0; column < k_b; column++) send_column(info[0][column], 1'b0, 1'b0, 0);
       info_done = cycle;
       end_columns();
       wait (expected.size() == 0);
@@ -236,6 +253,7 @@ module tb_crn_enc_core;
 
     in_core_valid = 1'b0;
     in_core_error = 1'b0;
+    in_core_ecc   = 1'b0;
     in_core_col   = '0;
     in_core_geom  = '0;
     if (!$value$plusargs("vectors=%s", path)) begin

@@ -26,6 +26,7 @@ module tb_crn_enc_out_reset
   logic     [       Z_W-1:0] core_out_keep;
   logic                      core_out_last;
   logic                      core_out_error;
+  logic                      core_out_ecc;
   logic     [ NUM_RINGS-1:0] ring_aborting;
   logic                      tx_tvalid;
   logic                      tx_tready;
@@ -52,6 +53,7 @@ module tb_crn_enc_out_reset
       .core_out_keep   (core_out_keep),
       .core_out_last   (core_out_last),
       .core_out_error  (core_out_error),
+      .core_out_ecc    (core_out_ecc),
       .ring_aborting   (ring_aborting),
       .tx_tvalid       (tx_tvalid),
       .tx_tready       (tx_tready),
@@ -107,6 +109,7 @@ module tb_crn_enc_out_reset
     core_out_keep = '0;
     core_out_last = 1'b0;
     core_out_error = 1'b0;
+    core_out_ecc = 1'b0;
     ring_aborting = '0;
     tx_tready = 1'b1;
     rob_out_ready = 1'b1;

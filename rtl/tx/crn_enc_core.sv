@@ -16,6 +16,7 @@ module crn_enc_core
     output logic                  core_in_ready,
     input  enc_geom_t             in_core_geom,
     input  logic                  in_core_error,
+    input  logic                  in_core_ecc,
     input  logic      [LANES-1:0] in_core_col,
 
     // Column-ordered code table
@@ -29,7 +30,8 @@ module crn_enc_core
     output logic [LANES-1:0] core_out_col,
     output logic [  Z_W-1:0] core_out_keep,
     output logic             core_out_last,
-    output logic             core_out_error
+    output logic             core_out_error,
+    output logic             core_out_ecc
 );
 
   localparam int ROWS = LAYER_MAX;
@@ -41,6 +43,7 @@ module crn_enc_core
   typedef struct packed {
     logic             last;
     logic             error;
+    logic             bus_error;
     logic [Z_W-1:0]   keep;
     logic [LANES-1:0] col;
   } out_entry_t;
@@ -54,6 +57,7 @@ module crn_enc_core
   typedef struct packed {
     logic      job;
     logic      error;
+    logic      bus_error;
     enc_geom_t geom;
   } parity_job_t;
 
@@ -62,6 +66,8 @@ module crn_enc_core
   enc_geom_t                                 job_geom;
   logic                                      job_q;
   logic                                      error_q;
+  logic                                      bus_error_q;
+  logic                                      in_bus_error;
   logic        [       COL_W-1:0]            col_q;
   logic        [       LEN_W-1:0]            info_pos_q;
   logic        [         Z_W-1:0]            info_keep;
@@ -155,16 +161,20 @@ module crn_enc_core
   assign core_tbl_rd_col = col_q;
 
   // Step through the columns of a job
+  assign in_bus_error = in_core_error && !in_core_ecc;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      col_q      <= '0;
-      info_pos_q <= '0;
-      error_q    <= 1'b0;
-      job_q      <= 1'b0;
+      col_q       <= '0;
+      info_pos_q  <= '0;
+      error_q     <= 1'b0;
+      bus_error_q <= 1'b0;
+      job_q       <= 1'b0;
     end else if (info_take) begin
-      col_q      <= info_last ? '0 : col_q + 1'b1;
-      info_pos_q <= info_last ? '0 : info_pos_q + LEN_W'(job_geom.z);
-      error_q    <= !info_last && (error_q || in_core_error);
+      col_q       <= info_last ? '0 : col_q + 1'b1;
+      info_pos_q  <= info_last ? '0 : info_pos_q + LEN_W'(job_geom.z);
+      error_q     <= !info_last && (error_q || in_core_error);
+      bus_error_q <= !info_last && (bus_error_q || in_bus_error);
       if (info_last) job_q <= !job_q;
     end
   end
@@ -177,12 +187,13 @@ module crn_enc_core
   assign info_push = info_take && info_keep != '0;
 
   always_comb begin
-    info_in             = '0;
-    info_in.job         = job_q;
-    info_in.entry.col   = in_core_col;
-    info_in.entry.keep  = info_keep;
-    info_in.entry.error = error_q || in_core_error;
-    info_in.entry.last  = info_sent_last;
+    info_in                 = '0;
+    info_in.job             = job_q;
+    info_in.entry.col       = in_core_col;
+    info_in.entry.keep      = info_keep;
+    info_in.entry.error     = error_q || in_core_error;
+    info_in.entry.bus_error = bus_error_q || in_bus_error;
+    info_in.entry.last      = info_sent_last;
   end
 
   // Stage the column beside the table read
@@ -281,9 +292,10 @@ module crn_enc_core
       p0_q         <= sum_next;
     end
     if (info_take && info_last) begin
-      par_job_q.job   <= job_q;
+      par_job_q.job <= job_q;
       par_job_q.error <= error_q || in_core_error;
-      par_job_q.geom  <= job_geom;
+      par_job_q.bus_error <= bus_error_q || in_bus_error;
+      par_job_q.geom <= job_geom;
     end
   end
 
@@ -328,11 +340,12 @@ module crn_enc_core
   assign par_push = par_step && par_keep != '0;
 
   always_comb begin
-    par_entry       = '0;
-    par_entry.col   = (par_index_q == '0) ? p0_q : chain_col;
-    par_entry.keep  = par_keep;
-    par_entry.error = par_job_q.error;
-    par_entry.last  = par_pos_q + LEN_W'(par_job_q.geom.z) >= par_job_q.geom.parity_limit;
+    par_entry           = '0;
+    par_entry.col       = (par_index_q == '0) ? p0_q : chain_col;
+    par_entry.keep      = par_keep;
+    par_entry.error     = par_job_q.error;
+    par_entry.bus_error = par_job_q.bus_error;
+    par_entry.last      = par_pos_q + LEN_W'(par_job_q.geom.z) >= par_job_q.geom.parity_limit;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -411,5 +424,6 @@ module crn_enc_core
   assign core_out_keep  = out_fifo_q[out_rd_q].keep;
   assign core_out_last  = out_fifo_q[out_rd_q].last;
   assign core_out_error = out_fifo_q[out_rd_q].error;
+  assign core_out_ecc   = out_fifo_q[out_rd_q].error && !out_fifo_q[out_rd_q].bus_error;
 
 endmodule

@@ -22,6 +22,7 @@ module crn_enc_out
     input  logic [  Z_W-1:0] core_out_keep,
     input  logic             core_out_last,
     input  logic             core_out_error,
+    input  logic             core_out_ecc,
 
     // Ring state
     input logic [NUM_RINGS-1:0] ring_aborting,
@@ -107,6 +108,7 @@ module crn_enc_out
   logic                         finish_ready;
   logic                         frame_ready;
   logic                         frame_done;
+  status_e                      cut_status;
   logic                         unused_fields;
 
   // Gearbox
@@ -219,6 +221,13 @@ module crn_enc_out
   assign cut_now = state_q == OUT_RUN &&
       (aborting || (core_out_valid && core_out_error && !all_in_q));
 
+  // An abort ranks above a bus error, and a bus error above a return buffer error
+  always_comb begin
+    if (aborting) cut_status = ST_ABORTED;
+    else if (core_out_ecc) cut_status = ST_ECC_ERROR;
+    else cut_status = ST_DMA_READ_ERROR;
+  end
+
   // A frame cut while beats of earlier frames are still queued has offered
   // none of its own, so its queued beats are dropped and it sends nothing.
   // Those beats were queued early only to keep the port busy.
@@ -275,8 +284,7 @@ module crn_enc_out
         OUT_RUN: begin
           if (cut_now) begin
             state_q     <= OUT_CUT;
-            // Cast the enum conditional, which Icarus types as its base type
-            status_q    <= status_e'(aborting ? ST_ABORTED : ST_DMA_READ_ERROR);
+            status_q    <= cut_status;
             last_seen_q <= last_seen_q || (!aborting && core_out_last);
             if (unsent_cut) beats_sent_q <= '0;
           end else begin
@@ -296,6 +304,10 @@ module crn_enc_out
         end
         OUT_DRAIN: begin
           if (last_seen_q || (core_out_valid && core_out_last)) state_q <= OUT_DONE;
+          // Raise a return buffer error to a bus error found later in the payload
+          if (status_q == ST_ECC_ERROR && out_core_ready && core_out_valid && core_out_error &&
+              !core_out_ecc)
+            status_q <= ST_DMA_READ_ERROR;
         end
         default: begin
           if (cpl_room) state_q <= OUT_IDLE;

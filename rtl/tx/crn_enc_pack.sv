@@ -26,6 +26,7 @@ module crn_enc_pack
     input  logic                   core_pack_ready,
     output enc_geom_t              pack_core_geom,
     output logic                   pack_core_error,
+    output logic                   pack_core_ecc,
     output logic       [LANES-1:0] pack_core_col,
     output logic  [ENC_BANK_W-1:0] pack_tbl_rd_bank
 );
@@ -46,8 +47,10 @@ module crn_enc_pack
     BEAT_ZERO = 2'd3
   } beat_kind_e;
 
+  // Errors so far in the job, and among them any SLVERR or DECERR
   typedef struct packed {
     logic              error;
+    logic              bus_error;
     logic [BEAT_W-1:0] data;
   } info_beat_t;
 
@@ -77,6 +80,8 @@ module crn_enc_pack
   logic                          hold_valid_q;
   info_beat_t                    hold_q;
   logic                          error_q;
+  logic                          bus_error_q;
+  logic                          mem_bus_error;
 
   // CRC
   logic                          crc_done;
@@ -153,6 +158,7 @@ module crn_enc_pack
   assign tail_mask = (form_job.crc_offset == '0) ? '1 :
       ~({BEAT_W{1'b1}} << form_job.crc_offset);
   assign mem_masked = mem_last ? dma_pack_rd_data.data & tail_mask : dma_pack_rd_data.data;
+  assign mem_bus_error = dma_pack_rd_data.error && !dma_pack_rd_data.ecc;
 
   always_comb begin
     mem_take  = 1'b0;
@@ -161,26 +167,30 @@ module crn_enc_pack
     if (form_valid) begin
       case (beat_kind)
         BEAT_MEM: begin
-          mem_take      = dma_pack_rd_valid && fifo_room;
-          beat_push     = mem_take;
-          beat_in.data  = mem_masked;
-          beat_in.error = error_q || dma_pack_rd_data.error;
+          mem_take          = dma_pack_rd_valid && fifo_room;
+          beat_push         = mem_take;
+          beat_in.data      = mem_masked;
+          beat_in.error     = error_q || dma_pack_rd_data.error;
+          beat_in.bus_error = bus_error_q || mem_bus_error;
         end
         BEAT_HOLD: begin
-          mem_take      = dma_pack_rd_valid && !hold_valid_q;
-          beat_push     = hold_valid_q && crc_wide_ready_q && fifo_room;
-          beat_in.data  = hold_q.data | crc_wide_q[BEAT_W-1:0];
-          beat_in.error = hold_q.error;
+          mem_take          = dma_pack_rd_valid && !hold_valid_q;
+          beat_push         = hold_valid_q && crc_wide_ready_q && fifo_room;
+          beat_in.data      = hold_q.data | crc_wide_q[BEAT_W-1:0];
+          beat_in.error     = hold_q.error;
+          beat_in.bus_error = hold_q.bus_error;
         end
         BEAT_CRC: begin
           beat_push = crc_wide_ready_q && fifo_room;
           beat_in.data  = (beat_index_q == form_job.crc_beat) ? crc_wide_q[BEAT_W-1:0] :
               crc_wide_q[2*BEAT_W-1:BEAT_W];
           beat_in.error = error_q;
+          beat_in.bus_error = bus_error_q;
         end
         default: begin
-          beat_push     = fifo_room;
-          beat_in.error = error_q;
+          beat_push         = fifo_room;
+          beat_in.error     = error_q;
+          beat_in.bus_error = bus_error_q;
         end
       endcase
     end
@@ -194,12 +204,15 @@ module crn_enc_pack
       beat_index_q <= '0;
       hold_valid_q <= 1'b0;
       error_q      <= 1'b0;
+      bus_error_q  <= 1'b0;
     end else if (beat_push && beat_final) begin
       beat_index_q <= '0;
       hold_valid_q <= 1'b0;
       error_q      <= 1'b0;
+      bus_error_q  <= 1'b0;
     end else begin
       if (mem_take && dma_pack_rd_data.error) error_q <= 1'b1;
+      if (mem_take && mem_bus_error) bus_error_q <= 1'b1;
       if (mem_take && beat_kind == BEAT_HOLD) hold_valid_q <= 1'b1;
       if (beat_push) begin
         hold_valid_q <= 1'b0;
@@ -210,8 +223,9 @@ module crn_enc_pack
 
   always_ff @(posedge clk) begin
     if (mem_take && beat_kind == BEAT_HOLD) begin
-      hold_q.data  <= mem_masked;
-      hold_q.error <= error_q || dma_pack_rd_data.error;
+      hold_q.data      <= mem_masked;
+      hold_q.error     <= error_q || dma_pack_rd_data.error;
+      hold_q.bus_error <= bus_error_q || mem_bus_error;
     end
   end
 
@@ -279,7 +293,7 @@ module crn_enc_pack
 
   assign window = {window_hi.data, window_lo.data};
   assign window_shifted = LANES'(window >> col_offset_q);
-  assign unused_fields = ^{dma_pack_rd_data.last, dma_pack_rd_data.ecc, cut_job.mem_beats, cut_job.info_beats,
+  assign unused_fields = ^{dma_pack_rd_data.last, cut_job.mem_beats, cut_job.info_beats,
                            cut_job.crc_beat, cut_job.crc_offset, cut_job.tail_bytes, cut_job.crc_en,
                            form_job.bank, form_job.geom};
 
@@ -312,6 +326,8 @@ module crn_enc_pack
   assign pack_core_valid = col_ready;
   assign pack_core_col = window_shifted & lane_mask_q;
   assign pack_core_error = window_lo.error || (col_spans && window_hi.error);
+  assign pack_core_ecc = pack_core_error &&
+      !(window_lo.bus_error || (col_spans && window_hi.bus_error));
   assign pack_core_geom = cut_job.geom;
   assign pack_tbl_rd_bank = cut_job.bank;
 

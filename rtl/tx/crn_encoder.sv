@@ -73,6 +73,7 @@ module crn_encoder
   logic                          core_pack_ready;
   enc_geom_t                     pack_core_geom;
   logic                          pack_core_error;
+  logic                          pack_core_ecc;
   logic         [     LANES-1:0] pack_core_col;
   logic         [ENC_BANK_W-1:0] pack_tbl_rd_bank;
   logic                          core_tbl_rd_en;
@@ -84,6 +85,7 @@ module crn_encoder
   logic         [       Z_W-1:0] core_out_keep;
   logic                          core_out_last;
   logic                          core_out_error;
+  logic                          core_out_ecc;
   logic                          in_out_job_valid;
   logic                          out_in_job_ready;
   enc_job_t                      in_out_job;
@@ -145,6 +147,7 @@ module crn_encoder
       .core_pack_ready      (core_pack_ready),
       .pack_core_geom       (pack_core_geom),
       .pack_core_error      (pack_core_error),
+      .pack_core_ecc        (pack_core_ecc),
       .pack_core_col        (pack_core_col),
       .pack_tbl_rd_bank     (pack_tbl_rd_bank)
   );
@@ -179,6 +182,7 @@ module crn_encoder
       .core_in_ready  (core_pack_ready),
       .in_core_geom   (pack_core_geom),
       .in_core_error  (pack_core_error),
+      .in_core_ecc    (pack_core_ecc),
       .in_core_col    (pack_core_col),
       .core_tbl_rd_en (core_tbl_rd_en),
       .core_tbl_rd_col(core_tbl_rd_col),
@@ -188,7 +192,8 @@ module crn_encoder
       .core_out_col   (core_out_col),
       .core_out_keep  (core_out_keep),
       .core_out_last  (core_out_last),
-      .core_out_error (core_out_error)
+      .core_out_error (core_out_error),
+      .core_out_ecc   (core_out_ecc)
   );
 
   // Rate matching and egress
@@ -206,6 +211,7 @@ module crn_encoder
       .core_out_keep   (core_out_keep),
       .core_out_last   (core_out_last),
       .core_out_error  (core_out_error),
+      .core_out_ecc    (core_out_ecc),
       .ring_aborting   (ring_aborting),
       .tx_tvalid       (tx_tvalid),
       .tx_tready       (tx_tready),
