@@ -12,6 +12,12 @@ module tb_crn_arq;
   localparam int START_SLACK = 16;
   localparam int ABORT_ROUNDS = 16;
   localparam int HOLD_CYCLES = 300;
+  localparam int ARQ_CLIENT = int'(RD_ARQ);
+  localparam int COPY_BUF_BEATS = 256;
+  localparam int MACRO_DEPTH = 128;
+  localparam int MACRO_WIDTH = 64;
+  localparam int BEAT_STEP = 32;
+  localparam int PAGE_BYTES = 4096;
 
   logic clk;
   logic rst_n;
@@ -36,6 +42,7 @@ module tb_crn_arq;
   logic                           derate_tb_idle;
   logic                           arq_tb_idle;
   logic                           arq_tb_error;
+  logic                           arq_tb_ecc;
 
   // Line beats into the gearbox
   logic                           tb_line_valid;
@@ -114,6 +121,7 @@ module tb_crn_arq;
       .ingr_arq_flush      (tb_flush),
       .arq_ingr_idle       (arq_tb_idle),
       .arq_ingr_error      (arq_tb_error),
+      .arq_ingr_ecc        (arq_tb_ecc),
       .derate_arq_valid    (derate_arq_valid),
       .arq_derate_ready    (arq_derate_ready),
       .derate_arq_beat     (derate_arq_beat),
@@ -242,6 +250,13 @@ module tb_crn_arq;
   int rate_latencies[$];
   int queued_cycles;
 
+  // Return buffer events of the read engine, and the counts already checked
+  int log_corrected;
+  int log_uncorr;
+  int log_other;
+  int seen_corrected;
+  int seen_uncorr;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > longint'(WATCHDOG_CYCLES)) begin
@@ -264,6 +279,21 @@ module tb_crn_arq;
         if (first_merge_cycle < 0) stall_before <= stall_before + 1;
         else stall_after <= stall_after + 1;
       end
+    end
+  end
+
+  // Count the read engine's buffer events, one a cycle because the log is always ready
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_corrected <= 0;
+      log_uncorr    <= 0;
+      log_other     <= 0;
+    end else if (dma_log_valid) begin
+      if (dma_log_event.kind == FK_RAM_CORRECTED && dma_log_event.source == MEM_DMA)
+        log_corrected <= log_corrected + 1;
+      else if (dma_log_event.kind == FK_RAM_UNCORR && dma_log_event.source == MEM_DMA)
+        log_uncorr <= log_uncorr + 1;
+      else log_other <= log_other + 1;
     end
   end
 
@@ -409,9 +439,8 @@ module tb_crn_arq;
     tb_arq_ready = 1'b0;
   endtask
 
-  // Run one whole frame and check it
-  task automatic run_frame(input int index, input logic [AXI_ADDR_W-1:0] addr, input bit compare,
-                           input bit want_error);
+  // Place a frame's first copy and start it
+  task automatic begin_frame(input int index, input logic [AXI_ADDR_W-1:0] addr);
     arq_case_t c;
     c = cases[index];
     if (c.combine) place_copy(c, addr);
@@ -419,15 +448,29 @@ module tb_crn_arq;
     if (derate_tb_beats != BEATS_W'(c.beats)) begin
       error($sformatf("case %0d: %0d beats, expected %0d", index, derate_tb_beats, c.beats));
     end
+  endtask
+
+  // Run one whole frame and check it
+  task automatic run_frame(input int index, input logic [AXI_ADDR_W-1:0] addr, input bit compare,
+                           input bit want_error, input bit want_ecc = 1'b0);
+    begin_frame(index, addr);
+    finish_frame(index, compare, want_error, want_ecc);
+  endtask
+
+  // Send and take the rest of a started frame, then check its flags
+  task automatic finish_frame(input int index, input bit compare, input bit want_error,
+                              input bit want_ecc);
+    arq_case_t c;
+    c = cases[index];
     fork
       send_beats(c, c.beats);
       take_columns(c, compare, index);
     join
     repeat (3) @(posedge clk);
     if (!arq_tb_idle || !derate_tb_idle) error($sformatf("case %0d: not idle after the frame", index));
-    if (arq_tb_error != want_error) begin
-      error($sformatf("case %0d: read error flag %0d, expected %0d", index, arq_tb_error,
-                      want_error));
+    if (arq_tb_error != want_error || arq_tb_ecc != want_ecc) begin
+      error($sformatf("case %0d: read error flag %0d and ecc flag %0d, expected %0d and %0d",
+                      index, arq_tb_error, arq_tb_ecc, want_error, want_ecc));
     end
     $display("%s: case %0d z=%0d n_b=%0d combine=%0d done at cycle %0d", test_name, index, c.z,
              c.n_b, c.combine, cycle);
@@ -598,6 +641,121 @@ module tb_crn_arq;
     end
   endtask
 
+  // Invert one bit of a first-copy return buffer word through its macro model
+  task automatic flip_copy_bit(input int address, input int bit_index);
+    int ids[$];
+    string tile;
+    tile = $sformatf("u_dma_rd.g_client[%0d].u_buf.g_macros.g_row[%0d].g_col[%0d]", ARQ_CLIENT,
+                     address / MACRO_DEPTH, bit_index / MACRO_WIDTH);
+    crn_macro_pkg::find_macros(tile, ids);
+    if (ids.size() != 1) begin
+      error($sformatf("no single macro for %s (%0d found)", tile, ids.size()));
+      return;
+    end
+    crn_macro_pkg::flip_id = ids[0];
+    crn_macro_pkg::flip_addr = address % MACRO_DEPTH;
+    crn_macro_pkg::flip_bit_index = bit_index % MACRO_WIDTH;
+    @(negedge clk);
+    crn_macro_pkg::flip_id = -1;
+  endtask
+
+  // Start a frame, wait until its whole first copy is in the return buffer,
+  // flip one or two bits of one beat's word there, then finish the frame. Two
+  // bits in one 64-bit slice are uncorrectable.
+  task automatic run_flip_frame(input int index, input logic [AXI_ADDR_W-1:0] addr,
+                                input int flip_beat, input bit double_flip, input bit compare,
+                                input bit want_error, input bit want_ecc);
+    int base;
+    int filled;
+    int read;
+    int waited;
+    base = int'(u_dma_rd.g_client[ARQ_CLIENT].buf_wr_ptr);
+    begin_frame(index, addr);
+    waited = 0;
+    do begin
+      @(negedge clk);
+      filled = (int'(u_dma_rd.g_client[ARQ_CLIENT].buf_wr_ptr) - base + COPY_BUF_BEATS) %
+          COPY_BUF_BEATS;
+      waited++;
+    end while (filled != 2 * cases[index].n_b && waited < 5000);
+    repeat (10) @(negedge clk);
+    read = (int'(u_dma_rd.g_client[ARQ_CLIENT].buf_rd_ptr) - base + COPY_BUF_BEATS) %
+        COPY_BUF_BEATS;
+    checks++;
+    if (filled != 2 * cases[index].n_b || read > flip_beat) begin
+      error($sformatf("case %0d: %0d beats buffered and %0d read before the flip of beat %0d",
+                      index, filled, read, flip_beat));
+    end
+    flip_copy_bit((base + flip_beat) % COPY_BUF_BEATS, 3);
+    if (double_flip) flip_copy_bit((base + flip_beat) % COPY_BUF_BEATS, 5);
+    drive_edge();
+    finish_frame(index, compare, want_error, want_ecc);
+  endtask
+
+  // Check the buffer events since the last check
+  task automatic check_events(input string what, input int corrected, input int uncorr);
+    int new_corrected;
+    int new_uncorr;
+    repeat (5) @(negedge clk);
+    new_corrected = log_corrected - seen_corrected;
+    new_uncorr = log_uncorr - seen_uncorr;
+    seen_corrected = log_corrected;
+    seen_uncorr = log_uncorr;
+    checks++;
+    $display("%s: %s, %0d corrected and %0d uncorrectable events, %0d other in all", test_name,
+             what, new_corrected, new_uncorr, log_other);
+    if (new_corrected != corrected || new_uncorr != uncorr || log_other != 0) begin
+      error($sformatf("%s: expected %0d corrected and %0d uncorrectable events with source MEM_DMA",
+                      what, corrected, uncorr));
+    end
+  endtask
+
+  // First-copy return buffer errors: an uncorrectable word alone sets the ecc
+  // flag beside the error flag, a corrected word sets neither, and SLVERR in
+  // the word's own burst or in an earlier burst of the frame leaves only the
+  // error flag. A clean frame after each round clears both.
+  task automatic test_ecc();
+    int index;
+    logic [AXI_ADDR_W-1:0] addr;
+    line_gap_percent   = 10;
+    load_stall_percent = 10;
+    index = find_case(64, 5, 1'b1);
+    if (index < 0) begin
+      error("no Z=64 combined case in the vectors");
+      return;
+    end
+
+    addr = COPY_BASE;
+    run_flip_frame(index, addr, 7, 1'b1, 1'b0, 1'b1, 1'b1);
+    check_events("uncorrectable word", 0, 1);
+    run_frame(index, addr, 1'b1, 1'b0);
+
+    addr = COPY_BASE + COPY_STRIDE;
+    run_flip_frame(index, addr, 8, 1'b0, 1'b1, 1'b0, 1'b0);
+    check_events("corrected word", 1, 0);
+
+    // SLVERR on every beat of the one burst
+    addr = COPY_BASE + 2 * COPY_STRIDE;
+    u_mem.slverr_base  = addr;
+    u_mem.slverr_limit = addr + AXI_ADDR_W'(BEAT_STEP * 2 * cases[index].n_b);
+    run_flip_frame(index, addr, 7, 1'b1, 1'b0, 1'b1, 1'b0);
+    u_mem.slverr_base  = '1;
+    u_mem.slverr_limit = '0;
+    check_events("uncorrectable word in a SLVERR burst", 0, 1);
+    run_frame(index, addr, 1'b1, 1'b0);
+
+    // The copy crosses a page after 8 beats, the first burst gets SLVERR and
+    // the second holds the uncorrectable word
+    addr = COPY_BASE + 3 * COPY_STRIDE + AXI_ADDR_W'(PAGE_BYTES - 8 * BEAT_STEP);
+    u_mem.slverr_base  = addr;
+    u_mem.slverr_limit = addr + AXI_ADDR_W'(8 * BEAT_STEP);
+    run_flip_frame(index, addr, 9, 1'b1, 1'b0, 1'b1, 1'b0);
+    u_mem.slverr_base  = '1;
+    u_mem.slverr_limit = '0;
+    check_events("uncorrectable word after a SLVERR burst", 0, 1);
+    run_frame(index, addr, 1'b1, 1'b0);
+  endtask
+
   initial begin
     string path;
     int seed;
@@ -613,6 +771,8 @@ module tb_crn_arq;
       foreach (RATE_LATENCIES[i]) rate_latencies.push_back(RATE_LATENCIES[i]);
     end
     queued_cycles = 0;
+    seen_corrected = 0;
+    seen_uncorr = 0;
     tb_start           = 1'b0;
     tb_combine         = 1'b0;
     tb_addr            = '0;
@@ -639,6 +799,7 @@ module tb_crn_arq;
       "rate": test_rate();
       "abort": test_abort();
       "error": test_error();
+      "ecc": test_ecc();
       default: error("unknown test");
     endcase
     wait_reads_drained();

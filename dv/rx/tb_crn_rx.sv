@@ -16,6 +16,9 @@ module tb_crn_rx;
   localparam int BAD_EVERY = 5;
   localparam int INVALID_EVERY = 7;
   localparam int HANG_EVERY = 9;
+  localparam int COPY_EVERY = 10;
+  localparam int COPY_ECC = 1;
+  localparam int COPY_BUS = 6;
   localparam int WAIT_CYCLES = 200_000;
 
   // Code 1 is the only valid code, E = 192 - 10 - 20 = 162 bits in three beats
@@ -254,11 +257,16 @@ module tb_crn_rx;
   logic [CHAN_SEL_W-1:0]             disp_ingr_rsp_buffer;
   logic                              ingr_disp_loaded;
   logic                              ingr_disp_loaded_error;
+  logic                              ingr_disp_loaded_ecc;
   logic                              ingr_arq_start;
   logic                              ingr_arq_combine;
   logic         [AXI_ADDR_W-1:0]     ingr_arq_addr;
   logic                              ingr_arq_flush;
   logic                              disp_ingr_in_service;
+  logic                              next_copy_error;
+  logic                              next_copy_ecc;
+  logic                              copy_error_q;
+  logic                              copy_ecc_q;
   logic                              ingr_disp_load_valid;
   logic                              disp_ingr_load_ready;
   load_beat_t                        ingr_disp_load_beat;
@@ -291,6 +299,18 @@ module tb_crn_rx;
   logic         [        23:0]       regs_disp_watchdog;
   logic                              disp_log_valid;
   fault_event_t                      disp_log_event;
+
+  // First-copy combiner model: the flags of the frame's first copy, taken
+  // from the test at the frame's start and held until the next start
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      copy_error_q <= 1'b0;
+      copy_ecc_q   <= 1'b0;
+    end else if (ingr_arq_start) begin
+      copy_error_q <= next_copy_error;
+      copy_ecc_q   <= next_copy_ecc;
+    end
+  end
 
   crn_ingress u_ingress (
       .clk                 (clk),
@@ -326,12 +346,14 @@ module tb_crn_rx;
       .disp_ingr_rsp_buffer(disp_ingr_rsp_buffer),
       .ingr_disp_loaded    (ingr_disp_loaded),
       .ingr_disp_loaded_error(ingr_disp_loaded_error),
+      .ingr_disp_loaded_ecc(ingr_disp_loaded_ecc),
       .ingr_arq_start      (ingr_arq_start),
       .ingr_arq_combine    (ingr_arq_combine),
       .ingr_arq_addr       (ingr_arq_addr),
       .ingr_arq_flush      (ingr_arq_flush),
       .arq_ingr_idle       (1'b1),
-      .arq_ingr_error      (1'b0),
+      .arq_ingr_error      (copy_error_q),
+      .arq_ingr_ecc        (copy_ecc_q),
       .ingr_disp_load_valid(ingr_disp_load_valid),
       .disp_ingr_load_ready(disp_ingr_load_ready),
       .ingr_disp_load_beat (ingr_disp_load_beat)
@@ -392,6 +414,7 @@ module tb_crn_rx;
       .disp_ingr_rsp_buffer  (disp_ingr_rsp_buffer),
       .ingr_disp_loaded      (ingr_disp_loaded),
       .ingr_disp_loaded_error(ingr_disp_loaded_error),
+      .ingr_disp_loaded_ecc  (ingr_disp_loaded_ecc),
       .disp_ingr_in_service  (disp_ingr_in_service),
       .ingr_disp_load_valid  (ingr_disp_load_valid),
       .disp_ingr_load_ready  (disp_ingr_load_ready),
@@ -740,6 +763,8 @@ module tb_crn_rx;
     rx_tdata = '0;
     rx_tuser = '0;
     rx_tdest = '0;
+    next_copy_error = 1'b0;
+    next_copy_ecc = 1'b0;
     producer = '0;
     regs_disp_watchdog = 24'd200;
     repeat (4) @(posedge clk);
@@ -750,15 +775,22 @@ module tb_crn_rx;
     producer[MEM_RING] = RING_IDX_W'(MEM_JOBS);
     producer[TX_RING]  = RING_IDX_W'(TX_JOBS);
 
-    // Send line frames, every fourth one short or long
+    // Send line frames, every fourth one short or long. Some frames have a
+    // first copy with an uncorrectable return buffer word, which completes
+    // ECC_ERROR, or with a bus error as well, which completes DMA_READ_ERROR.
+    // Both rank below the descriptor, code and length checks.
     for (int f = 0; f < LINE_FRAMES; f++) begin
       int beats;
       if (abort_test && f > ABORT_FRAME) break;
       if (f % 4 == 3) beats = (f % 8 == 3) ? LINE_BEATS - 1 : LINE_BEATS + 2;
       else beats = LINE_BEATS;
+      next_copy_error = f % COPY_EVERY == COPY_ECC || f % COPY_EVERY == COPY_BUS;
+      next_copy_ecc = f % COPY_EVERY == COPY_ECC;
       if (bad_descriptor(f)) line_status[f] = ST_BAD_DESCRIPTOR;
       else if (invalid_code(f)) line_status[f] = ST_CODE_INVALID;
       else if (beats != LINE_BEATS) line_status[f] = ST_LENGTH_ERROR;
+      else if (next_copy_ecc) line_status[f] = ST_ECC_ERROR;
+      else if (next_copy_error) line_status[f] = ST_DMA_READ_ERROR;
       producer[LINE_RING] = producer[LINE_RING] + 1'b1;
       drive_edge();
       send_frame(beats, abort_test && f == ABORT_FRAME);
