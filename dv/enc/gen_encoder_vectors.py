@@ -4,10 +4,12 @@
 expected egress beats, all from dv/model/crn_model.
 
 Lines: "code <id> <z> <nb> <mb> <base> <count> <s> <p> <crc> <r> <x> <bad>" then
-"e <entry>" per pool entry, where bad is the entry that reads uncorrectable or -1; "job <ring> <code id> <tag in hex> <dest> <status> <error beat> <payload beats>
+"e <entry>" per pool entry, where bad is the entry that reads uncorrectable or -1; "job <ring> <code id> <tag in hex> <dest> <status> <error beat> <ecc beat> <payload beats>
 <egress beats>" then "m <256-bit beat>" and "b <64-bit beat>" lines. Status 0 is OK,
-7 DMA_READ_ERROR (the payload beat given is answered with an error), 5 CODE_INVALID,
-6 CODE_ECC_ERROR (the code has an uncorrectable entry).
+7 DMA_READ_ERROR (the error beat is answered with SLVERR or DECERR), 14 ECC_ERROR (the
+ecc beat is answered as an uncorrectable return buffer word), 5 CODE_INVALID,
+6 CODE_ECC_ERROR (the code has an uncorrectable entry). A beat index of -1 is none. A
+job with both beats completes DMA_READ_ERROR, in either order.
 """
 
 import argparse
@@ -29,6 +31,10 @@ ST_OK = 0
 ST_CODE_INVALID = 5
 ST_CODE_ECC_ERROR = 6
 ST_DMA_READ_ERROR = 7
+ST_ECC_ERROR = 14
+# Jobs with a return buffer error and a bus error, on the first and last payload beats
+ECC_THEN_BUS = "ecc_then_bus"
+BUS_THEN_ECC = "bus_then_ecc"
 INVALID_ID = 15
 
 # Codes that fit 64 lanes, and the jobs of each test as (ring, code, status)
@@ -64,6 +70,11 @@ TESTS = {
                (4, None, ST_CODE_INVALID), (4, "mb32_e640", ST_OK),
                (4, "z64_crc", ST_DMA_READ_ERROR), (4, "z16_mb3", ST_OK),
                (4, "z24_adjacent", ST_CODE_ECC_ERROR), (4, "z16_mb3", ST_OK)],
+    "ecc": [(4, "z64_crc", ST_OK), (4, "mb32_e640", ST_ECC_ERROR),
+            (4, "z64_crc", ST_ECC_ERROR), (4, "z32_short_crc", ST_OK),
+            (4, "mb32_e640", ECC_THEN_BUS), (4, "z16_mb3", ST_OK),
+            (4, "mb32_e640", BUS_THEN_ECC), (4, "z64_crc", ST_ECC_ERROR),
+            (4, "z16_mb3", ST_OK)],
 }
 
 # Puncturing that ends inside a block column, per test and code
@@ -114,19 +125,26 @@ def main():
         tag = int(rng.integers(0, 1 << 32))
         dest = int(rng.integers(0, 4)) + (4 if ring == 5 else 0)
         if name is None:
-            lines.append(f"job {ring} {INVALID_ID} {tag:08x} {dest} {status} -1 0 0")
+            lines.append(f"job {ring} {INVALID_ID} {tag:08x} {dest} {status} -1 -1 0 0")
             continue
         code_id, code = codes[name]
         if status == ST_CODE_ECC_ERROR:
-            lines.append(f"job {ring} {code_id} {tag:08x} {dest} {status} -1 0 0")
+            lines.append(f"job {ring} {code_id} {tag:08x} {dest} {status} -1 -1 0 0")
             continue
         payload = rng.integers(0, 2, code.payload_bits, dtype=np.uint8)
         image = payload_image(code, payload, rng)
         beats = egress_beats(code, payload)
         mem_beats = -(-code.payload_bits // 256)
         error_beat = int(rng.integers(0, mem_beats)) if status == ST_DMA_READ_ERROR else -1
-        lines.append(f"job {ring} {code_id} {tag:08x} {dest} {status} {error_beat} {mem_beats} "
-                     f"{len(beats)}")
+        ecc_beat = int(rng.integers(0, mem_beats)) if status == ST_ECC_ERROR else -1
+        if status in (ECC_THEN_BUS, BUS_THEN_ECC):
+            if mem_beats < 2:
+                raise SystemExit(f"code {name} has one payload beat, too few for two errors")
+            first, last = 0, mem_beats - 1
+            ecc_beat, error_beat = (first, last) if status == ECC_THEN_BUS else (last, first)
+            status = ST_DMA_READ_ERROR
+        lines.append(f"job {ring} {code_id} {tag:08x} {dest} {status} {error_beat} {ecc_beat} "
+                     f"{mem_beats} {len(beats)}")
         for index in range(mem_beats):
             chunk = image[index * BEAT_BYTES:(index + 1) * BEAT_BYTES]
             lines.append(f"m {int.from_bytes(chunk, 'little'):064x}")

@@ -5,7 +5,7 @@ set -u
 prebuilt() { [ "${CRN_PREBUILT:-0}" = 1 ] && [ -x "$1" ]; }
 build=${1:-build/encoder}
 seed=${2:-1}
-tests=${3:-codes alternate errors abort abort_held stale lru partial}
+tests=${3:-codes alternate errors ecc abort abort_held stale lru partial}
 # CRN_ENC_LANES builds the testbench at another width, 256 for the use case 1 code
 lanes=${CRN_ENC_LANES:-64}
 mkdir -p "$build"

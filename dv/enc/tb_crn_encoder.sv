@@ -21,6 +21,7 @@ module tb_crn_encoder
     int          dest;
     int          status;
     int          error_beat;
+    int          ecc_beat;
     logic [255:0] payload[$];
     logic [63:0] beats[$];
     logic [47:0] addr;
@@ -207,8 +208,8 @@ module tb_crn_encoder
         end
         "job": begin
           automatic tb_job_t job;
-          void'($fscanf(fd, "%d %d %h %d %d %d %d %d", job.ring, job.code_id, values[0], job.dest,
-                        job.status, job.error_beat, values[1], values[2]));
+          void'($fscanf(fd, "%d %d %h %d %d %d %d %d %d", job.ring, job.code_id, values[0],
+                        job.dest, job.status, job.error_beat, job.ecc_beat, values[1], values[2]));
           job.tag = 32'(values[0]);
           job.addr = 48'(jobs.size()) << 16;
           for (int i = 0; i < values[1]; i++) begin
@@ -360,7 +361,8 @@ module tb_crn_encoder
           beat.due = due + b;
           beat.beat.data = jobs[job].payload[b];
           beat.beat.last = b == jobs[job].payload.size() - 1;
-          beat.beat.error = b == jobs[job].error_beat;
+          beat.beat.error = b == jobs[job].error_beat || b == jobs[job].ecc_beat;
+          beat.beat.ecc = b == jobs[job].ecc_beat && b != jobs[job].error_beat;
           returns.push_back(beat);
         end
       end
@@ -737,7 +739,7 @@ module tb_crn_encoder
     if (test_name == "lru") hold_from = 1;
     if (test_name == "abort_held") hold_from = 0;
     case (test_name)
-      "codes", "errors": begin
+      "codes", "errors", "ecc": begin
         ready_pct = 70;
         rob_ready_pct = 80;
       end
@@ -796,6 +798,8 @@ module tb_crn_encoder
       fail("abort did not reach a frame on the egress and a job behind it");
     if (test_name == "errors" && (cut_frames == 0 || silent_ends == 0))
       fail("read errors did not both cut a frame and end a job before its first beat");
+    if (test_name == "ecc" && cut_frames + silent_ends == 0)
+      fail("no return buffer or bus error ended a job");
     if (errors == 0) $display("PASS tb_crn_encoder %s", test_name);
     else $display("FAIL tb_crn_encoder %s (%0d errors)", test_name, errors);
     $finish;
