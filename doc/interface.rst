@@ -1218,7 +1218,7 @@ RAM word is corrected, written back and logged. A double error in a code entry
 completes the job with CODE_ECC_ERROR, and in a shared RAM with ECC_ERROR.
 
 The DMA read engine keeps the beats it returns in a return buffer for each
-kind of read. An uncorrectable word there is logged (source MEM_STAGE), and
+kind of read. An uncorrectable word there is logged (source MEM_DMA), and
 the read it belongs to ends as follows.
 
 .. list-table:: Uncorrectable return buffer words

@@ -393,11 +393,24 @@ last beat and ``error`` on every beat of a burst that had SLVERR or DECERR.
 ``error`` is also set on a beat whose return buffer word is uncorrectable, and
 ``ecc`` is set with it when the burst had neither SLVERR nor DECERR. A client
 therefore tells a bus error (``error`` without ``ecc``) from a RAM error.
-The memory frame reader passes ``ecc`` on with its frame's load end, and the
-dispatcher then completes the job ECC_ERROR instead of DMA_READ_ERROR. The
-ring manager fails a descriptor fetch on ``error`` alone. The combiner and the
-encoder's payload path do not yet read ``ecc``, so an uncorrectable first
-copy or payload word still completes its job DMA_READ_ERROR.
+The ring manager fails a descriptor fetch on ``error`` alone. Every other
+client keeps, beside its error flag, a flag of any beat with ``error`` and
+without ``ecc`` in the same frame or payload, and completes the job
+ECC_ERROR only when that flag is clear, so that a bus error anywhere in the
+read ranks above a RAM error.
+
+* The memory frame reader passes ``ecc`` on with its frame's load end, and
+  the dispatcher completes the job ECC_ERROR instead of DMA_READ_ERROR.
+* The combiner raises ``arq_ingr_ecc`` beside ``arq_ingr_error``, the
+  ingress passes it on as ``ingr_disp_loaded_ecc``, and the dispatcher
+  completes the line job ECC_ERROR in the same way.
+* The encoder's packer and core carry the flag with each column
+  (``pack_core_ecc``, ``core_out_ecc``). The egress cuts the frame on the
+  first column with an error, as before, and gives ECC_ERROR when that
+  column's flag is set. While it drains the job's remaining columns, a
+  column with a bus error changes the status to DMA_READ_ERROR.
+
+Both engines log the errors of their own buffers with source MEM_DMA (7).
 
 The length, last flag and next address of each client's next burst are
 registered a cycle before the burst can be granted, in both engines. A
@@ -784,6 +797,11 @@ gearbox drives the load bus directly and ``RD_ARQ`` is tied off.
      - logic
      - a first-copy beat of the current frame had a read error, held until
        the next start
+   * - ``arq_ingr_ecc``
+     - out
+     - logic
+     - with ``arq_ingr_error``, every read error of the frame was an
+       uncorrectable return buffer word, with no SLVERR or DECERR
    * - ``derate_arq_valid``, ``arq_derate_ready``, ``derate_arq_beat``
      - in, out, in
      - logic, logic, ``load_beat_t``
@@ -816,7 +834,10 @@ the line bit, both masked to lanes below Z.
 The ingress reports the frame loaded only when the gearbox and the combiner
 are both idle, and it raises ``ingr_disp_loaded_error`` with
 ``ingr_disp_loaded`` when ``arq_ingr_error`` is set, so that the dispatcher
-completes the job with DMA_READ_ERROR.
+completes the job with DMA_READ_ERROR. When ``arq_ingr_ecc`` is set as well,
+it also raises ``ingr_disp_loaded_ecc`` and the job completes with
+ECC_ERROR instead. Either way the frame is not decoded, and its line beats up
+to TLAST have been taken.
 
 A flush clears the holding and output registers and turns every beat of the
 flushed frame that has not arrived yet into a discard count. Returned beats
@@ -955,6 +976,11 @@ it uses only to drop its tables of that code.
      - in
      - ``[LANES-1:0]``, logic
      - the column, lanes at or above Z zero, and a payload read error
+   * - ``in_core_ecc``
+     - in
+     - logic
+     - with ``in_core_error``, every payload read error so far was an
+       uncorrectable return buffer word
    * - ``core_tbl_rd_en``, ``core_tbl_rd_col``
      - out
      - logic, ``[COL_W-1:0]``
@@ -977,6 +1003,11 @@ it uses only to drop its tables of that code.
      - logic, logic
      - last sent column of the job, and the error flag, which is set from
        the first column with ``in_core_error`` to the end of the job
+   * - ``core_out_ecc``
+     - out
+     - logic
+     - with ``core_out_error``, no column of the job so far had
+       ``in_core_error`` without ``in_core_ecc``
 
 Information columns are accepted one per cycle. In the same cycle the table
 read is issued, and one cycle later the column enters rotator k for each valid

@@ -979,9 +979,13 @@ model, checks each codeword against H, and writes the column-ordered table,
 the information columns and the expected codeword columns. The testbench
 serves the table with one cycle of read latency, offers columns with random
 gaps, takes output with random backpressure, and compares every column, its
-last flag and its error flag bit for bit. One frame of each code carries a
-read error on its middle column, so the error flag must be set from that
-column to the end of the frame and clear on the next frame. A last frame per
+last flag, its error flag and its return buffer flag (``core_out_ecc``) bit
+for bit. The second frame of each code carries a bus error on its middle
+column, after a return buffer error on the column a quarter of the way in
+where k_b allows, and the third frame a return buffer error alone on its
+middle column. The error flag must be set from the first of them to the end
+of the frame and clear on the next frame, and the return buffer flag only
+from the return buffer error up to the bus error. A last frame per
 code runs without gaps or backpressure and must have its information columns
 taken one per cycle. The uc1 code reports 256 bits per cycle there. The
 bound checker asserts the last-row identity of the dual diagonal on every
@@ -1010,6 +1014,11 @@ a cut frame is a prefix of the expected one followed by the discard beat.
    * - ``errors``
      - read errors on a random payload beat of three jobs, a job with an
        invalid code, and OK jobs between them
+   * - ``ecc``
+     - an uncorrectable return buffer word on a random payload beat of three
+       jobs, which must complete ECC_ERROR, two jobs with a return buffer
+       error and a bus error on the first and last payload beats, in both
+       orders, which must complete DMA_READ_ERROR, and OK jobs between them
    * - ``abort``
      - twelve jobs on two rings, and an abort of one ring at the third beat
        of one of its frames. At least one frame must be cut and one job must
@@ -1099,6 +1108,14 @@ cycle watchdog of 50,000 cycles.
      - SLVERR and DECERR on a hard or an erasure beat of the first copy: every
        column still delivered and the error flag set, then a clean frame
        with the flag clear
+   * - ``arq_ecc``
+     - one or two bits of a first-copy word flipped in the read engine's
+       return buffer once the whole copy is there. Two bits must set the
+       error and ecc flags and log one uncorrectable event with source
+       MEM_DMA, one bit must set neither and log one corrected event. Two
+       bits in a burst with SLVERR, or after an earlier burst with SLVERR,
+       must set the error flag alone. Every column is still delivered, and a
+       clean frame after each round clears both flags
 
 Statistics counter testbench
 ----------------------------
@@ -1375,7 +1392,7 @@ scripts/coverage.sh``, seed 1). The other rows are from the run above.
      - ``uc3_flips``, ``repeat_fault``, ``watchdog_expiry``,
        ``fault_log_multi``, ``rob_flip``, ``scrub_flip``, ``code_ecc_jobs``,
        ``rob_ecc_jobs``, ``dma_buffer_flips``. Both DMA engines log their
-       buffer errors with source MEM_STAGE, so ``dma_read_buffer`` and
+       buffer errors with source MEM_DMA, so ``dma_read_buffer`` and
        ``dma_write_buffer`` are sampled by ``dma_buffer_flips`` for the
        buffer it flipped when the record appears
    * - ``cg_abort.cp_abort``: ``line_``, ``mem_`` with ``idle``,

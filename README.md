@@ -212,11 +212,6 @@ as KNOWN by `make test`.
   consumed. `status_sweep` leaves that byte count unchecked, and
   `bus_error_sweep` prints CONSUMER after a failed descriptor read and sets it
   back to that descriptor before the ring is enabled again.
-- An uncorrectable word in the first-copy or TX payload return buffer of
-  the DMA read engine still completes its job DMA_READ_ERROR, although the
-  interface specification (Faults and recovery) gives ECC_ERROR for it, as
-  memory frames already do. Software cannot tell such a RAM
-  error from a bus error on those two clients. No test flips those buffers.
 - An unload stopped by a fault leaves the output it already wrote, as the
   specification allows, so a job that then completes REPEAT_FAULT can have
   written output.
@@ -311,8 +306,9 @@ as KNOWN by `make test`.
   test checks either reading.
 - The interface specification gives LOG_DATA1 [6:4] as the memory or source
   of a fault record but not its encoding. The DMA engines log the errors of
-  their return and staging buffers with the staging source, so no record
-  uses the DMA source that the package defines.
+  their return and staging buffers with the DMA source (7), so no record
+  uses the staging source (6) that the package defines, and its two cover
+  points are known misses.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
   with the team's weight table and are reported DECODE_FAIL (`make
   montecarlo`).
