@@ -55,7 +55,7 @@ echo "arq: building tb_crn_arq"
 # shellcheck disable=SC2086
 if ! prebuilt "$build/tb_crn_arq/Vtb_crn_arq" && ! verilator $coverage --binary --timing --assert -Wall -j "$jobs" -MAKEFLAGS OPT_FAST=-O0 \
     --x-assign unique --x-initial unique --timescale 1ns/1ps \
-    --top-module tb_crn_arq --Mdir "$build/tb_crn_arq" \
+    --top-module tb_crn_arq --Mdir "$build/tb_crn_arq" -Idv/rx \
     rtl/lint/waivers.vlt dv/rx/waivers.vlt dv/rx/arq_waivers.vlt dv/dma/waivers.vlt \
     rtl/crn_pkg.sv rtl/common/crn_secded_enc.sv rtl/common/crn_secded_dec.sv \
     rtl/common/crn_ram_1r1w.sv -f dv/macros/macros.f \
