@@ -8,6 +8,8 @@ module crn_arq_combine_chk
     input logic         ingr_arq_start,
     input logic         ingr_arq_combine,
     input logic         ingr_arq_flush,
+    input logic         arq_ingr_error,
+    input logic         arq_ingr_ecc,
     input logic         derate_arq_valid,
     input logic         arq_derate_ready,
     input logic         arq_load_valid,
@@ -57,6 +59,10 @@ module crn_arq_combine_chk
       {1'b0, discard_left_q} + {1'b0, discard_add} < 11'd1024)
   else $error("discard count overflow");
 
+  // A return buffer error is always a read error of the frame
+  assert property (@(posedge clk) disable iff (!rst_n) arq_ingr_ecc |-> arq_ingr_error)
+  else $error("return buffer error flag without the read error flag");
+
   // A line column is merged only with its first copy present
   assert property (@(posedge clk) disable iff (!rst_n)
       combine_q && derate_arq_valid && arq_derate_ready |-> first_valid_q)
@@ -68,6 +74,8 @@ bind crn_arq_combine crn_arq_combine_chk u_arq_combine_chk (
     .clk                 (clk),
     .rst_n               (rst_n),
     .ingr_arq_start      (ingr_arq_start),
+    .arq_ingr_error      (arq_ingr_error),
+    .arq_ingr_ecc        (arq_ingr_ecc),
     .ingr_arq_combine    (ingr_arq_combine),
     .ingr_arq_flush      (ingr_arq_flush),
     .derate_arq_valid    (derate_arq_valid),

@@ -13,6 +13,8 @@ module crn_enc_pack_chk
     input logic                      pack_core_valid,
     input logic                      core_pack_ready,
     input logic      [    LANES-1:0] pack_core_col,
+    input logic                      pack_core_error,
+    input logic                      pack_core_ecc,
     input enc_geom_t                 pack_core_geom,
     input logic                      dma_pack_rd_valid,
     input logic                      pack_dma_rd_ready,
@@ -53,6 +55,11 @@ module crn_enc_pack_chk
   assert property (@(posedge clk) disable iff (!rst_n)
       (job_form_q - job_cut_q) <= (job_wr_q - job_cut_q) &&
       (job_wr_q - job_cut_q) <= (JOB_PTR_W + 1)'(4));
+
+  // A return buffer error is always an error of the column
+  a_ecc_is_error :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pack_core_valid && pack_core_ecc |-> pack_core_error);
 
   a_beats_need_job :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_count_q != '0 |-> cut_valid);

@@ -17,6 +17,8 @@ module crn_ingress_chk
     input logic       [NUM_RINGS-1:0] ingr_rob_alloc,
     input logic       [NUM_RINGS-1:0] ingr_regs_drop,
     input logic                       ingr_rob_valid,
+    input logic                       ingr_disp_loaded_error,
+    input logic                       ingr_disp_loaded_ecc,
     input logic                       rob_ingr_ready,
     input logic                       ingr_disp_load_valid,
     input logic                       disp_ingr_load_ready,
@@ -60,6 +62,11 @@ module crn_ingress_chk
       ingr_disp_load_beat
   ))
   else $error("column word changed before it was taken");
+
+  // A return buffer error is always a read error of the frame
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ingr_disp_loaded_ecc |-> ingr_disp_loaded_error)
+  else $error("return buffer error flag without the read error flag");
 
   // Measure the waits for a descriptor still being fetched
   // Counts restart at every reset
@@ -108,6 +115,8 @@ bind crn_ingress crn_ingress_chk u_ingress_chk (
     .ingr_rob_alloc      (ingr_rob_alloc),
     .ingr_regs_drop      (ingr_regs_drop),
     .ingr_rob_valid      (ingr_rob_valid),
+    .ingr_disp_loaded_error(ingr_disp_loaded_error),
+    .ingr_disp_loaded_ecc(ingr_disp_loaded_ecc),
     .rob_ingr_ready      (rob_ingr_ready),
     .ingr_disp_load_valid(ingr_disp_load_valid),
     .disp_ingr_load_ready(disp_ingr_load_ready),

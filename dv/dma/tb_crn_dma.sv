@@ -664,8 +664,7 @@ module tb_crn_dma;
   // with any other source counts as other.
   always @(negedge clk) begin
     if (rst_n && rd_log_valid) begin
-      if (rd_log_event.kind == FK_RAM_CORRECTED && rd_log_event.source == MEM_DMA)
-        log_corrected++;
+      if (rd_log_event.kind == FK_RAM_CORRECTED && rd_log_event.source == MEM_DMA) log_corrected++;
       else if (rd_log_event.kind == FK_RAM_UNCORR && rd_log_event.source == MEM_DMA) log_uncorr++;
       else log_other++;
     end

@@ -103,8 +103,8 @@ module tb_crn_enc_core;
         if (want.col !== core_out_col || want.last !== core_out_last ||
             want.error !== core_out_error || want.ecc !== core_out_ecc) begin
           if (errors < 10) begin
-            $display("ERROR column %0d: got last %0b error %0b ecc %0b %h", checked,
-                     core_out_last, core_out_error, core_out_ecc, core_out_col);
+            $display("ERROR column %0d: got last %0b error %0b ecc %0b %h", checked, core_out_last,
+                     core_out_error, core_out_ecc, core_out_col);
             $display("      expected last %0b error %0b ecc %0b %h", want.last, want.error,
                      want.ecc, want.col);
           end
