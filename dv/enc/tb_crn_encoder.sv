@@ -21,6 +21,7 @@ module tb_crn_encoder
     int          dest;
     int          status;
     int          error_beat;
+    int          ecc_beat;
     logic [255:0] payload[$];
     logic [63:0] beats[$];
     logic [47:0] addr;
@@ -300,7 +301,8 @@ module tb_crn_encoder
           beat.due = due + b;
           beat.beat.data = jobs[job].payload[b];
           beat.beat.last = b == jobs[job].payload.size() - 1;
-          beat.beat.error = b == jobs[job].error_beat;
+          beat.beat.error = b == jobs[job].error_beat || b == jobs[job].ecc_beat;
+          beat.beat.ecc = b == jobs[job].ecc_beat && b != jobs[job].error_beat;
           returns.push_back(beat);
         end
       end
@@ -586,7 +588,7 @@ module tb_crn_encoder
     if (test_name == "abort_held" || test_name == "abort_mid" || test_name == "abort_wide")
       hold_from = 0;
     case (test_name)
-      "codes", "errors": begin
+      "codes", "errors", "ecc": begin
         ready_pct = 70;
         rob_ready_pct = 80;
       end
@@ -649,6 +651,8 @@ module tb_crn_encoder
       fail("abort did not reach a frame on the egress and a job behind it");
     if (test_name == "errors" && (cut_frames == 0 || silent_ends == 0))
       fail("read errors did not both cut a frame and end a job before its first beat");
+    if (test_name == "ecc" && cut_frames + silent_ends == 0)
+      fail("no return buffer or bus error ended a job");
     if (errors == 0) $display("PASS tb_crn_encoder %s", test_name);
     else $display("FAIL tb_crn_encoder %s (%0d errors)", test_name, errors);
     $finish;

@@ -40,8 +40,8 @@ task automatic load(input string path);
       end
       "job": begin
         automatic tb_job_t job;
-        void'($fscanf(fd, "%d %d %h %d %d %d %d %d", job.ring, job.code_id, values[0], job.dest,
-                      job.status, job.error_beat, values[1], values[2]));
+        void'($fscanf(fd, "%d %d %h %d %d %d %d %d %d", job.ring, job.code_id, values[0],
+                      job.dest, job.status, job.error_beat, job.ecc_beat, values[1], values[2]));
         job.tag = 32'(values[0]);
         job.addr = 48'(jobs.size()) << 16;
         for (int i = 0; i < values[1]; i++) begin

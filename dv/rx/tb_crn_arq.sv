@@ -12,6 +12,12 @@ module tb_crn_arq;
   localparam int START_SLACK = 16;
   localparam int ABORT_ROUNDS = 16;
   localparam int HOLD_CYCLES = 300;
+  localparam int ARQ_CLIENT = int'(RD_ARQ);
+  localparam int COPY_BUF_BEATS = 256;
+  localparam int MACRO_DEPTH = 128;
+  localparam int MACRO_WIDTH = 64;
+  localparam int BEAT_STEP = 32;
+  localparam int PAGE_BYTES = 4096;
 
   logic clk;
   logic rst_n;
@@ -36,6 +42,7 @@ module tb_crn_arq;
   logic                           derate_tb_idle;
   logic                           arq_tb_idle;
   logic                           arq_tb_error;
+  logic                           arq_tb_ecc;
 
   // Line beats into the gearbox
   logic                           tb_line_valid;
@@ -114,6 +121,7 @@ module tb_crn_arq;
       .ingr_arq_flush      (tb_flush),
       .arq_ingr_idle       (arq_tb_idle),
       .arq_ingr_error      (arq_tb_error),
+      .arq_ingr_ecc        (arq_tb_ecc),
       .derate_arq_valid    (derate_arq_valid),
       .arq_derate_ready    (arq_derate_ready),
       .derate_arq_beat     (derate_arq_beat),
@@ -242,6 +250,13 @@ module tb_crn_arq;
   int rate_latencies[$];
   int queued_cycles;
 
+  // Return buffer events of the read engine, and the counts already checked
+  int log_corrected;
+  int log_uncorr;
+  int log_other;
+  int seen_corrected;
+  int seen_uncorr;
+
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (cycle > longint'(WATCHDOG_CYCLES)) begin
@@ -264,6 +279,21 @@ module tb_crn_arq;
         if (first_merge_cycle < 0) stall_before <= stall_before + 1;
         else stall_after <= stall_after + 1;
       end
+    end
+  end
+
+  // Count the read engine's buffer events, one a cycle because the log is always ready
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_corrected <= 0;
+      log_uncorr    <= 0;
+      log_other     <= 0;
+    end else if (dma_log_valid) begin
+      if (dma_log_event.kind == FK_RAM_CORRECTED && dma_log_event.source == MEM_DMA)
+        log_corrected <= log_corrected + 1;
+      else if (dma_log_event.kind == FK_RAM_UNCORR && dma_log_event.source == MEM_DMA)
+        log_uncorr <= log_uncorr + 1;
+      else log_other <= log_other + 1;
     end
   end
 
@@ -409,9 +439,8 @@ module tb_crn_arq;
     tb_arq_ready = 1'b0;
   endtask
 
-  // Run one whole frame and check it
-  task automatic run_frame(input int index, input logic [AXI_ADDR_W-1:0] addr, input bit compare,
-                           input bit want_error);
+  // Place a frame's first copy and start it
+  task automatic begin_frame(input int index, input logic [AXI_ADDR_W-1:0] addr);
     arq_case_t c;
     c = cases[index];
     if (c.combine) place_copy(c, addr);
@@ -419,15 +448,29 @@ module tb_crn_arq;
     if (derate_tb_beats != BEATS_W'(c.beats)) begin
       error($sformatf("case %0d: %0d beats, expected %0d", index, derate_tb_beats, c.beats));
     end
+  endtask
+
+  // Run one whole frame and check it
+  task automatic run_frame(input int index, input logic [AXI_ADDR_W-1:0] addr, input bit compare,
+                           input bit want_error, input bit want_ecc = 1'b0);
+    begin_frame(index, addr);
+    finish_frame(index, compare, want_error, want_ecc);
+  endtask
+
+  // Send and take the rest of a started frame, then check its flags
+  task automatic finish_frame(input int index, input bit compare, input bit want_error,
+                              input bit want_ecc);
+    arq_case_t c;
+    c = cases[index];
     fork
       send_beats(c, c.beats);
       take_columns(c, compare, index);
     join
     repeat (3) @(posedge clk);
     if (!arq_tb_idle || !derate_tb_idle) error($sformatf("case %0d: not idle after the frame", index));
-    if (arq_tb_error != want_error) begin
-      error($sformatf("case %0d: read error flag %0d, expected %0d", index, arq_tb_error,
-                      want_error));
+    if (arq_tb_error != want_error || arq_tb_ecc != want_ecc) begin
+      error($sformatf("case %0d: read error flag %0d and ecc flag %0d, expected %0d and %0d",
+                      index, arq_tb_error, arq_tb_ecc, want_error, want_ecc));
     end
     $display("%s: case %0d z=%0d n_b=%0d combine=%0d done at cycle %0d", test_name, index, c.z,
              c.n_b, c.combine, cycle);
@@ -453,150 +496,7 @@ module tb_crn_arq;
     return -1;
   endfunction
 
-  // Every case, with gaps, back-pressure and random memory latency
-  task automatic test_merge();
-    line_gap_percent   = 25;
-    load_stall_percent = 30;
-    foreach (cases[i]) run_frame(i, COPY_BASE + AXI_ADDR_W'(i % 4) * COPY_STRIDE, 1'b1, 1'b0);
-  endtask
-
-  // Use-case frame at line rate at each read latency: stalls only at the start, within the first read's latency
-  task automatic test_rate();
-    int index;
-    int latency;
-    index = find_case(256, 128, 1'b1);
-    if (index < 0) begin
-      error("no Z=256, n_b=128 combined case in the vectors");
-      return;
-    end
-    line_gap_percent    = 0;
-    load_stall_percent  = 0;
-    u_mem.ready_percent = 100;
-    u_mem.valid_percent = 100;
-    foreach (rate_latencies[round]) begin
-      u_mem.latency_min = rate_latencies[round];
-      u_mem.latency_max = rate_latencies[round];
-      first_ar_cycle    = -1;
-      first_r_cycle     = -1;
-      first_merge_cycle = -1;
-      stall_before      = 0;
-      stall_after       = 0;
-      measuring         = 1'b1;
-      run_frame(index, COPY_BASE + AXI_ADDR_W'(round) * COPY_STRIDE, 1'b1, 1'b0);
-      measuring = 1'b0;
-      latency   = int'(first_r_cycle - first_ar_cycle);
-      $display("%s: round %0d read latency %0d, first read %0d cycles, rx ready low %0d cycles at the start (L + %0d), %0d later",
-               test_name, round, rate_latencies[round], latency, stall_before,
-               stall_before - latency, stall_after);
-      checks++;
-      if (first_ar_cycle < 0 || first_r_cycle < 0) error("no first-copy read seen");
-      else if (stall_before > latency + START_SLACK)
-        error($sformatf("start stall %0d above the latency %0d plus %0d", stall_before, latency,
-                        START_SLACK));
-      if (stall_after != 0) error($sformatf("line held %0d cycles after the start", stall_after));
-    end
-  endtask
-
-  // Flush combined frames at random beats with reads outstanding, then check a clean frame
-  task automatic test_abort();
-    int index;
-    int short_index;
-    line_gap_percent   = 10;
-    load_stall_percent = 20;
-    u_mem.latency_max  = 120;
-    index = find_case(256, 128, 1'b1);
-    short_index = find_case(20, 8, 1'b1);
-    if (index < 0 || short_index < 0) begin
-      error("abort cases missing from the vectors");
-      return;
-    end
-    for (int round = 0; round < ABORT_ROUNDS; round++) begin
-      arq_case_t c;
-      int cut;
-      bit hold;
-      int ready_percent;
-      string note;
-      c = cases[(round % 3 == 2) ? short_index : index];
-      place_copy(c, COPY_BASE);
-
-      // Hold the address channel in some rounds, because the return buffer takes
-      // a whole first copy at once. The flushed frame's request then still
-      // splits when the next two frames start, and the last one must wait.
-      hold = round % 4 == 1;
-      note = "";
-      if (hold) begin
-        note = ", address channel held at the start";
-        ready_percent = u_mem.ready_percent;
-        u_mem.ready_percent = 0;
-        fork
-          begin
-            repeat (HOLD_CYCLES) drive_edge();
-            u_mem.ready_percent = ready_percent;
-          end
-        join_none
-      end
-      start_frame(c, 1'b1, COPY_BASE);
-      cut = (round % 4 <= 1) ? 0 : $urandom_range(c.beats - 1);
-
-      // Send part of the frame while draining what comes out, then flush
-      tb_arq_ready = 1'b1;
-      send_beats(c, cut);
-      tb_flush = 1'b1;
-      drive_edge();
-      tb_flush     = 1'b0;
-      tb_arq_ready = 1'b0;
-      repeat (3) drive_edge();
-      checks++;
-      if (arq_tb_valid) error($sformatf("round %0d: column offered after the flush", round));
-
-      // Every other round starts and flushes a second frame at once, so that its
-      // request may wait behind the first frame's reads and be replaced
-      if (round % 2 == 1) begin
-        start_frame(c, 1'b1, COPY_BASE + COPY_STRIDE);
-        tb_flush = 1'b1;
-        drive_edge();
-        tb_flush = 1'b0;
-      end
-
-      // The next frame must see only its own first copy
-      run_frame(short_index, COPY_BASE + 2 * COPY_STRIDE, 1'b1, 1'b0);
-      $display("%s: round %0d flushed after %0d of %0d beats%s", test_name, round, cut, c.beats,
-               note);
-    end
-    wait_reads_drained();
-    checks++;
-    $display("%s: a request waited behind a flushed one for %0d cycles", test_name, queued_cycles);
-    if (queued_cycles == 0) error("no request ever waited behind a flushed one");
-  endtask
-
-  // A read error on the first copy is reported and the frame still completes
-  task automatic test_error();
-    int index;
-    logic [AXI_ADDR_W-1:0] addr;
-    line_gap_percent   = 10;
-    load_stall_percent = 10;
-    index = find_case(64, 5, 1'b1);
-    if (index < 0) begin
-      error("no Z=64 combined case in the vectors");
-      return;
-    end
-    for (int round = 0; round < 4; round++) begin
-      addr = COPY_BASE + AXI_ADDR_W'(round) * COPY_STRIDE;
-      if (round % 2 == 0) begin
-        u_mem.slverr_base  = addr + AXI_ADDR_W'(64 * round + 64);
-        u_mem.slverr_limit = addr + AXI_ADDR_W'(64 * round + 96);
-      end else begin
-        u_mem.decerr_base  = addr + AXI_ADDR_W'(64 * 4 + 32);
-        u_mem.decerr_limit = addr + AXI_ADDR_W'(64 * 5);
-      end
-      run_frame(index, addr, 1'b0, 1'b1);
-      u_mem.slverr_base  = '1;
-      u_mem.slverr_limit = '0;
-      u_mem.decerr_base  = '1;
-      u_mem.decerr_limit = '0;
-      run_frame(index, addr, 1'b1, 1'b0);
-    end
-  endtask
+  `include "tb_crn_arq_tests.svh"
 
   initial begin
     string path;
@@ -613,6 +513,8 @@ module tb_crn_arq;
       foreach (RATE_LATENCIES[i]) rate_latencies.push_back(RATE_LATENCIES[i]);
     end
     queued_cycles = 0;
+    seen_corrected = 0;
+    seen_uncorr = 0;
     tb_start           = 1'b0;
     tb_combine         = 1'b0;
     tb_addr            = '0;
@@ -639,6 +541,7 @@ module tb_crn_arq;
       "rate": test_rate();
       "abort": test_abort();
       "error": test_error();
+      "ecc": test_ecc();
       default: error("unknown test");
     endcase
     wait_reads_drained();

@@ -192,8 +192,6 @@ covergroup cg_fault;
     bins code_uncorrectable = {10};
     bins rob_corrected = {11};
     bins rob_uncorrectable = {12};
-    bins stage_corrected = {13};
-    bins stage_uncorrectable = {14};
     bins dma_corrected = {15};
     bins dma_uncorrectable = {16};
     bins dma_read_buffer = {17};
@@ -432,7 +430,6 @@ function automatic void cov_fault(input logic [3:0] kind, input logic [2:0] sour
     FK_RAM_CORRECTED, FK_RAM_UNCORR: begin
       case (source)
         MEM_ROB: cov_fault_case = 11;
-        MEM_STAGE: cov_fault_case = 13;
         MEM_DMA: cov_fault_case = 15;
         default: cov_fault_case = -1;
       endcase

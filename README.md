@@ -211,11 +211,6 @@ as KNOWN by `make test`. No test is listed on this release.
   worst-case trials do not reach the bound either. Each line frame is
   presented long after its descriptor read is issued, so that read takes 324
   to 524 cycles while the frame waits only 236 to 250.
-- An uncorrectable word in the first-copy or TX payload return buffer of
-  the DMA read engine still completes its job DMA_READ_ERROR, although the
-  interface specification (Faults and recovery) gives ECC_ERROR for it, as
-  memory frames already do. Software cannot tell such a RAM
-  error from a bus error on those two clients. No test flips those buffers.
 - An unload stopped by a fault leaves the output it already wrote, as the
   specification allows, so a job that then completes REPEAT_FAULT can have
   written output.
@@ -301,10 +296,6 @@ as KNOWN by `make test`. No test is listed on this release.
   suite runs the transmit path at 32 lanes and the egress from X in Icarus,
   but the netlist was not synthesized or run again. `make gls` does not yet
   keep the hierarchy, and the `crn_ctrl` part was not run again.
-- The DMA engines log the errors of their return and staging buffers with
-  memory or source 6 (staging buffer), while the fault record table of the
-  interface specification (Faults and recovery) gives them 7 (DMA engine)
-  and reserves 6, so no record uses 7 yet.
 - After a descriptor fetch error, completion entries whose writes were
   already issued still reach memory with their phase bit, although CQ_TAIL
   never covers them and the ERROR state of the interface specification
