@@ -17,11 +17,11 @@ endfunction
 
 // Count DMA buffer records
 function automatic int f2_buffer_records(input logic [3:0] kind);
-  return f2_records(kind, int'(MEM_STAGE), -1) + f2_records(kind, int'(MEM_DMA), -1);
+  return f2_records(kind, int'(MEM_DMA), -1);
 endfunction
 
 // Sample a DMA buffer record under the bin of the buffer that the test flipped.
-// The record's source names no engine (both log MEM_STAGE), so the flip decides.
+// The record's source names no engine (both log MEM_DMA), so the flip decides.
 function automatic void cov_dma_buffer(input bit write_buffer);
   cov_fault_case = write_buffer ? 18 : 17;
   cov_fault_group.sample();
