@@ -777,6 +777,66 @@ entry of a pool word or the same 64-bit slice of a record or buffer word.
        m_b = 3), the code with the fewest information columns that the
        specification's rules allow, checked against the model
 
+Return buffer errors, write errors and failed fetches
+-----------------------------------------------------
+
+These tests live in ``dv/top/crn_tb_tests_errors.svh`` with their vectors in
+``dv/top/gen_errors_vectors.py``. The flip tests flip one return buffer word
+at a time while read beats arrive with 90% gaps, and wait for the word's next
+access. A word that nothing reaches within 400 cycles is flipped back, and a
+word that was overwritten is flipped once more at once, because it has just
+taken a new beat. So exactly one corrupted word is read in each phase, and
+each phase gives up after 150 words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and checks
+   * - ``first_copy_flips``
+     - three groups of combined ``z64_crc`` line frames on one ring. During
+       the first, single bits of the first-copy return buffer are flipped
+       until a corrected record appears, and every job must match the model.
+       During the second, two bits of one 64-bit slice are flipped until an
+       uncorrectable record appears. Exactly one job must then complete
+       ECC_ERROR with every decode field 0 and no output, and every other
+       job must match the model. The third group of combined and plain
+       line frames must match the model. Every buffer record must carry
+       memory or source 7 (MEM_DMA), the second group must log exactly one
+       uncorrectable record, no core fault may be logged, and every line
+       frame must be taken to TLAST with DROPS 0. On this release the job
+       completes DMA_READ_ERROR and the records carry 6, which
+       ``dv/top/known_failures.txt`` lists.
+   * - ``tx_payload_flips``
+     - the same phases on a TX ring with ``z64_e512`` jobs (24-beat
+       payloads, 128-beat frames) and the payload return buffer. The
+       ECC_ERROR job must keep the generation of its code, and its frame
+       must be cut with a zero discard beat that has TLAST and
+       ``tx_tuser``, or send nothing when it is cut before its first beat.
+       Every other frame must match the model and pass the H and CRC check.
+       On this release the job completes DMA_READ_ERROR and the records
+       carry 6, which ``dv/top/known_failures.txt`` lists.
+   * - ``write_error_bytes``
+     - four line and four RX_MEM jobs of ``z64_crc`` whose output range
+       answers SLVERR, or DECERR for one pair: a good frame, a whole
+       codeword output with only its last line in the range, a failed frame
+       with save, and a frame with erasures. Each is followed by a clean job.
+       Each must complete DMA_WRITE_ERROR with the model's iterations,
+       converged and CRC bits, generation, counts, and bytes written equal to
+       the model's padded output length. The B response of its output must
+       come before the completion, the saved copy must match the model, and
+       the rings must keep RUNNING without STATUS[4]. Prints the DMA write
+       error records of the fault log without judging them.
+   * - ``desc_fetch_consumer``
+     - an RX_MEM ring, then a TX ring. Three jobs are posted and consumed,
+       then three more, and the fetch of the fourth descriptor is answered
+       SLVERR 4,000 cycles late, once the first three have completed. The
+       ring must reach STOPPED with STATUS[4] and no job in flight, CONSUMER
+       must equal the failed index and the number of completions written,
+       CQ_TAIL must cover exactly those, and no later job may complete. The
+       error is then removed and the ring enabled without a CONSUMER write.
+       Every remaining job must complete once, in order, as the model says.
+
 Throughput tests
 ----------------
 

@@ -83,6 +83,7 @@ task automatic err_flip_buffer(input int wrapper, input bit double_flip, input t
       flips.push_back(record);
       records.push_back(record);
     end
+    if (records[0].watch < 0) break;
 
     // Wait for the word's next access
     while (err_untouched(records) && waited < ERR_FATE_WAIT) begin
@@ -104,6 +105,7 @@ task automatic err_flip_buffer(input int wrapper, input bit double_flip, input t
       again = -1;
       continue;
     end
+
     // Only a word read while corrupted can make a record
     if (crn_macro_pkg::watches[records[0].watch].state == FATE_OVERWRITTEN) begin
       overwritten++;
