@@ -830,12 +830,18 @@ each phase gives up after 150 words.
    * - ``desc_fetch_consumer``
      - an RX_MEM ring, then a TX ring. Three jobs are posted and consumed,
        then three more, and the fetch of the fourth descriptor is answered
-       SLVERR 4,000 cycles late, once the first three have completed. The
-       ring must reach STOPPED with STATUS[4] and no job in flight, CONSUMER
-       must equal the failed index and the number of completions written,
-       CQ_TAIL must cover exactly those, and no later job may complete. The
-       error is then removed and the ring enabled without a CONSUMER write.
-       Every remaining job must complete once, in order, as the model says.
+       SLVERR 4,000 cycles late, once the first three have completed. Then
+       twelve long decodes of a second RX_MEM ring take every core buffer,
+       and the first ring gets one job, which is fetched but cannot be
+       consumed, then two more whose first fetch is answered SLVERR at once.
+       Each time the ring must reach STOPPED with STATUS[4] and no job in
+       flight, CONSUMER must equal the oldest job not consumed and the
+       number of completions written, CQ_TAIL must cover exactly those, and
+       no later job may complete. The error is then removed and the ring
+       enabled without a CONSUMER write. Every remaining job must complete
+       once, in order, as the model says. Every descriptor read of the ring
+       is printed, and the test fails when the waiting job was not read on
+       its own ahead of the failed one.
 
 Throughput tests
 ----------------

@@ -6,6 +6,7 @@
 localparam int ERR_LINE_RING = 0;
 localparam int ERR_MEM_RING = 1;
 localparam int ERR_TX_RING = 4;
+localparam int ERR_HOLD_RING = 2;
 localparam int ERR_SLICES = 4;
 localparam int ERR_FLIP_TRIES = 150;
 localparam int ERR_FATE_WAIT = 400;
@@ -13,6 +14,8 @@ localparam int ERR_LOG_WAIT = 200;
 localparam int ERR_FAIL_INDEX = 3;
 localparam int ERR_FETCH_DELAY = 4000;
 localparam int ERR_STOP_LIMIT = 100000;
+localparam int ERR_STEADY_CYCLES = 2000;
+localparam int ERR_FETCH_SETTLE = 500;
 
 // Every listed job has completed
 function automatic bit err_all_done(input tb_job job_list[$]);
@@ -323,11 +326,38 @@ task automatic test_write_error_bytes();
   require_status(ST_OK);
 endtask
 
-// One ring's descriptor fetch answered SLVERR after its earlier jobs completed
-task automatic err_fetch_case(input int ring, input int group);
+// Print every descriptor read of a ring until the flag drops, and count the
+// reads of slots ahead of the failing one that leave the failing one out
+bit err_noting = 1'b0;
+int err_waiting = 0;
+
+task automatic err_note_fetches(input int ring, input int from, input int failing);
+  logic [47:0] base = ring_desc_base[ring];
+  logic [47:0] last = base + 48'((1 << ring_log2[ring]) * 32 - 1);
+  err_noting = 1'b1;
+  while (err_noting) begin
+    @(posedge clk);
+    if (axi_arvalid && axi_arready && axi_araddr >= base && axi_araddr <= last) begin
+      int slot = int'((axi_araddr - base) / 32);
+      int end_slot = slot + int'(axi_arlen);
+      $display("[%0d] %s: ring %0d descriptor read of slots %0d to %0d", cycle, test_name, ring,
+               slot, end_slot);
+      if (slot >= from && slot < failing && end_slot < failing) err_waiting++;
+    end
+  end
+endtask
+
+// One ring's descriptor fetch answered SLVERR, some cycles late. The jobs
+// of the group ahead of the consumed count are posted and consumed, those up to
+// the failing one are posted and fetched, then the rest are posted. CONSUMER
+// must stop at the first job that was not consumed.
+task automatic err_fetch_case(input int ring, input int group, input int consumed,
+                              input int failing, input int delay);
   tb_job job_list[$];
   tb_job early[$];
+  tb_job middle[$];
   tb_job late[$];
+  tb_job waiting[$];
   tb_frame frame_list[$];
   logic [31:0] status;
   logic [31:0] data;
@@ -338,23 +368,37 @@ task automatic err_fetch_case(input int ring, input int group);
   int waited = 0;
   select_group(group, job_list, frame_list);
   foreach (job_list[i]) begin
-    if (i < ERR_FAIL_INDEX) early.push_back(job_list[i]);
+    if (i < consumed) early.push_back(job_list[i]);
+    else if (i < failing) middle.push_back(job_list[i]);
     else late.push_back(job_list[i]);
+    if (i >= consumed) waiting.push_back(job_list[i]);
   end
+  fork
+    err_note_fetches(ring, (first_index + consumed) % (1 << ring_log2[ring]),
+                     (first_index + failing) % (1 << ring_log2[ring]));
+  join_none
 
   // Post the early jobs and let the ring consume them
-  post_jobs(early);
-  f2_wait_consumer(ring, first_index + ERR_FAIL_INDEX);
+  if (early.size() > 0) begin
+    post_jobs(early);
+    f2_wait_consumer(ring, first_index + consumed);
+  end
 
-  // The failing descriptor answers late, once the early jobs are done
-  offset = (first_index + ERR_FAIL_INDEX) % (1 << ring_log2[ring]) * 32;
+  // Post the jobs ahead of the failing one and let the ring fetch them
+  if (middle.size() > 0) begin
+    post_jobs(middle);
+    wait_cycles(ERR_FETCH_SETTLE);
+  end
+
+  // Fail one slot
+  offset = (first_index + failing) % (1 << ring_log2[ring]) * 32;
   slot = ring_desc_base[ring] + 48'(offset);
   u_mem.add_error_range(slot, slot + 48'd31, AXI_RESP_SLVERR, 1'b0);
-  u_mem.add_read_delay(slot, slot + 48'd31, ERR_FETCH_DELAY);
+  if (delay > 0) u_mem.add_read_delay(slot, slot + 48'd31, delay);
   post_jobs(late);
-  $display("[%0d] %s: ring %0d: index %0d to %0d posted, the fetch of index %0d answers SLVERR",
+  $display("[%0d] %s: ring %0d: index %0d to %0d posted, the fetch of index %0d answers SLVERR after %0d more cycles",
            cycle, test_name, ring, first_index, first_index + job_list.size() - 1,
-           first_index + ERR_FAIL_INDEX);
+           first_index + failing, delay);
 
   // Wait for STOPPED with the DMA error flag
   do begin
@@ -367,23 +411,27 @@ task automatic err_fetch_case(input int ring, input int group);
                    ring, status));
   end
 
+  err_noting = 1'b0;
+
   // Let the service loop take every entry written, then read CONSUMER
   wait_cycles(300);
   reg_read(ring_reg(ring, RING_CONSUMER), data);
   consumer = int'(data[15:0]);
   $display("[%0d] %s: ring %0d stopped, STATUS %08h, CONSUMER %0d, %0d completions", cycle,
            test_name, ring, status, consumer, ring_completed[ring]);
-  if (consumer != int'(ring_completed[ring]) || consumer != first_index + ERR_FAIL_INDEX) begin
+  if (consumer != int'(ring_completed[ring]) || consumer != first_index + consumed) begin
     fail($sformatf("ring %0d CONSUMER %0d after the failed fetch, expected %0d, the oldest descriptor not consumed (%0d completions written)",
-                   ring, consumer, first_index + ERR_FAIL_INDEX, ring_completed[ring]));
+                   ring, consumer, first_index + consumed, ring_completed[ring]));
   end
   foreach (early[i]) begin
     if (!early[i].done) fail($sformatf("ring %0d index %0d consumed before the failed fetch but not completed",
                                        ring, early[i].desc_index));
   end
-  foreach (late[i]) begin
-    if (late[i].done) fail($sformatf("ring %0d index %0d completed before the ring was enabled again",
-                                     ring, late[i].desc_index));
+  foreach (waiting[i]) begin
+    if (waiting[i].done) begin
+      fail($sformatf("ring %0d index %0d completed before the ring was enabled again", ring,
+                     waiting[i].desc_index));
+    end
   end
   reg_expect(ring_reg(ring, RING_CQ_TAIL), cq_head[ring] & 32'hFFFF, 32'h0000_FFFF);
 
@@ -395,21 +443,54 @@ task automatic err_fetch_case(input int ring, input int group);
   reg_expect(ring_reg(ring, RING_STATUS), 32'(RING_RUNNING), 32'h0000_0017);
   wait_jobs(job_list);
   $display("[%0d] %s: ring %0d ran its remaining %0d jobs after the restart", cycle, test_name,
-           ring, late.size());
+           ring, waiting.size());
+endtask
+
+// Wait until a ring's CONSUMER has not moved for ERR_STEADY_CYCLES
+task automatic err_wait_steady(input int ring, output int consumer);
+  logic [31:0] data;
+  int steady = 0;
+  int waited = 0;
+  consumer = -1;
+  while (steady < ERR_STEADY_CYCLES && waited < ERR_STOP_LIMIT) begin
+    reg_read(ring_reg(ring, RING_CONSUMER), data);
+    if (int'(data[15:0]) == consumer) steady += 100;
+    else steady = 0;
+    consumer = int'(data[15:0]);
+    wait_cycles(100);
+    waited += 100;
+  end
 endtask
 
 // Descriptor fetch errors on an RX_MEM ring and a TX ring
 task automatic test_desc_fetch_consumer();
+  tb_job hold[$];
+  tb_frame frame_list[$];
+  int consumer;
   bring_up_tx();
   setup_ring(ERR_MEM_RING, int'(RING_RX_MEM), 4, 4);
   setup_ring(ERR_TX_RING, TX_KIND, 4, 4);
   start_service();
-  err_fetch_case(ERR_MEM_RING, 0);
-  err_fetch_case(ERR_TX_RING, 1);
+  err_fetch_case(ERR_MEM_RING, 0, ERR_FAIL_INDEX, ERR_FAIL_INDEX, ERR_FETCH_DELAY);
+  err_fetch_case(ERR_TX_RING, 1, ERR_FAIL_INDEX, ERR_FAIL_INDEX, ERR_FETCH_DELAY);
+
+  // Take every core buffer with long decodes of another ring, so that a
+  // descriptor is fetched but not consumed when the next fetch fails
+  select_group(2, hold, frame_list);
+  setup_ring(ERR_HOLD_RING, int'(RING_RX_MEM), 4, 4);
+  post_jobs(hold);
+  err_wait_steady(ERR_HOLD_RING, consumer);
+  $display("[%0d] %s: ring %0d holds %0d jobs in the core buffers, %0d wait", cycle, test_name,
+           ERR_HOLD_RING, consumer, hold.size() - consumer);
+  if (consumer >= hold.size()) fail("every long decode was consumed, so no core buffer wait");
+  err_fetch_case(ERR_MEM_RING, 3, 0, 1, 0);
+  require_count("descriptor fetched but not consumed when the next fetch failed", err_waiting);
+  wait_jobs(hold);
   wait_cycles(200);
   stop_service();
   check_ring_counts(ERR_MEM_RING);
   check_ring_counts(ERR_TX_RING);
+  check_ring_counts(ERR_HOLD_RING);
   finish_tx_checks();
   require_status(ST_OK);
 endtask

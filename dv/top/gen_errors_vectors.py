@@ -33,6 +33,10 @@ FLIP_JOBS = 24
 FIRST_COPY_RATE = 0.02
 LATER_JOBS = 4
 DESC_JOBS = 6
+HOLD_RING = 2
+HOLD_JOBS = 12
+HOLD_ITERATIONS = 60
+WAITING_JOBS = 3
 
 
 def job_lines(vec, job):
@@ -104,13 +108,19 @@ def build_write_error_bytes(vec):
 
 def build_desc_fetch_consumer(vec):
     # Group 0 on an RX_MEM ring, group 1 on a TX ring; the test fails one
-    # descriptor slot of each
+    # descriptor slot of each. Group 2 takes every core buffer with long
+    # decodes on another RX_MEM ring while group 3 fails a fetch on the first.
     checker_line(vec)
     vec.code(CODE)
     for index in range(DESC_JOBS):
         vec.mem_job(CODE, MEM_RING, flip=0.01, whole=index % 2 == 1, group=0)
     for _ in range(DESC_JOBS):
         tx_job(vec, CODE, TX_RING, group=1, tdest=TX_DEST)
+    for _ in range(HOLD_JOBS):
+        vec.mem_job(CODE, HOLD_RING, flip=0.01, max_iter=HOLD_ITERATIONS, et=False,
+                    whole=True, group=2)
+    for _ in range(WAITING_JOBS):
+        vec.mem_job(CODE, MEM_RING, flip=0.01, group=3)
 
 
 ERRORS_BUILDERS = {
