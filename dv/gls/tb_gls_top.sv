@@ -525,14 +525,54 @@ module tb_gls_top;
     );
   endfunction
 
+  // Name the outputs that are unknown
+  function automatic string unknown_outputs();
+    string list = "";
+    if ($isunknown(irq)) list = {list, " irq"};
+    if ($isunknown(apb_pready)) list = {list, " apb_pready"};
+    if ($isunknown(apb_pslverr)) list = {list, " apb_pslverr"};
+    if ($isunknown(apb_prdata)) list = {list, " apb_prdata"};
+    if ($isunknown(axi_awid)) list = {list, " axi_awid"};
+    if ($isunknown(axi_awaddr)) list = {list, " axi_awaddr"};
+    if ($isunknown(axi_awlen)) list = {list, " axi_awlen"};
+    if ($isunknown(axi_awsize)) list = {list, " axi_awsize"};
+    if ($isunknown(axi_awburst)) list = {list, " axi_awburst"};
+    if ($isunknown(axi_awcache)) list = {list, " axi_awcache"};
+    if ($isunknown(axi_awprot)) list = {list, " axi_awprot"};
+    if ($isunknown(axi_awvalid)) list = {list, " axi_awvalid"};
+    if ($isunknown(axi_wdata)) list = {list, " axi_wdata"};
+    if ($isunknown(axi_wstrb)) list = {list, " axi_wstrb"};
+    if ($isunknown(axi_wlast)) list = {list, " axi_wlast"};
+    if ($isunknown(axi_wvalid)) list = {list, " axi_wvalid"};
+    if ($isunknown(axi_bready)) list = {list, " axi_bready"};
+    if ($isunknown(axi_arid)) list = {list, " axi_arid"};
+    if ($isunknown(axi_araddr)) list = {list, " axi_araddr"};
+    if ($isunknown(axi_arlen)) list = {list, " axi_arlen"};
+    if ($isunknown(axi_arsize)) list = {list, " axi_arsize"};
+    if ($isunknown(axi_arburst)) list = {list, " axi_arburst"};
+    if ($isunknown(axi_arcache)) list = {list, " axi_arcache"};
+    if ($isunknown(axi_arprot)) list = {list, " axi_arprot"};
+    if ($isunknown(axi_arvalid)) list = {list, " axi_arvalid"};
+    if ($isunknown(axi_rready)) list = {list, " axi_rready"};
+    if ($isunknown(rx_tready)) list = {list, " rx_tready"};
+    if ($isunknown(tx_tvalid)) list = {list, " tx_tvalid"};
+    if ($isunknown(tx_tdata)) list = {list, " tx_tdata"};
+    if ($isunknown(tx_tuser)) list = {list, " tx_tuser"};
+    if ($isunknown(tx_tdest)) list = {list, " tx_tdest"};
+    if ($isunknown(tx_tlast)) list = {list, " tx_tlast"};
+    return list;
+  endfunction
+
   always @(negedge clk) begin
     #0.5;
     if (output_watch && !outputs_known()) begin
-      if (output_unknown == 0) $display("  note at cycle %0d: an output is unknown", cycle);
+      if (output_unknown == 0)
+        $display("  note at cycle %0d: unknown output%s", cycle, unknown_outputs());
       output_unknown = output_unknown + 1;
     end
     if (control_watch && !control_known()) begin
-      if (control_unknown == 0) $display("  error at cycle %0d: a control output is unknown", cycle);
+      if (control_unknown == 0)
+        $display("  error at cycle %0d: unknown control output%s", cycle, unknown_outputs());
       control_unknown = control_unknown + 1;
     end
   end
