@@ -1105,7 +1105,7 @@ A TX completion entry holds the fields below. Every other field is 0.
      - from the descriptor
    * - generation
      - the generation of the code used, also for CODE_ECC_ERROR,
-       DMA_READ_ERROR and ABORTED. It is 0 for BAD_DESCRIPTOR and
+       DMA_READ_ERROR, ECC_ERROR and ABORTED. It is 0 for BAD_DESCRIPTOR and
        CODE_INVALID, because no code was taken
    * - tag, descriptor index, ring
      - as for every job

@@ -296,14 +296,18 @@ as KNOWN by `make test`. No test is listed on this release.
   suite runs the transmit path at 32 lanes and the egress from X in Icarus,
   but the netlist was not synthesized or run again. `make gls` does not yet
   keep the hierarchy, and the `crn_ctrl` part was not run again.
-- After a descriptor fetch error, completion entries whose writes were
-  already issued still reach memory with their phase bit, although CQ_TAIL
-  never covers them and the ERROR state of the interface specification
-  (Descriptor rings) says the ring retires its jobs without writing their
-  completions. The control unit test `fetch_refetch` saw four entries
-  written with the tail at 2. Software that reads entries by their phase bit
-  alone can take them as written, and the restarted ring overwrites those
-  slots. Found while writing that test, not yet settled.
+- The ERROR state of the interface specification (Descriptor rings) retires
+  a ring's jobs in flight without writing their completions, which
+  contradicts the rule of the same section that every consumed descriptor
+  produces exactly one completion entry. The RTL is between the two: after a
+  descriptor fetch error, entries whose writes were already issued still
+  reach memory with their phase bit, although CQ_TAIL never covers them.
+  The control unit test `fetch_refetch` saw four entries written with the
+  tail at 2, and the restarted ring overwrites those slots. Software that
+  reads entries by their phase bit alone can take them as written.
+  `desc_fetch_consumer` holds the failing fetch until no job of its ring is
+  in flight, so it does not meet the case. Found while writing those tests,
+  not yet settled.
 - A job that takes its code's generation at admission and then waits for a
   core buffer through a whole later commit of that code starts with a
   generation that matches neither the current nor the previous one, so its
