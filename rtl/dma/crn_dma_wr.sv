@@ -534,9 +534,9 @@ module crn_dma_wr
 
   assign w_pop = axi_wvalid && axi_wready;
   assign axi_wvalid = running_q && (w_count != '0);
-  assign axi_wdata = w_mem[w_rd_ptr][AXI_DATA_W-1:0];
-
-  // Gate WLAST with WVALID so that it is known from the first cycle after reset
+  // Gate WDATA and WLAST with WVALID, because queue entries have no reset and
+  // every port must be known from the first cycle after reset
+  assign axi_wdata = axi_wvalid ? w_mem[w_rd_ptr][AXI_DATA_W-1:0] : '0;
   assign axi_wlast = axi_wvalid && w_mem[w_rd_ptr][AXI_DATA_W];
 
   always_ff @(posedge clk) begin
