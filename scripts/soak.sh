@@ -14,8 +14,11 @@ SEEDS=${*:-2 3}
 JOBS=${CRN_TEST_JOBS:-2}
 RESULTS=$(mktemp -d)
 
-# Build once before the runs start
-"$ROOT/dv/top/run.sh" build || exit 1
+# Build every testbench the soak tests use before the runs start, so that two
+# runs never build the same one at once
+for build in $(awk -v tests=" $SOAK_TESTS " '!/^#/ && NF && index(tests, " " $1 " ") {print (NF > 1 ? $2 : "default")}' "$ROOT/dv/top/tests.txt" | sort -u); do
+  "$ROOT/dv/top/run.sh" build "$build" || exit 1
+done
 
 run_soak() {
   local test=$1 seed=$2 start=$SECONDS
