@@ -605,6 +605,22 @@ original payload.
        line per round and a figure line. The cycle watchdog is 600,000
        cycles.
      - LR-12
+   * - ``tx_abort_discard``
+     - nine rounds of a 128-beat ``z64_e512`` job A and a job B on TX ring 4
+       and a job C on TX ring 5, posted once A is on the egress. Ring 4 is
+       aborted at a random beat of A with ``tx_tready`` high, with
+       ``tx_tready`` held low for 2 to 40 cycles before the abort and 100
+       after it, or with 50% ``tx_tready`` (round mod 3). The abort cycle is
+       the edge where the APB write to CONTROL samples ``PREADY``, taken from
+       the port. A's beats must be the model's prefix, at most 8 of its data
+       beats may leave after the abort cycle, and its next beat must be its
+       discard beat (``TLAST``, ``tx_tuser``, TDATA 0) with no beat of
+       another TDEST between. With ``tx_tready`` low, only the beat offered
+       at the abort (compared by value) may leave before the discard beat.
+       A and B complete ABORTED, B sends no beat, and C sends its whole
+       frame and completes OK. Prints one line per round. The cycle watchdog
+       is 400,000 cycles.
+     -
    * - ``tx_read_errors``
      - SLVERR and DECERR on the first payload burst (no beat sent) and on the
        last bursts of a use case 1 payload answered 3,000 cycles late (frame
@@ -657,6 +673,25 @@ original payload.
        draining region get ``PSLVERR`` and leave the pool unchanged, a second
        commit is refused with result 11, and CODE_INFO's job counts return to
        0.
+     -
+   * - ``commit_under_traffic``
+     - code 0 (``z16_kb5``) is committed again with the same content on the
+       idle block, then seven times while 12 waves of two-beat line frames
+       on ring 0, RX_MEM jobs on rings 1 and 2 and TX jobs on rings 4 and 5
+       run on it (one commit written right after another, so that it is
+       refused busy). Each commit writes CODE_COMMIT and then reads
+       CODE_STATUS back to back, one read every 4 cycles, with the other APB
+       users held. A commit under traffic may take at most 16 cycles plus
+       the longest gap between its reads more than the idle one. A busy
+       refusal is allowed only when CODE_INFO showed jobs of the previous
+       generation before the write, and the commit is retried once they
+       have drained. A commit that gives a new generation must report
+       result 0. Every job is checked against the model, and its generation
+       must be one whose commit was written before the job completed, no
+       older than the last commit that had ended before the job was posted,
+       and never older than that of an earlier job of its ring. Prints the
+       worst extra wait and the refusals as the figure. The cycle watchdog
+       is 600,000 cycles.
      -
    * - ``scrub_flip``
      - bit 0 of pool word 0 (entry 0 of code 0) is flipped after the codes are

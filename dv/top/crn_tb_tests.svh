@@ -23,6 +23,7 @@ function automatic logic [63:0] default_cycle_limit(input string name);
     "desc_wait": return 64'd300000;
     "unload_fault", "save_fault": return 64'd200000;
     "tx_abort_held": return 64'd600000;
+    "commit_under_traffic", "tx_abort_discard": return bounds_cycle_limit(name);
     default: return tx_cycle_limit(name);
   endcase
 endfunction
@@ -485,6 +486,7 @@ task automatic run_test(input string name);
       if (!found) run_test_held(name, found);
       if (!found) run_test_sweep(name, found);
       if (!found) run_test_faults2(name, found);
+      if (!found) run_test_bounds(name, found);
       if (!found) fail($sformatf("unknown test %s", name));
     end
   endcase

@@ -457,6 +457,7 @@ def main():
     from gen_held_vectors import HELD_BUILDERS
     from gen_sweep_vectors import SWEEP_BUILDERS
     from gen_faults2_vectors import FAULTS2_BUILDERS
+    from gen_bounds_vectors import BOUNDS_BUILDERS
     BUILDERS.update(REVIEW_BUILDERS)
     BUILDERS.update(RX_BUILDERS)
     BUILDERS.update(TX_BUILDERS)
@@ -465,6 +466,7 @@ def main():
     BUILDERS.update(HELD_BUILDERS)
     BUILDERS.update(SWEEP_BUILDERS)
     BUILDERS.update(FAULTS2_BUILDERS)
+    BUILDERS.update(BOUNDS_BUILDERS)
     if len(sys.argv) != 4 or sys.argv[1] not in BUILDERS:
         print(__doc__)
         print("tests: " + " ".join(BUILDERS))
