@@ -676,22 +676,24 @@ original payload.
      -
    * - ``commit_under_traffic``
      - code 0 (``z16_kb5``) is committed again with the same content on the
-       idle block, then seven times while 12 waves of two-beat line frames
-       on ring 0, RX_MEM jobs on rings 1 and 2 and TX jobs on rings 4 and 5
-       run on it (one commit written right after another, so that it is
-       refused busy). Each commit writes CODE_COMMIT and then reads
-       CODE_STATUS back to back, one read every 4 cycles, with the other APB
-       users held. A commit under traffic may take at most 16 cycles plus
-       the longest gap between its reads more than the idle one. A busy
-       refusal is allowed only when CODE_INFO showed jobs of the previous
-       generation before the write, and the commit is retried once they
-       have drained. A commit that gives a new generation must report
-       result 0. Every job is checked against the model, and its generation
-       must be one whose commit was written before the job completed, no
-       older than the last commit that had ended before the job was posted,
-       and never older than that of an earlier job of its ring. Prints the
-       worst extra wait and the refusals as the figure. The cycle watchdog
-       is 600,000 cycles.
+       idle block, then nine times while jobs of it run: two-beat line frames
+       on ring 0, RX_MEM jobs on rings 1 and 2 and TX jobs on rings 4 and 5,
+       the TX descriptors posted again until the last commit so that the
+       egress stays busy. The commits come 100 to 700 cycles apart, and one
+       is written right after another, so that it is refused busy. Each
+       commit writes CODE_COMMIT and reads CODE_STATUS back to back (one
+       read every 4 cycles) with the other APB users held. A commit under
+       traffic may take at most 16 cycles plus the gap before the read that
+       saw bit 0 clear more than the idle one. A busy refusal is allowed
+       only when CODE_INFO showed jobs of the previous generation before the
+       write, and the commit is retried once they have drained. A commit
+       that gives a new generation must report result 0. Every job is
+       checked against the model, and its generation must be one whose
+       commit was written before the job completed, no older than the last
+       commit that had ended before the job was posted, and never older
+       than that of an earlier job of its ring. Prints the completions and
+       TX frames inside each commit and the worst extra wait as the figure.
+       The cycle watchdog is 600,000 cycles.
      -
    * - ``scrub_flip``
      - bit 0 of pool word 0 (entry 0 of code 0) is flipped after the codes are

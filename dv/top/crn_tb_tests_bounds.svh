@@ -7,10 +7,13 @@ localparam int COMMIT_EXTRA_LIMIT = 16;
 localparam int COMMIT_POLL_LIMIT = 3000;
 localparam int COMMIT_HUNG_LIMIT = 200000;
 localparam int COMMIT_DRAIN_LIMIT = 100000;
-localparam int COMMIT_ROUNDS = 6;
+localparam int COMMIT_ROUNDS = 8;
 localparam int COMMIT_RX_PENDING = 12;
-localparam int COMMIT_TX_PENDING = 40;
-localparam int COMMIT_DELAY_MAX = 600;
+localparam int COMMIT_TX_PENDING = 64;
+localparam int COMMIT_CHUNK = 8;
+localparam int COMMIT_WARM_UP = 1000;
+localparam int COMMIT_DELAY_MIN = 100;
+localparam int COMMIT_DELAY_MAX = 700;
 localparam int DISCARD_RING = 4;
 localparam int DISCARD_OTHER_RING = 5;
 localparam int DISCARD_MODES = 3;
@@ -46,7 +49,8 @@ logic [63:0]    job_post_cycle[int];
 bit             feeder_pause = 1'b0;
 bit             feeder_busy = 1'b0;
 bit             feeder_done = 1'b0;
-int             waves_posted = 0;
+bit             commits_done = 1'b0;
+tb_job          fed_jobs[$];
 
 // Egress and abort monitor state
 bit             egress_watch = 1'b0;
@@ -58,15 +62,8 @@ string          discard_cases[$];
 
 // Commit timing
 
-// Commit the staged code and poll CODE_STATUS back to back until bit 0 clears
-//
-// Cycles are those of the rising edge that samples PREADY, which is one less
-// than the count read once an APB task has returned.
-task automatic timed_commit(input tb_code code, output commit_record_t record);
-  logic [31:0] data;
-  logic [63:0] last;
-  logic [63:0] now;
-  int polls = 0;
+// Staging registers of a code, written before the timed part of a commit
+task automatic stage_code(input tb_code code);
   apb_write(REG_CODE_SEL, 32'(code.id));
   apb_write(REG_CODE_GEOM, 32'(code.z) | 32'(code.nb) << 16 | 32'(code.mb) << 24);
   apb_write(REG_CODE_REGION, 32'(code.base) | 32'(code.count) << 16);
@@ -74,14 +71,25 @@ task automatic timed_commit(input tb_code code, output commit_record_t record);
   apb_write(REG_CODE_PUNCTURE, 32'(code.puncture));
   apb_write(REG_CODE_FLAGS, 32'(code.crc));
   apb_write(REG_CODE_WEIGHTS, code.weights);
+endtask
+
+// Commit the staged code and poll CODE_STATUS back to back until bit 0 clears
+//
+// Cycles are those of the rising edge that samples PREADY, which is one less
+// than the count read once an APB task has returned. The gap is that between
+// the read that saw bit 0 clear and the access before it.
+task automatic timed_commit(input tb_code code, output commit_record_t record);
+  logic [31:0] data;
+  logic [63:0] last;
+  logic [63:0] now;
+  int polls = 0;
   apb_write(REG_CODE_COMMIT, 32'h1);
   record.write_cycle = cycle - 64'd1;
-  record.gap = 0;
   last = record.write_cycle;
   do begin
     apb_read(REG_CODE_STATUS, data);
     now = cycle - 64'd1;
-    if (int'(now - last) > record.gap) record.gap = int'(now - last);
+    record.gap = int'(now - last);
     last = now;
     polls++;
   end while (data[0] && polls < COMMIT_POLL_LIMIT);
@@ -109,6 +117,7 @@ endtask
 
 // Idle commit, the reference of the bound
 task automatic idle_commit(input tb_code code, input string when, output commit_record_t record);
+  stage_code(code);
   timed_commit(code, record);
   if (record.result != 0) begin
     fail($sformatf("idle commit %s: result %0d, expected 0", when, record.result));
@@ -117,32 +126,79 @@ task automatic idle_commit(input tb_code code, input string when, output commit_
     fail($sformatf("idle commit %s: generation %0d unchanged", when, record.generation));
   end
   commits.push_back(record);
-  $display("[%0d] %s: idle commit %s took %0d cycles from the write to the poll that saw CODE_STATUS[0] clear, polls every %0d cycles at most, generation %0d",
+  $display("[%0d] %s: idle commit %s took %0d cycles from the write to the poll that saw CODE_STATUS[0] clear, last poll gap %0d cycles, generation %0d",
            cycle, test_name, when, record.took, record.gap, record.generation);
 endtask
 
-// Post the waves, each once every ring has few jobs left
-task automatic commit_feeder(input int waves);
-  for (int wave = 0; wave < waves; wave++) begin
-    tb_job job_list[$];
-    tb_frame frame_list[$];
-    bit room;
-    select_group(wave, job_list, frame_list);
-    do begin
-      room = !feeder_pause;
-      for (int r = 0; r < NUM_RINGS; r++) begin
-        int limit = ring_kind[r] == TX_KIND ? COMMIT_TX_PENDING : COMMIT_RX_PENDING;
-        if (ring_on[r] && ring_pending[r].size() >= limit) room = 1'b0;
-      end
-      if (!room) wait_cycles(4);
-    end while (!room);
-    feeder_busy = 1'b1;
-    foreach (job_list[i]) job_post_cycle[job_list[i].id] = cycle;
-    post_jobs(job_list);
-    feeder_busy = 1'b0;
-    send_frames(frame_list);
-    waves_posted++;
+// Copy of a TX job under a new id, which sends the same frame again
+function automatic tb_job repeat_tx(input tb_job model);
+  tb_job copy = new();
+  copy.id = jobs.size();
+  copy.ring = model.ring;
+  copy.kind = model.kind;
+  copy.group = model.group;
+  copy.code_id = model.code_id;
+  copy.use_gen = model.use_gen;
+  copy.whole = model.whole;
+  copy.allow_abort = model.allow_abort;
+  copy.desc = model.desc;
+  copy.expect_entry = model.expect_entry;
+  copy.expect_mask = model.expect_mask;
+  copy.out_addr = model.out_addr;
+  copy.out_bytes = model.out_bytes;
+  jobs.push_back(copy);
+  tx_expect[copy.id] = tx_expect[model.id];
+  return copy;
+endfunction
+
+// Keep every ring fed, a chunk at a time, and the TX rings full until the last commit
+//
+// TX jobs carry no output, so they are sent again as long as commits remain,
+// which keeps the egress busy with jobs of the code whenever a commit runs.
+task automatic commit_feeder();
+  tb_job pending_jobs[NUM_RINGS][$];
+  tb_job models[NUM_RINGS][$];
+  int next_model[NUM_RINGS];
+  tb_frame frame_of[int];
+  bit left;
+  foreach (jobs[i]) begin
+    pending_jobs[jobs[i].ring].push_back(jobs[i]);
+    if (jobs[i].kind == TX_KIND) models[jobs[i].ring].push_back(jobs[i]);
   end
+  foreach (frames[i]) if (frames[i].job >= 0) frame_of[frames[i].job] = frames[i];
+  foreach (next_model[r]) next_model[r] = 0;
+  do begin
+    left = 1'b0;
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      tb_job chunk[$];
+      tb_frame chunk_frames[$];
+      int limit = ring_kind[r] == TX_KIND ? COMMIT_TX_PENDING : COMMIT_RX_PENDING;
+      if (!ring_on[r]) continue;
+      if (pending_jobs[r].size() > 0 || (models[r].size() > 0 && !commits_done)) left = 1'b1;
+      if (feeder_pause || ring_pending[r].size() + COMMIT_CHUNK > limit) continue;
+      while (chunk.size() < COMMIT_CHUNK) begin
+        if (pending_jobs[r].size() > 0) begin
+          chunk.push_back(pending_jobs[r].pop_front());
+        end else if (models[r].size() > 0 && !commits_done) begin
+          chunk.push_back(repeat_tx(models[r][next_model[r] % models[r].size()]));
+          next_model[r]++;
+        end else begin
+          break;
+        end
+      end
+      if (chunk.size() == 0) continue;
+      feeder_busy = 1'b1;
+      foreach (chunk[i]) begin
+        job_post_cycle[chunk[i].id] = cycle;
+        fed_jobs.push_back(chunk[i]);
+        if (frame_of.exists(chunk[i].id)) chunk_frames.push_back(frame_of[chunk[i].id]);
+      end
+      post_jobs(chunk);
+      feeder_busy = 1'b0;
+      send_frames(chunk_frames);
+    end
+    wait_cycles(4);
+  end while (left);
   feeder_done = 1'b1;
 endtask
 
@@ -174,6 +230,7 @@ task automatic traffic_commit(input tb_code code, input int round, input commit_
     quiet_bus();
     apb_write(REG_CODE_SEL, 32'(code.id));
     apb_read(REG_CODE_INFO, info);
+    stage_code(code);
     timed_commit(code, record);
     taken = record.generation != commits[$].generation;
     if (taken || record.result != CHK_BUSY) break;
@@ -215,7 +272,7 @@ task automatic traffic_commit(input tb_code code, input int round, input commit_
   if (record.took > idle.took && record.took - idle.took > worst_extra) begin
     worst_extra = record.took - idle.took;
   end
-  $display("[%0d] %s: commit %0d under traffic (%0d jobs of the code in flight before the write) took %0d cycles, %0d more than idle, polls every %0d cycles at most, generation %0d",
+  $display("[%0d] %s: commit %0d under traffic (%0d jobs of the code in flight before the write) took %0d cycles, %0d more than idle, last poll gap %0d cycles, generation %0d",
            cycle, test_name, round, info[15:8], record.took, int'(record.took) - int'(idle.took),
            record.gap, record.generation);
   if (record.took > idle.took + COMMIT_EXTRA_LIMIT + record.gap) begin
@@ -266,30 +323,47 @@ function automatic void check_generations(input tb_job job_list[$], output int a
   end
 endfunction
 
+// Traffic inside each commit window under traffic
+function automatic int window_traffic();
+  int completions = 0;
+  for (int c = 2; c + 1 < commits.size(); c++) begin
+    int entries = 0;
+    int tx_frames = 0;
+    foreach (fed_jobs[i]) begin
+      if (fed_jobs[i].done_cycle >= commits[c].write_cycle
+          && fed_jobs[i].done_cycle <= commits[c].clear_cycle)
+        entries++;
+    end
+    foreach (u_tx.frames[f]) begin
+      if (u_tx.frames[f].last_cycle >= commits[c].write_cycle
+          && u_tx.frames[f].last_cycle <= commits[c].clear_cycle)
+        tx_frames++;
+    end
+    completions += entries;
+    $display("%s: commit written at cycle %0d took %0d cycles, %0d completion entries and %0d TX frames ended inside it",
+             test_name, commits[c].write_cycle, commits[c].took, entries, tx_frames);
+  end
+  return completions;
+endfunction
+
 task automatic test_commit_under_traffic();
-  tb_job job_list[$];
-  tb_frame frame_list[$];
   tb_code code;
   commit_record_t idle;
   commit_record_t final_idle;
   commit_record_t first;
-  int waves = 0;
   int unsigned worst_extra = 0;
   int refused = 0;
   int loaded = 0;
   int after_commit = 0;
-  int completions = 0;
+  int completions;
   bring_up_tx();
+  axi_fast();
   u_tx.ready_pct = 100;
   if (codes.num() != 1) begin
     fail($sformatf("vectors hold %0d codes, expected one", codes.num()));
     return;
   end
   foreach (codes[id]) code = codes[id];
-  foreach (jobs[i]) begin
-    job_list.push_back(jobs[i]);
-    if (jobs[i].group + 1 > waves) waves = jobs[i].group + 1;
-  end
 
   // Generation of the bring-up commit
   first.write_cycle = '0;
@@ -300,17 +374,15 @@ task automatic test_commit_under_traffic();
   // Reference commit on the idle block
   idle_commit(code, "before the traffic", idle);
 
-  // Waves of jobs, the code committed again at random points
-  setup_rings_for(job_list, 7, 7);
+  // Jobs of the code on five rings, the code committed again at random points
+  setup_rings_for(jobs, 7, 7);
   start_service();
   fork
-    commit_feeder(waves);
+    commit_feeder();
   join_none
+  wait_cycles(COMMIT_WARM_UP);
   for (int round = 0; round < COMMIT_ROUNDS; round++) begin
-    while (waves_posted < (round + 1) * waves / (COMMIT_ROUNDS + 1) + 1 && !feeder_done) begin
-      wait_cycles(8);
-    end
-    wait_cycles($urandom_range(COMMIT_DELAY_MAX));
+    wait_cycles($urandom_range(COMMIT_DELAY_MAX, COMMIT_DELAY_MIN));
     traffic_commit(code, round, idle, worst_extra, refused, loaded);
 
     // Commit again at once, while the generation just replaced still has jobs
@@ -318,8 +390,9 @@ task automatic test_commit_under_traffic();
       traffic_commit(code, round, idle, worst_extra, refused, loaded);
     end
   end
+  commits_done = 1'b1;
   while (!feeder_done) wait_cycles(8);
-  wait_jobs(job_list);
+  wait_jobs(fed_jobs);
   while (!u_rx.idle()) wait_cycles(8);
   end_checks();
 
@@ -330,17 +403,11 @@ task automatic test_commit_under_traffic();
                    idle.took));
   end
 
-  check_generations(job_list, after_commit);
-  foreach (job_list[i]) begin
-    foreach (commits[c]) begin
-      if (c > 1 && c + 1 < commits.size() && job_list[i].done_cycle >= commits[c].write_cycle
-          && job_list[i].done_cycle <= commits[c].clear_cycle)
-        completions++;
-    end
-  end
-  $display("%s: figure: worst extra wait of a commit under traffic %0d cycles over the idle %0d (limit %0d plus the poll period), %0d commits under traffic with jobs of the code in flight, %0d refused busy and retried, %0d completions inside commit windows, %0d jobs posted after a commit under traffic had taken effect",
+  check_generations(fed_jobs, after_commit);
+  completions = window_traffic();
+  $display("%s: figure: worst extra wait of a commit under traffic %0d cycles over the idle %0d (limit %0d plus the poll period), %0d commits under traffic with jobs of the code in flight, %0d refused busy and retried, %0d completions inside commit windows, %0d jobs, %0d of them posted after a commit under traffic had taken effect",
            test_name, worst_extra, idle.took, COMMIT_EXTRA_LIMIT, loaded, refused, completions,
-           after_commit);
+           fed_jobs.size(), after_commit);
   require_count("commit with jobs of the code in flight", loaded);
   require_count("commit refused busy and retried", refused);
   require_count("job posted after a commit under traffic had taken effect", after_commit);
