@@ -686,8 +686,10 @@ original payload.
        traffic may take at most 16 cycles plus the gap before the read that
        saw bit 0 clear more than the idle one. A busy refusal is allowed
        only when CODE_INFO showed jobs of the previous generation before the
-       write, and the commit is retried once they have drained. A commit
-       that gives a new generation must report result 0. Every job is
+       write, and the commit is retried once they have drained. Each first
+       attempt follows a commit of code 15 with Z = 0, which must leave result
+       1, and a commit that gives a new generation must then report result
+       0, also when it is a retry after a refusal. Every job is
        checked against the model, and its generation must be one whose
        commit was written before the job completed, no older than the last
        commit that had ended before the job was posted, and never older

@@ -14,6 +14,7 @@ localparam int COMMIT_CHUNK = 8;
 localparam int COMMIT_WARM_UP = 1000;
 localparam int COMMIT_DELAY_MIN = 100;
 localparam int COMMIT_DELAY_MAX = 700;
+localparam int MARK_CODE = 15;
 localparam int DISCARD_RING = 4;
 localparam int DISCARD_OTHER_RING = 5;
 localparam int DISCARD_MODES = 3;
@@ -73,6 +74,26 @@ task automatic stage_code(input tb_code code);
   apb_write(REG_CODE_WEIGHTS, code.weights);
 endtask
 
+// Leave a nonzero result in CODE_STATUS with a commit that breaks rule 1
+//
+// The commit under test must then write its own result, so a path that takes
+// a commit without reporting it cannot pass on a stale 0.
+task automatic mark_result();
+  logic [31:0] data;
+  int polls = 0;
+  apb_write(REG_CODE_SEL, 32'(MARK_CODE));
+  apb_write(REG_CODE_GEOM, 32'h0);
+  apb_write(REG_CODE_COMMIT, 32'h1);
+  do begin
+    apb_read(REG_CODE_STATUS, data);
+    polls++;
+  end while (data[0] && polls < COMMIT_POLL_LIMIT);
+  if (data[0] || data[7:4] != CHK_Z) begin
+    fail($sformatf("commit of code %0d with Z = 0: CODE_STATUS %08h, expected result %0d",
+                   MARK_CODE, data, CHK_Z));
+  end
+endtask
+
 // Commit the staged code and poll CODE_STATUS back to back until bit 0 clears
 //
 // Cycles are those of the rising edge that samples PREADY, which is one less
@@ -117,6 +138,7 @@ endtask
 
 // Idle commit, the reference of the bound
 task automatic idle_commit(input tb_code code, input string when, output commit_record_t record);
+  mark_result();
   stage_code(code);
   timed_commit(code, record);
   if (record.result != 0) begin
@@ -225,11 +247,15 @@ task automatic traffic_commit(input tb_code code, input int round, input commit_
   commit_record_t record;
   logic [31:0] info;
   int waited;
+  int refusals = 0;
   bit taken;
   forever begin
     quiet_bus();
     apb_write(REG_CODE_SEL, 32'(code.id));
     apb_read(REG_CODE_INFO, info);
+
+    // A retry keeps the busy result of the refusal in place instead
+    if (refusals == 0) mark_result();
     stage_code(code);
     timed_commit(code, record);
     taken = record.generation != commits[$].generation;
@@ -237,6 +263,7 @@ task automatic traffic_commit(input tb_code code, input int round, input commit_
 
     // The previous generation can only shrink, so a refusal needs it nonempty before the write
     refused++;
+    refusals++;
     $display("[%0d] %s: commit %0d refused busy with %0d jobs of the previous generation before the write",
              cycle, test_name, round, info[23:16]);
     if (info[23:16] == 0) begin
