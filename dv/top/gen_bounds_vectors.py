@@ -3,11 +3,12 @@
 
 """gen_top_vectors.py adds BOUNDS_BUILDERS to its own table.
 
-commit_under_traffic: wave w is group w, line frames on ring 0, RX_MEM jobs
-on ring 1 and TX jobs on ring 4, all of one small code. The code is
-recommitted with the same content while the waves run, so every expected
-entry leaves the generation to the test, which judges it from the commit
-times it measures.
+commit_under_traffic: line frames on ring 0, RX_MEM jobs on rings 1 and 2
+and TX jobs on rings 4 and 5, all of one small code, in 12 waves that the
+test posts ring by ring (it posts the TX jobs again until its last commit).
+The code is recommitted with the same content while they run, so every
+expected entry leaves the generation to the test, which judges it from the
+commit times it measures.
 
 tx_abort_discard: round r is group r, job A with a long frame and job B on
 TX ring 4 (TDEST 1), then job C on TX ring 5 (TDEST 6). Ring 4 is aborted
