@@ -291,8 +291,8 @@ task automatic traffic_commit(input tb_code code, input int round, input commit_
     return;
   end
   if (record.result != 0) begin
-    fail($sformatf("commit %0d under traffic took effect (generation %0d to %0d) but CODE_STATUS reports result %0d, expected 0 (%0d commits refused busy before it)",
-                   round, commits[$].generation, record.generation, record.result, refused));
+    fail($sformatf("commit %0d under traffic took effect (generation %0d to %0d) but CODE_STATUS reports result %0d, expected 0 (%0d busy refusals of this commit before it)",
+                   round, commits[$].generation, record.generation, record.result, refusals));
   end
   commits.push_back(record);
   if (info[15:8] != 0) loaded++;
@@ -585,9 +585,12 @@ task automatic discard_round(input int round);
       c_count++;
     end
   end
-  if (a_first < 0 || a_end < 0) begin
-    fail($sformatf("round %0d: job A's frame %s", round, a_first < 0 ? "never started"
-                   : "has no TLAST"));
+  if (a_first < 0) begin
+    fail($sformatf("round %0d: job A sent no beat", round));
+    return;
+  end
+  if (a_end < 0) begin
+    fail($sformatf("round %0d: job A's frame has no TLAST", round));
     return;
   end
 
