@@ -678,8 +678,9 @@ original payload.
      - code 0 (``z16_kb5``) is committed again with the same content on the
        idle block, then nine times while jobs of it run: two-beat line frames
        on ring 0, RX_MEM jobs on rings 1 and 2 and TX jobs on rings 4 and 5,
-       the TX descriptors posted again until the last commit so that the
-       egress stays busy. The commits come 100 to 700 cycles apart, and one
+       the TX descriptors posted again until the last commit so that TX jobs
+       keep starting and completing. The commits come 100 to 700 cycles
+       apart after 1,000 cycles of traffic, and one
        is written right after another, so that it is refused busy. Each
        commit writes CODE_COMMIT and reads CODE_STATUS back to back (one
        read every 4 cycles) with the other APB users held. A commit under
@@ -687,9 +688,9 @@ original payload.
        saw bit 0 clear more than the idle one. A busy refusal is allowed
        only when CODE_INFO showed jobs of the previous generation before the
        write, and the commit is retried once they have drained. Each first
-       attempt follows a commit of code 15 with Z = 0, which must leave result
-       1, and a commit that gives a new generation must then report result
-       0, also when it is a retry after a refusal. Every job is
+       attempt follows a commit of code 15 with Z = 0, which must leave
+       result 1, and a commit that gives a new generation must then report
+       result 0, also when it is a retry after a refusal. Every job is
        checked against the model, and its generation must be one whose
        commit was written before the job completed, no older than the last
        commit that had ended before the job was posted, and never older
