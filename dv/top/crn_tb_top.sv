@@ -341,6 +341,7 @@ module crn_tb_top
     `include "crn_tb_tests_sweep.svh"
     `include "crn_tb_tests_faults2.svh"
     `include "crn_tb_tests_errors.svh"
+    `include "crn_tb_tests_bounds.svh"
   endclass
 
   crn_tb_program bench = new();
