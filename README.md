@@ -314,6 +314,11 @@ as KNOWN by `make test`. No test is listed on this release.
   job count is lost. The code table's checker (`a_jobs_exact`) would report
   it, and no test has reached it. Found by reading the dispatcher and the
   code table.
+- Top-level test `commit_under_traffic` does not saturate the code under
+  commit: each 36-cycle commit window sees 2 to 8 completions and 2 to 4 TX
+  frames of that code, so the 16-cycle bound is met there with 0 to 4 extra
+  cycles but only the code table's unit test (`commit_traffic`) puts a start
+  and a completion in every cycle around the commit.
 - About 1 to 3% of use case 1 frames at p of 0.008 or less end not converged
   with the team's weight table and are reported DECODE_FAIL (`make
   montecarlo`).
