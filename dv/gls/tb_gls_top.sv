@@ -736,7 +736,7 @@ module tb_gls_top;
     repeat (8) @(negedge clk);
     #0.5;
     start = errors;
-    check(control_known(), "control output unknown in reset");
+    check(control_known(), {"control output unknown in reset:", unknown_outputs()});
     check(apb_pready === 1'b0 && rx_tready === 1'b0 && tx_tvalid === 1'b0 && irq === 1'b0,
           "PREADY, TREADY, TVALID or irq high in reset");
     check(axi_awvalid === 1'b0 && axi_wvalid === 1'b0 && axi_arvalid === 1'b0,
@@ -749,7 +749,7 @@ module tb_gls_top;
     repeat (3) @(negedge clk);
     #0.5;
     start = errors;
-    check(control_known(), "control output unknown after reset");
+    check(control_known(), {"control output unknown after reset:", unknown_outputs()});
     check(axi_awvalid === 1'b0 && axi_arvalid === 1'b0 && tx_tvalid === 1'b0 && irq === 1'b0,
           "request or interrupt after reset");
     control_watch = 1'b1;
