@@ -261,8 +261,13 @@ Gate-level runs
 ---------------
 
 ``make gls`` synthesizes ``crn_ctrl``, the decoder core at ``GLS_LANES`` and
-a flat ``crn_top`` with ``NUM_CORES`` 1, ``LANES`` 32 and every option on,
-with ``syn/run_synth.sh``. A netlist newer than every RTL source is reused.
+``crn_top`` with ``NUM_CORES`` 1, ``LANES`` 32 and every option on, side by
+side with ``syn/run_synth.sh``, each in its own folder and log
+(``GLS_BENCHES`` picks the benches). ``crn_top`` keeps its hierarchy
+(``SYNTH_HIERARCHICAL``), so that Abc maps each module above the platform's
+minimum size alone. Flattened, the design is one network of about 500,000
+cells that Abc did not finish in 100 minutes. A netlist newer than every RTL
+source is reused.
 It compiles each netlist in Icarus with the ASAP7
 cell models of ``$FLOW_HOME/platforms/asap7/verilog/stdcell`` and RAM macro
 models written by ``dv/gls/gen_macros.py``, whose contents and outputs start
@@ -314,6 +319,10 @@ apply only the reset.
      - no control output is unknown in any cycle after reset, and every AXI4
        burst stays inside the memory window with full strobes and a correct
        WLAST
+   * - ``top_outputs_known``
+     - no output of ``crn_top``, data buses included, is unknown in any cycle
+       from the release of the reset to the end of the test. The first
+       unknown outputs are named
 
 ``dv/gls/gen_top_vector.py`` writes the subsystem test's vector from the
 reference model: the code entries, a line frame with two flipped and three
@@ -331,7 +340,7 @@ problem::
      dv/gls/tb_gls_top.sv
    build/gls_rtl/obj/tb_gls_top +vector=build/gls/top_vector
 
-On the RTL of commit ``5f12a4e`` it passes all 7 checks in 1,004 cycles.
+On the RTL of commit ``630e37a`` it passes all 8 checks in 964 cycles.
 
 Synthesis results
 -----------------
