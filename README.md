@@ -153,7 +153,7 @@ layout figures are in `doc/implementation.rst`.
 | TX back-to-back frames alternating the use case 1 code and a Z = 64 code, same conditions | no idle egress cycle | 0 idle cycles (2,136 beats in 2,136 cycles) | `make test`, top-level test `tx_b2b_alternate` |
 | TX back-to-back frames rotating the use case 1 code, a Z = 64 code of 512 circulants and a Z = 16 code, same conditions | no idle egress cycle after the first frame, except inside frames of Z below 64 | 0 idle cycles between 9 frames and inside the Z = 64 frames; 3 idle cycles inside the three Z = 16 frames, which the specification allows | `make test`, top-level test `tx_b2b_rotate` |
 | use case 1 TX frame, PRODUCER write to last egress beat, `tx_tready` always high | none given | 744 cycles (worst of three frames) | `make test`, top-level test `tx_uc1_cycles` |
-| combined line frame at Z = 256: extra `rx_tready` low cycles against the same frame without combine, L being the first first-copy read's latency to its first beat, and later in the frame | at most L + 16, then none, for L up to 200 | L + 12, then none, at L = 20, 100 and 200 (`arq_rate`). With eight use case 1 memory frames sharing the read channel and every read answered after 200 cycles, six combined use case 1 frames at L = 201 to 214 against the same six frames and memory frames without combine: extra L + 10 to L + 13 for the four frames whose twin did not wait longer for a core, 3 cycles under L + 16 at the closest, and no extra stall after the start, seeds 1 and 2 (`arq_shared_reads`) | `dv/rx/run_arq.sh`, test `arq_rate`; `make test`, top-level test `arq_shared_reads` |
+| combined line frame at Z = 256: extra `rx_tready` low cycles against the same frame without combine, L being the first first-copy read's latency to its first beat, and later in the frame | at most L + 16, then none, for L up to 200 | L + 12, then none, at L = 20, 100 and 200 (`arq_rate`). With eight use case 1 memory frames sharing the read channel and every read answered after 200 cycles, six combined use case 1 frames at L = 201 to 213 against the same six frames and memory frames without combine, seed 1: five frames within L + 16 and no extra stall after the start, but frame 5, held 57 cycles for a core buffer before its first beat against its twin's 17, has L + 51 (fails, see Known issues) (`arq_shared_reads`) | `dv/rx/run_arq.sh`, test `arq_rate`; `make test`, top-level test `arq_shared_reads` |
 | line frame's wait for its descriptor, L being the longest time from a read burst's address handshake to its last data beat over every read burst at one read latency, the worst case with the descriptor read queued behind 22 to 25 frame and first-copy bursts, read latency set to 20, 100 and 200 cycles | at most 2L + 80 | 242, 240 and 250 cycles against 770, 920 and 1,134 (L = 345, 420 and 527), seed 1, and 245, 241 and 247 against 766, 928 and 1,136 (L = 343, 424 and 528), seed 2. The unloaded latency, a figure only, is 22, 102 and 202 cycles | `make test`, top-level test `desc_wait` |
 | DMA bursts in flight | 32 reads, 16 writes | 32 reads, 16 writes | `make test`, DMA suite |
 | unload of 128 columns at Z = 256 | about 135 cycles | 136 cycles | `make test`, unload suite |
@@ -188,20 +188,23 @@ Each line is a failing test, a missed or unmeasured target, a feature not
 yet built, or a weakness found by a probe or by reading. None of them fails
 CI. A failing top-level test is listed with its reason in
 `dv/top/known_failures.txt`, run with a shorter cycle watchdog, and reported
-as KNOWN by `make test`. No test is listed on this release.
+as KNOWN by `make test`.
 
-- Top-level test `arq_shared_reads` (`make test`) passes with a margin of 3
-  cycles. It runs six combined use case 1 line frames beside eight memory
-  frames, reads answered after 200 cycles, then the same frames without
-  combine, and compares each frame's `rx_tready` low cycles with its twin.
-  Four frames have L + 10 to L + 13 extra cycles. The other two are compared
-  with twins that waited 126 to 560 cycles for a core buffer, longer than
-  the combined frames did, so their extra is lower and says little about
-  combining. The later first-copy bursts reach their first beat up to 431
-  cycles after the address, beyond the 200 cycles under which the
-  specification promises no further stall. No frame stalled more than its
-  twin after its start anyway. With seed 1 the memory frames complete in
-  order at 12.30 Gb/s (13.52 Gb/s without combine).
+- Top-level test `arq_shared_reads` (`make test`) fails on seed 1. It runs
+  six combined use case 1 line frames beside eight memory frames, reads
+  answered after 200 cycles, then the same frames without combine, and
+  compares each frame's `rx_tready` low cycles with its twin. Frames 0 to 4
+  are within L + 16 (the smallest margin 4 cycles). Frame 5 waits 57 cycles
+  for a core buffer that earlier combined frames hold before its first beat
+  is taken, against 17 for its twin, so its extra is 259 cycles against a
+  bound of 224. From its first beat taken the extra is 219, and no frame
+  stalls more than its twin after its start. The comparison depends on how
+  long each twin waits for a core: before the code table installed a commit
+  in the cycle its check ends the same frame's twin waited 176 cycles, and
+  the test passed. The later first-copy bursts reach their first beat up to
+  432 cycles after the address, beyond the 200 cycles under which the
+  specification promises no further stall. With seed 1 the memory frames
+  complete in order at 12.30 Gb/s (13.51 Gb/s without combine).
 - Top-level test `desc_wait` (`make test`) meets 2L + 80 with L measured
   over every read burst of each read latency, as the specification defines
   L. That L is 345 to 528 cycles under the test's worst-case load, whereas
