@@ -300,10 +300,10 @@ known-issues list in the README repeats the rows that have no test.
        (microarchitecture, DMA clients).
      - Top-level test ``arq_shared_reads``, DMA suite ``copy_priority``,
        ``read_reserve``, ``copy_line_rate`` and ``frame_cap``.
-     - Passes. Against the same frames without combine, four of the six
-       combined frames have L + 10 to L + 13 extra stall cycles and none
-       later, 3 cycles under L + 16 at the closest (README, Measured
-       results).
+     - Known failure. Against the same frames without combine, five of the
+       six combined frames are within L + 16 and none stalls later, but one
+       frame waits 40 cycles longer than its twin for a core buffer before
+       its first beat and ends L + 51 (README known issues).
    * - LR-11
      - A job whose decode fails with save on failure runs its save pass while
        the write engine holds ready low. A column of the save pass leaves two
