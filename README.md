@@ -166,7 +166,7 @@ layout figures are in `doc/implementation.rst`.
 | statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 32,334 cells, +374.4 ps after `repair_design` (31,938 cells and +292.8 ps before every single-event counter registered its event) | `DESIGN=crn_stats make synth` |
 | encoder core (`crn_enc_core`) at 256 lanes, slow corner, ideal clock | no negative slack | 339,525 cells, 43,645 µm², +139.7 ps as synthesized and after `repair_design` | `make synth` (its encoder core block) |
 | mutants | 30 or more, every survivor killed, proved equivalent or one of at most two waivers | 211 rows, each with a targeted command, 161 of them run on one schemata build per test script and selected at run time; five leave the table because their lines were rewritten (M149, M151, M158 to M160) and five because they do not build (M82, M90, M92, M125, M163); every other row is killed or proved equivalent (M58, M85, M95, M134, M161, M171 to M173), except the two waivers M27 and M39 | `make mutants-ci` (in `make ci`) |
-| RTL coverage | at least 90% of lines and of branches in every unit, every cover point hit | unit and top-level suites together: every unit at 90% or more of lines and branches (lowest `crn_dma_rd` 92% of lines, `crn_enc_pack` 92% of branches); 181 of 188 cover points hit, the other 7 listed with their reasons as known misses | `make test`, then `make coverage` (both in `make ci`) |
+| RTL coverage | at least 90% of lines and of branches in every unit, every cover point hit | unit and top-level suites together: every unit at 90% or more of lines and branches (lowest `crn_dma_rd` 92% of lines, `crn_enc_pack` 92% of branches); 181 of 183 cover points hit, the other 2 listed with their reasons as known misses | `make test`, then `make coverage` (both in `make ci`) |
 | `bash .ci/run` | at most 150 CPU-minutes, at most 100 minutes wall on 2 cores, about 30 minutes wall on 8 cores | passes all three. Commit `5c5806c` in a fresh clone with an empty HOME, confined to two cores (`taskset -c 0,1`) on an otherwise idle machine: 2,363 s (39.4 minutes) of wall time and 4,702 CPU-seconds (78.4 CPU-minutes), `1214 passed, 0 failed`. CPU-seconds per step: `make test` 2,652 (top-level builds 1,203, top-level tests 838, unit suites 609), mutants 1,788, elaboration 150, lint 80, formal 24, coverage 4. The same code with only documents changed (commit `c541668`) on 8 cores took 875 s of wall time and 4,255 CPU-seconds, also `1214 passed, 0 failed`. The release before took 249 CPU-minutes on an idle 8-core machine (`make test` 8,313, mutants 6,621, formal 687, elaboration 182, lint 101); the figures before and after are in Top-level verification, CPU time | `bash .ci/run` |
 | protocol models | no error, counterexamples where expected | 7 of 7 configurations as expected (not run on this release) | `make model` |
 | proofs | pass | 6 of 6 pass, all unbounded; the dispatch and reorder buffer proofs by k-induction. On a shared machine with a load average above 20 on 8 cores, the six proofs took 23 s of wall time and 17 CPU-seconds, against 849 s and 564 CPU-seconds (`rob_progress` 383, `rob_order` 161) before the reorder buffer proofs asserted their state invariants | `make formal` |
@@ -225,12 +225,10 @@ as KNOWN by `make test`.
   requested per clock edge, so faults of two sources in one cycle meet only
   by chance at the top level. `fault_layer` in the decoder-core suite at 64
   lanes reaches 1 of 3 layer buffer flips.
-- Coverage: see the verification guide for the figures of the last `make
-  ci`. The cover points that no test of the suite reaches yet (among them
-  uncorrectable code, reorder buffer, staging and DMA errors, a code with
-  n_b = m_b + 1 and a reset while a TX frame is on the egress) are listed
-  with their reasons in `dv/coverage/known_misses.txt`, which `make
-  coverage` reports as KNOWN. Each is a gap in stimulus.
+- Coverage: two cover points are not reached by the top-level tests, 32
+  read bursts and 16 write bursts in flight at once (31 and 11 at most),
+  although the DMA suite reaches both. They are listed with their reasons in
+  `dv/coverage/known_misses.txt`, which `make coverage` reports as KNOWN.
   There is no cover point for backpressure on the AXI B channel.
 - Two proved properties have no concurrent SVA twin run in Verilator: the
   scoreboard proof's comparison of the hold and take decisions with a
