@@ -138,13 +138,15 @@ module crn_enc_table
     else if (build_start) build_bank_q <= build_bank;
   end
 
+  // Hold the data column count, which every entry's placement compares against
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) k_b_q <= '0;
+    else if (build_start) k_b_q <= COL_W'(in_tbl_build_code.n_b - NB_W'(in_tbl_build_code.m_b));
+  end
+
   always_ff @(posedge clk) begin
-    if (build_start) begin
-      k_b_q      <= COL_W'(in_tbl_build_code.n_b - NB_W'(in_tbl_build_code.m_b));
-      req_word_q <= in_tbl_build_code.base[POOL_ENTRY_W-1:WORD_IDX_W];
-    end else if (req_take) begin
-      req_word_q <= req_word_q + 1'b1;
-    end
+    if (build_start) req_word_q <= in_tbl_build_code.base[POOL_ENTRY_W-1:WORD_IDX_W];
+    else if (req_take) req_word_q <= req_word_q + 1'b1;
   end
 
   // Request pool words while the response queue has room for them
@@ -183,7 +185,11 @@ module crn_enc_table
   // fill counts move on as the word leaves this stage, so the next word is
   // resolved while this one waits for its RAMs in the second stage.
   assign word_valid = busy_q && rsp_count_q != '0;
-  assign word = rsp_q[rsp_rd_q];
+
+  // Zero the head word while the queue is empty. Its slot may never have
+  // been written, and the synthesized fill count update does not mask an
+  // unknown word behind the build start the way the RTL does.
+  assign word = code_rsp_t'(rsp_q[rsp_rd_q] & {$bits(code_rsp_t) {word_valid}});
   assign word_last = entries_left_q <= ENTRY_CNT_W'(ENTRIES_PER_WORD);
 
   always_comb begin
@@ -225,11 +231,20 @@ module crn_enc_table
     end
   end
 
+  // Reset what the RAM grant compares, so that it is known before the first word
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      place_q     <= '0;
+      place_ram_q <= '0;
+    end else if (rsp_pop) begin
+      place_q     <= entry_place;
+      place_ram_q <= entry_ram;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (rsp_pop) begin
-      place_q <= entry_place;
       for (int j = 0; j < ENTRIES_PER_WORD; j++) begin
-        place_ram_q[j]  <= entry_ram[j];
         place_col_q[j]  <= word.entry[j].col;
         place_data_q[j] <= {entry_layer[j], word.entry[j].shift};
       end
@@ -360,8 +375,10 @@ module crn_enc_table
     assign ram_word = ram_rdata[SLOT_W'(k)+rd_turn_s1];
     assign slot_data = ram_word[SLOT_DATA_W*rd_bank_s1+:SLOT_DATA_W];
     assign tbl_core_slots[k].valid = slot_valid_s1[k];
-    assign tbl_core_slots[k].row = slot_data[SHIFT_W+:LAYER_W];
-    assign tbl_core_slots[k].shift = slot_data[SHIFT_W-1:0];
+
+    // Zero empty slots, whose RAM words may never have been written
+    assign tbl_core_slots[k].row = slot_data[SHIFT_W+:LAYER_W] & {LAYER_W{slot_valid_s1[k]}};
+    assign tbl_core_slots[k].shift = slot_data[SHIFT_W-1:0] & {SHIFT_W{slot_valid_s1[k]}};
   end
 
   assign unused_fields = ^{in_tbl_build_code, word};
