@@ -1615,12 +1615,61 @@ arithmetic. On the netlist of commit ``5270bbb``, a monitor of every reset flop
 outside the rotators, added to the testbench for that run only, found none
 that became unknown after the decode started.
 
-The subsystem test ``tb_gls_top`` has not run on a netlist yet. The flat
-synthesis of ``crn_top`` at ``NUM_CORES`` 1 and ``LANES`` 32 (``GLS_BENCHES=top
-make gls``) was still in technology mapping after 100 minutes on the loaded
-machine, so no netlist was written. On the RTL the test passes all 7 checks
-(see Gate-level runs), so a failure on the netlist can be traced to the
-synthesized logic or to the macro models.
+The subsystem test ``tb_gls_top`` runs on a netlist of ``crn_top`` at
+``NUM_CORES`` 1 and ``LANES`` 32 that keeps its hierarchy (``GLS_BENCHES=top
+make gls``). Only the subsystem steps were run, with ``FLOW_CORES=4`` on a
+shared machine whose load average was 5 to 12 on 8 cores. The times below are
+wall clock times under that load.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``crn_top`` netlist
+     - cells
+     - synthesis
+     - simulation
+     - checks
+   * - commit ``630e37a``
+     - not counted
+     - not recorded
+     - not recorded
+     - 3 passed, then the TX job stopped on an unknown ``tx_tvalid`` at
+       cycle 501, and ``top_known_in_reset`` failed
+   * - commit ``a14f71a``
+     - 499,077
+     - 896 s
+     - 43 s to compile, 242 s to run 964 cycles
+     - 7 of 8 passed, ``top_known_in_reset`` failed
+
+The encoder table's build outputs became unknown in the first TX job, and
+with them the intake's job valid and ``tx_tvalid``. The table's fill counts
+were the source. They became unknown in the cycle after the build started,
+before the first pool word arrived. In that cycle the head word is read from
+a queue slot that has never been written, and the data column count
+(``k_b_q``) had no reset, so the column and placement of every entry were
+unknown. The RTL holds the counts while no word leaves the first stage, but
+the synthesized update merges the column decode into the hold multiplexer, and
+the unknown column reached the count flops. At the first word, the RAM index
+of its entries (fill count plus column) was unknown, the conflict compare of
+the second stage made ``place_pop`` and ``rsp_pop`` unknown, and every build
+flop followed. The macro models were not at fault. The head word is now gated
+with its valid (an AND), and the data column count and the placement bits and
+RAM indices of the second stage are reset. The slots that the core reads past
+a column's degree come from RAM words that may never have been written, so
+they are gated with their valid as well.
+
+On the corrected netlist no output is unknown in any cycle after reset. The
+remaining failure is a fault of Icarus 13.0, not of the netlist. Its
+``$isunknown`` tests the whole last 32-bit word of its argument, and the bits
+above the width of a concatenation are not cleared, so ``control_known()``
+can report an unknown while every output in it is known. Each of the 13
+control outputs was read on its own in cycles 6 to 9 and was 0. With
+``control_known()`` and ``outputs_known()`` written as a reduction
+(``^{...} !== 1'bx``) in a copy of the testbench, all 8 checks pass on the
+same netlist in 964 cycles. A pass of either function can be trusted, because
+every bit inside the width is tested, but you should confirm a failure
+signal by signal. On the RTL (Verilator) the test passes all 8 checks in 964
+cycles.
 
 Builds
 ------
