@@ -458,13 +458,13 @@ module tb_gls_top;
     end
   end
 
-  // Control outputs must stay known from the end of reset on
+  // Control outputs must stay known from the end of reset on. The reduction
+  // stands in for $isunknown, which Icarus 13 misjudges on a concatenation.
   bit control_watch = 1'b0;
   int control_unknown = 0;
 
   function automatic bit control_known();
-    return !$isunknown(
-        {
+    return (^{
           irq,
           apb_pready,
           apb_pslverr,
@@ -478,8 +478,7 @@ module tb_gls_top;
           tx_tvalid,
           tx_tlast,
           tx_tuser
-        }
-    );
+        }) !== 1'bx;
   endfunction
 
   // Every output, data included, must be known from the end of reset on
@@ -487,8 +486,7 @@ module tb_gls_top;
   int output_unknown = 0;
 
   function automatic bit outputs_known();
-    return !$isunknown(
-        {
+    return (^{
           irq,
           apb_pready,
           apb_pslverr,
@@ -521,45 +519,44 @@ module tb_gls_top;
           tx_tuser,
           tx_tdest,
           tx_tlast
-        }
-    );
+        }) !== 1'bx;
   endfunction
 
   // Name the outputs that are unknown
   function automatic string unknown_outputs();
     string list = "";
-    if ($isunknown(irq)) list = {list, " irq"};
-    if ($isunknown(apb_pready)) list = {list, " apb_pready"};
-    if ($isunknown(apb_pslverr)) list = {list, " apb_pslverr"};
-    if ($isunknown(apb_prdata)) list = {list, " apb_prdata"};
-    if ($isunknown(axi_awid)) list = {list, " axi_awid"};
-    if ($isunknown(axi_awaddr)) list = {list, " axi_awaddr"};
-    if ($isunknown(axi_awlen)) list = {list, " axi_awlen"};
-    if ($isunknown(axi_awsize)) list = {list, " axi_awsize"};
-    if ($isunknown(axi_awburst)) list = {list, " axi_awburst"};
-    if ($isunknown(axi_awcache)) list = {list, " axi_awcache"};
-    if ($isunknown(axi_awprot)) list = {list, " axi_awprot"};
-    if ($isunknown(axi_awvalid)) list = {list, " axi_awvalid"};
-    if ($isunknown(axi_wdata)) list = {list, " axi_wdata"};
-    if ($isunknown(axi_wstrb)) list = {list, " axi_wstrb"};
-    if ($isunknown(axi_wlast)) list = {list, " axi_wlast"};
-    if ($isunknown(axi_wvalid)) list = {list, " axi_wvalid"};
-    if ($isunknown(axi_bready)) list = {list, " axi_bready"};
-    if ($isunknown(axi_arid)) list = {list, " axi_arid"};
-    if ($isunknown(axi_araddr)) list = {list, " axi_araddr"};
-    if ($isunknown(axi_arlen)) list = {list, " axi_arlen"};
-    if ($isunknown(axi_arsize)) list = {list, " axi_arsize"};
-    if ($isunknown(axi_arburst)) list = {list, " axi_arburst"};
-    if ($isunknown(axi_arcache)) list = {list, " axi_arcache"};
-    if ($isunknown(axi_arprot)) list = {list, " axi_arprot"};
-    if ($isunknown(axi_arvalid)) list = {list, " axi_arvalid"};
-    if ($isunknown(axi_rready)) list = {list, " axi_rready"};
-    if ($isunknown(rx_tready)) list = {list, " rx_tready"};
-    if ($isunknown(tx_tvalid)) list = {list, " tx_tvalid"};
-    if ($isunknown(tx_tdata)) list = {list, " tx_tdata"};
-    if ($isunknown(tx_tuser)) list = {list, " tx_tuser"};
-    if ($isunknown(tx_tdest)) list = {list, " tx_tdest"};
-    if ($isunknown(tx_tlast)) list = {list, " tx_tlast"};
+    if ((^irq) === 1\'bx) list = {list, " irq"};
+    if ((^apb_pready) === 1\'bx) list = {list, " apb_pready"};
+    if ((^apb_pslverr) === 1\'bx) list = {list, " apb_pslverr"};
+    if ((^apb_prdata) === 1\'bx) list = {list, " apb_prdata"};
+    if ((^axi_awid) === 1\'bx) list = {list, " axi_awid"};
+    if ((^axi_awaddr) === 1\'bx) list = {list, " axi_awaddr"};
+    if ((^axi_awlen) === 1\'bx) list = {list, " axi_awlen"};
+    if ((^axi_awsize) === 1\'bx) list = {list, " axi_awsize"};
+    if ((^axi_awburst) === 1\'bx) list = {list, " axi_awburst"};
+    if ((^axi_awcache) === 1\'bx) list = {list, " axi_awcache"};
+    if ((^axi_awprot) === 1\'bx) list = {list, " axi_awprot"};
+    if ((^axi_awvalid) === 1\'bx) list = {list, " axi_awvalid"};
+    if ((^axi_wdata) === 1\'bx) list = {list, " axi_wdata"};
+    if ((^axi_wstrb) === 1\'bx) list = {list, " axi_wstrb"};
+    if ((^axi_wlast) === 1\'bx) list = {list, " axi_wlast"};
+    if ((^axi_wvalid) === 1\'bx) list = {list, " axi_wvalid"};
+    if ((^axi_bready) === 1\'bx) list = {list, " axi_bready"};
+    if ((^axi_arid) === 1\'bx) list = {list, " axi_arid"};
+    if ((^axi_araddr) === 1\'bx) list = {list, " axi_araddr"};
+    if ((^axi_arlen) === 1\'bx) list = {list, " axi_arlen"};
+    if ((^axi_arsize) === 1\'bx) list = {list, " axi_arsize"};
+    if ((^axi_arburst) === 1\'bx) list = {list, " axi_arburst"};
+    if ((^axi_arcache) === 1\'bx) list = {list, " axi_arcache"};
+    if ((^axi_arprot) === 1\'bx) list = {list, " axi_arprot"};
+    if ((^axi_arvalid) === 1\'bx) list = {list, " axi_arvalid"};
+    if ((^axi_rready) === 1\'bx) list = {list, " axi_rready"};
+    if ((^rx_tready) === 1\'bx) list = {list, " rx_tready"};
+    if ((^tx_tvalid) === 1\'bx) list = {list, " tx_tvalid"};
+    if ((^tx_tdata) === 1\'bx) list = {list, " tx_tdata"};
+    if ((^tx_tuser) === 1\'bx) list = {list, " tx_tuser"};
+    if ((^tx_tdest) === 1\'bx) list = {list, " tx_tdest"};
+    if ((^tx_tlast) === 1\'bx) list = {list, " tx_tlast"};
     return list;
   endfunction
 
