@@ -340,7 +340,7 @@ problem::
      dv/gls/tb_gls_top.sv
    build/gls_rtl/obj/tb_gls_top +vector=build/gls/top_vector
 
-On the RTL of commit ``630e37a`` it passes all 8 checks in 964 cycles.
+On the RTL of commit ``e67142b`` it passes all 8 checks in 964 cycles.
 
 Synthesis results
 -----------------
@@ -1571,8 +1571,8 @@ What the flow's reports show:
 Gate-level results
 ------------------
 
-``make gls`` (``GLS_LANES=32``, ``GLS_CASE=z16_clean``, 1 iteration at Z = 16)
-last ran in full on the netlists of ``crn_ctrl`` (53,346 cells) and of the
+An earlier ``make gls`` (``GLS_LANES=32``, ``GLS_CASE=z16_clean``, 1 iteration at Z = 16)
+ran in full on the netlists of ``crn_ctrl`` (53,346 cells) and of the
 decoder core at 32 lanes (53,216 cells), with 7 passed and 2 failed. Every
 ``ctrl_*`` test passed, and the core's decode went to X. The core steps of
 ``syn/run_gls.sh`` were then run alone (the same synthesis, macro models and
@@ -1625,10 +1625,17 @@ outside the rotators, added to the testbench for that run only, found none
 that became unknown after the decode started.
 
 The subsystem test ``tb_gls_top`` runs on a netlist of ``crn_top`` at
-``NUM_CORES`` 1 and ``LANES`` 32 that keeps its hierarchy (``GLS_BENCHES=top
-make gls``). Only the subsystem steps were run, with ``FLOW_CORES=4`` on a
-shared machine whose load average was 5 to 12 on 8 cores. The times below are
-wall clock times under that load.
+``NUM_CORES`` 1 and ``LANES`` 32 that keeps its hierarchy. ``make gls`` ran
+in full on commit ``630e37a`` with ``FLOW_CORES=8`` on a machine shared with
+the builds of other work (load average about 15 on 8 cores). The three
+syntheses ran side by side and took 79 s (``crn_ctrl``), 83 s (decoder core)
+and 945 s (``crn_top``, of which Yosys 776 s wall and 746 s of CPU with a peak
+of 2.2 GB, Abc 541 s of it). ``crn_ctrl`` passed 5 of 5 and the decoder core
+4 of 4. The subsystem test hung in its TX job, and the run was stopped after
+69 minutes. The corrected netlist was then made with ``FLOW_CORES=4
+GLS_BENCHES=top make gls`` on the same shared machine (load average 5 to 12),
+and its testbench was compiled and run by hand with the testbench of commit
+``e67142b``. The times below are wall clock times under that load.
 
 .. list-table::
    :header-rows: 1
@@ -1639,16 +1646,22 @@ wall clock times under that load.
      - simulation
      - checks
    * - commit ``630e37a``
-     - not counted
-     - not recorded
-     - not recorded
+     - 498,200
+     - 945 s
+     - stopped
      - 3 passed, then the TX job stopped on an unknown ``tx_tvalid`` at
-       cycle 501, and ``top_known_in_reset`` failed
+       cycle 501. ``axi_wdata`` was unknown from the reset on, and
+       ``top_known_in_reset`` failed
    * - commit ``a14f71a``
      - 499,077
      - 896 s
      - 43 s to compile, 242 s to run 964 cycles
      - 7 of 8 passed, ``top_known_in_reset`` failed
+   * - commit ``a14f71a``, testbench of commit ``e67142b``
+     - 499,077
+     - (the same netlist)
+     - 229 s to run 964 cycles, 2.1 GB
+     - 8 of 8 passed
 
 The encoder table's build outputs became unknown in the first TX job, and
 with them the intake's job valid and ``tx_tvalid``. The table's fill counts
@@ -1668,17 +1681,15 @@ a column's degree come from RAM words that may never have been written, so
 they are gated with their valid as well.
 
 On the corrected netlist no output is unknown in any cycle after reset. The
-remaining failure is a fault of Icarus 13.0, not of the netlist. Its
+failure left with the first testbench was a fault of Icarus 13.0, not of the netlist. Its
 ``$isunknown`` tests the whole last 32-bit word of its argument, and the bits
 above the width of a concatenation are not cleared, so ``control_known()``
 can report an unknown while every output in it is known. Each of the 13
-control outputs was read on its own in cycles 6 to 9 and was 0. With
-``control_known()`` and ``outputs_known()`` written as a reduction
-(``^{...} !== 1'bx``) in a copy of the testbench, all 8 checks pass on the
-same netlist in 964 cycles. A pass of either function can be trusted, because
-every bit inside the width is tested, but you should confirm a failure
-signal by signal. On the RTL (Verilator) the test passes all 8 checks in 964
-cycles.
+control outputs was read on its own in cycles 6 to 9 and was 0. The
+testbench now writes ``control_known()``, ``outputs_known()`` and the list of
+unknown outputs as reductions (``^{...} !== 1'bx``), and all 8 checks pass on
+the same netlist in 964 cycles. On the RTL (Verilator) the test passes all 8
+checks in 964 cycles.
 
 Builds
 ------
@@ -1718,8 +1729,10 @@ Open items
   4,096-bit flop buffer at its own level, so no unit list covers it, and
   ``crn_dma_rd`` has no units; ``syn/run_pnr.sh`` has no reduced size or unit
   list for either.
-- ``make gls`` passes the core's reset, decode and unload checks, but the
-  subsystem test has not run on a netlist.
+- ``make gls`` did not run in one piece on the present RTL. ``crn_ctrl``
+  (5 of 5) and the decoder core (4 of 4) passed on commit ``630e37a``, and
+  their RTL has not changed since. The subsystem test passed 8 of 8 on the
+  netlist of commit ``a14f71a`` with the present testbench.
 - The port clock latency is a single value per block. A block whose tree
   spreads more than the input and output paths can absorb at both corners
   needs hold buffers on its ports.
