@@ -132,7 +132,7 @@ describes. Other targets:
 | `make soak` | `uc3_flips` and `random_traffic` on seeds 2 and 3, outside CI |
 | `make coverage` | line, branch and cover point coverage per RTL unit, merged from the data that `make test` leaves (`make ci` runs it after the tests) |
 | `make synth`, `make pnr` | the OpenROAD flow of `doc/implementation.rst`; `make synth` times the full design with the cores as timing models and counts the cells of each build |
-| `make gls` | the synthesized netlists of `crn_ctrl` and of a 32-lane decoder core in Icarus, from X with only the reset applied |
+| `make gls` | the synthesized netlists of `crn_ctrl`, of a 32-lane decoder core and of `crn_top` at one core and 32 lanes (hierarchy kept) in Icarus, from X with only the reset applied |
 
 ## Measured results
 
@@ -162,7 +162,7 @@ layout figures are in `doc/implementation.rst`.
 | cells of the builds without the encoder, the combiner or the statistics | counted | without the encoder 1,681,366 cells, 436,945 µm²; the builds without the combiner and without the statistics were not counted when these figures were written | `make synth` |
 | shared units on their own, slow corner, after `repair_design` | no negative slack | `crn_enc_table` 39,484 cells +406.3 ps, also as synthesized (39,235 cells, +398.8 ps and -755.0 ps as synthesized before its bank register became registered per-bank enables, +2.4 ps over 29 levels before its build was split into two stages), `crn_dma_rd` 34,599 cells +386.1 ps, `crn_dma_wr` 15,490 cells +550.7 ps, `crn_ctrl` 52,173 cells +338.3 ps (+229.9 ps before its completion queue and register decode were restructured), `crn_code_table` 37,199 cells +390.1 ps (+220.2 ps before), `crn_dispatch` 63,615 cells +0.9 ps, also as synthesized (61,495 cells and -70.8 ps before its core job was chosen from registers only and its admission waited behind every waiting copy; measured with `FLOW_CORES=2 DESIGN=crn_dispatch make synth` on a shared machine at a load average of 3 to 16 on 8 cores) | `DESIGN=<unit> make synth` |
 | layout of each block at both corners with extracted parasitics | every net routed, no DRC violation, no negative setup or hold slack | `crn_irq` passes (3,928 cells, setup +548.0 ps at WC and +833.8 ps at BC, hold +28.7 and +11.5 ps, 0 DRC violations). `crn_arq_combine` and `crn_rob` were stopped in detailed routing for time, and the other blocks were not run | `make pnr` (one block per run, see `doc/implementation.rst`) |
-| gate-level runs from X with only the reset applied | every control output known after reset, one decode and one top-level test pass | 32-lane decoder core 4 of 4 (reset, decode, unload); `crn_ctrl` 5 of 5 on the earlier RTL; the subsystem test `tb_gls_top` 3 of 7 on a netlist of `crn_top` at one core and 32 lanes synthesized with its hierarchy kept (see Known issues), 7 of 7 with two encoder egress faults fixed in a scratch copy | `make gls` (the top-level netlist by hand with the hierarchy kept) |
+| gate-level runs from X with only the reset applied | every control output known after reset, one decode and one top-level test pass | `crn_ctrl` 5 of 5 and the 32-lane decoder core 4 of 4 (reset, decode, unload) on RTL unchanged since; the subsystem test `tb_gls_top` 8 of 8 on a 499,077-cell netlist of `crn_top` at one core and 32 lanes with its hierarchy kept: every output, data included, known from the release of the reset, a code load, a TX job and a line frame decoded and completed, 964 cycles in 229 s of simulation after 896 s of synthesis (see Known issues for how the run was split) | `make gls` |
 | statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 32,334 cells, +374.4 ps after `repair_design` (31,938 cells and +292.8 ps before every single-event counter registered its event) | `DESIGN=crn_stats make synth` |
 | encoder core (`crn_enc_core`) at 256 lanes, slow corner, ideal clock | no negative slack | 339,525 cells, 43,645 µm², +139.7 ps as synthesized and after `repair_design` | `make synth` (its encoder core block) |
 | mutants | 30 or more, every survivor killed, proved equivalent or one of at most two waivers | 211 rows, each with a targeted command, 161 of them run on one schemata build per test script and selected at run time; five leave the table because their lines were rewritten (M149, M151, M158 to M160) and five because they do not build (M82, M90, M92, M125, M163); every other row is killed or proved equivalent (M58, M85, M95, M134, M161, M171 to M173), except the two waivers M27 and M39 | `make mutants-ci` (in `make ci`) |
@@ -283,20 +283,15 @@ as KNOWN by `make test`.
   are over 40,000 cells and were not run, and the other blocks were not
   started. Layouts of this list have now been attempted three times without
   finishing, so the misses stand with these figures.
-- `make gls`: the decoder core's netlist passes its reset, decode and unload
-  checks. The flat synthesis of `crn_top` at one core and 32 lanes that `make
-  gls` runs for `tb_gls_top` does not finish in reasonable time, because with
-  `-noabc` ABC maps the flattened design (about 496,000 cells) as one network.
-  Synthesized with its hierarchy kept (495,706 cells, 2,826 s on a loaded
-  machine, not timed), the netlist ran the test's 964 cycles in Icarus in
-  about 450 s from X with only the reset applied and passed 3 of 7 checks
-  (reset values, code load, line decode). The other four failed on two RTL
-  faults of the encoder egress (beats lost at 32 lanes, and `tx_tlast` and
-  `tx_tuser` unknown after reset). With both faults fixed in a scratch copy
-  the netlist passed 7 of 7. Both are now fixed in the RTL, and the encoder
-  suite runs the transmit path at 32 lanes and the egress from X in Icarus,
-  but the netlist was not synthesized or run again. `make gls` does not yet
-  keep the hierarchy, and the `crn_ctrl` part was not run again.
+- `make gls` did not run in one piece on the present RTL. Its run on the
+  RTL at the start of this work passed `crn_ctrl` (5 of 5) and the decoder
+  core (4 of 4), whose RTL has not changed since, and found two faults in
+  the subsystem test: `axi_wdata` unknown from the reset on, and the encoder
+  table's build going unknown in the first TX job, which hung the test. Both
+  are fixed in the RTL. The subsystem test then passed 8 of 8 on a new
+  netlist of the present RTL (`GLS_BENCHES=top make gls` for the netlist,
+  with the testbench compiled by hand after its reset checks stopped using
+  `$isunknown` on a concatenation, which Icarus 13 misjudges).
 - The ERROR state of the interface specification (Descriptor rings) retires
   a ring's jobs in flight without writing their completions, which
   contradicts the rule of the same section that every consumed descriptor
