@@ -257,15 +257,17 @@ function automatic int core_faults_of(input tb_job job);
   return count;
 endfunction
 
-// Channel parity events carry the core and buffer, not the job, so a job
-// counts those of its core up to its completion since its descriptor was posted
+// Channel parity records of a job: those naming its ring and index, which
+// include the ones a copy to another core logs against the faulted core, and
+// those of its completing core up to its completion
 function automatic int channel_errors_of(input tb_job job);
   int count = 0;
   int core = int'(job.entry_seen[84:83]);
   foreach (log_records[i]) begin
-    if (log_records[i].kind == FK_CHAN_PARITY && log_records[i].core == core &&
-        log_records[i].cycle <= longint'(job.done_cycle) &&
-        log_records[i].cycle + longint'(job_span) >= longint'(job.done_cycle))
+    if (log_records[i].kind != FK_CHAN_PARITY) continue;
+    if (log_records[i].ring == job.ring && log_records[i].index == job.desc_index) count++;
+    else if (log_records[i].core == core && log_records[i].cycle <= longint'(job.done_cycle) &&
+             log_records[i].cycle + longint'(job_span) >= longint'(job.done_cycle))
       count++;
   end
   return count;
