@@ -412,7 +412,11 @@ Tests
        completion without a core fault logged for its job, a frame marked
        good with output that differs from the model, or a completion that
        differs from the model as corrected by the log (retried bit after one
-       core fault, REPEAT_FAULT after two). A REPEAT_FAULT job may leave
+       core fault, REPEAT_FAULT after two, and erased positions and any
+       outcome after a channel parity record of the job, which is a record
+       naming its ring and index, such as the one a copy to another core
+       logs against the faulted core, or one of its completing core up to its
+       completion). A REPEAT_FAULT job may leave
        output only from an unload that a fault stopped (interface
        specification, Faults and recovery): every output line it left must
        have been written no later than 200 cycles after the job's last
