@@ -92,6 +92,9 @@ synthesize() {
       section && $3 == top {print $1; exit}' "$reports/synth_stat.txt")
   fi
   area=$(grep -m1 -E "Chip area" "$reports/synth_stat.txt" | grep -oE "[0-9.]+$")
+  if grep -q "=== design hierarchy ===" "$reports/synth_stat.txt"; then
+    area=$(grep -E "Chip area for top module" "$reports/synth_stat.txt" | tail -1 | grep -oE "[0-9.]+$")
+  fi
   [ -n "$cells" ] || fail "no cell count for $design $label in $reports/synth_stat.txt"
   [ -n "$area" ] || fail "no area for $design $label in $reports/synth_stat.txt"
 }
