@@ -146,7 +146,8 @@ layout figures are in `doc/implementation.rst`.
 | use case 1 from memory: the same frames as RX_MEM jobs, every read answered 200 cycles after its address | at least 10 Gb/s | 12.75 Gb/s (12 frames, 319,488 bits in 15,031 cycles) | `make test`, top-level test `uc1_mem_throughput` |
 | use case 2: last input beat to last output beat, ten iterations, idle core | at most 7,500 cycles | 4,986 cycles | `make test`, top-level test `uc2_latency` |
 | one decode of the use case 1 code, ten iterations, start to unload done | at most 6,389 cycles | 5,043 cycles (4,838 of them decoding), no stall of any cause | `make test`, decoder-core suite (`uc1_fixed10_0`) |
-| use case 3: 400 single-bit flips forced through the RAM wrappers during a back-to-back stream of 360 frames | no frame marked good with wrong data, every code flip corrected, every message or accumulator flip re-decoded once, every flip explained | 400 flips forced, 101 logged, 1 job re-decoded once, 18 repeat faults, 0 unexplained, 0 CORE_FAULT completions without a logged fault, 0 frames marked good with wrong data (seed 1; seeds 2 and 3 passed `make soak` on an earlier release and were not run on this one) | `make test`, top-level test `uc3_flips` |
+| use case 3: 400 single-bit flips forced through the RAM wrappers during a back-to-back stream of 360 frames | no frame marked good with wrong data, every code flip corrected, every message or accumulator flip re-decoded once, every flip explained | 400 flips forced, 101 logged, 1 job re-decoded once, 18 repeat faults, 0 unexplained, 0 CORE_FAULT completions without a logged fault, 0 frames marked good with wrong data (seed 1; seeds 2 and 3 pass `make soak` on this release, commit `04a29aa`) | `make test`, top-level test `uc3_flips` |
+| soak runs outside CI: `uc3_flips` and `random_traffic` on seeds 2 and 3, `reset_points` on seeds 2 and 3 | pass | all 6 pass on commit `04a29aa` (uc3_flips 128 s of CPU each). On the commit before, `uc3_flips` seed 3 failed on a checker error: a channel parity record that the copy of a faulted job logged against the faulted core, naming the job, was not counted for the job, so its 16 erased positions were unexpected. The checker now counts every channel parity record naming the job, as the interface specification (Faults and recovery) gives | `make soak`, `dv/top/run.sh reset_points <seed>` |
 | use case 4: a frame that exhausts its iterations | delivered flagged with its unsatisfied-check count and CRC result, rings keep running | as targeted | `make test`, top-level tests `decode_fail`, `arq_uc4` |
 | encoder core, use case 1 code (Z = 256), information columns without backpressure | one block column (256 bits) per cycle | 104 columns in 104 cycles, 256 bits per cycle | `make test`, encoder core suite |
 | TX back-to-back use case 1 frames, `tx_tready` always high, every read answered after 200 cycles | no idle egress cycle after the first frame | 0 idle cycles over 6 frames (3,072 beats in 3,072 cycles) | `make test`, top-level test `tx_b2b` |
@@ -162,7 +163,7 @@ layout figures are in `doc/implementation.rst`.
 | cells of the builds without the encoder, the combiner or the statistics | counted | without the encoder 1,681,366 cells, 436,945 µm²; the builds without the combiner and without the statistics were not counted when these figures were written | `make synth` |
 | shared units on their own, slow corner, after `repair_design` | no negative slack | `crn_enc_table` 39,484 cells +406.3 ps, also as synthesized (39,235 cells, +398.8 ps and -755.0 ps as synthesized before its bank register became registered per-bank enables, +2.4 ps over 29 levels before its build was split into two stages), `crn_dma_rd` 34,599 cells +386.1 ps, `crn_dma_wr` 15,490 cells +550.7 ps, `crn_ctrl` 52,173 cells +338.3 ps (+229.9 ps before its completion queue and register decode were restructured), `crn_code_table` 37,199 cells +390.1 ps (+220.2 ps before), `crn_dispatch` 63,615 cells +0.9 ps, also as synthesized (61,495 cells and -70.8 ps before its core job was chosen from registers only and its admission waited behind every waiting copy; measured with `FLOW_CORES=2 DESIGN=crn_dispatch make synth` on a shared machine at a load average of 3 to 16 on 8 cores) | `DESIGN=<unit> make synth` |
 | layout of each block at both corners with extracted parasitics | every net routed, no DRC violation, no negative setup or hold slack | `crn_irq` passes (3,928 cells, setup +548.0 ps at WC and +833.8 ps at BC, hold +28.7 and +11.5 ps, 0 DRC violations). `crn_arq_combine` and `crn_rob` were stopped in detailed routing for time, and the other blocks were not run | `make pnr` (one block per run, see `doc/implementation.rst`) |
-| gate-level runs from X with only the reset applied | every control output known after reset, one decode and one top-level test pass | `crn_ctrl` 5 of 5 and the 32-lane decoder core 4 of 4 (reset, decode, unload) on RTL unchanged since; the subsystem test `tb_gls_top` 8 of 8 on a 499,077-cell netlist of `crn_top` at one core and 32 lanes with its hierarchy kept: every output, data included, known from the release of the reset, a code load, a TX job and a line frame decoded and completed, 964 cycles in 229 s of simulation after 896 s of synthesis (see Known issues for how the run was split) | `make gls` |
+| gate-level runs from X with only the reset applied | every control output known after reset, one decode and one top-level test pass | 17 of 17 on commit `a3f66d3`: `crn_ctrl` 5 of 5, the 32-lane decoder core 4 of 4 (reset, decode, unload) and the subsystem test `tb_gls_top` 8 of 8 on a 499,077-cell netlist of `crn_top` at one core and 32 lanes with its hierarchy kept (every output, data included, known from the release of the reset, a code load, a TX job and a line frame decoded and completed, 964 cycles). 25 minutes of wall time with the three syntheses side by side (`crn_top` 1,202 s) on a shared machine | `make gls` |
 | statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 32,334 cells, +374.4 ps after `repair_design` (31,938 cells and +292.8 ps before every single-event counter registered its event) | `DESIGN=crn_stats make synth` |
 | encoder core (`crn_enc_core`) at 256 lanes, slow corner, ideal clock | no negative slack | 339,525 cells, 43,645 µm², +139.7 ps as synthesized and after `repair_design` | `make synth` (its encoder core block) |
 | mutants | 30 or more, every survivor killed, proved equivalent or one of at most two waivers | 211 rows, each with a targeted command, 161 of them run on one schemata build per test script and selected at run time; five leave the table because their lines were rewritten (M149, M151, M158 to M160) and five because they do not build (M82, M90, M92, M125, M163); every other row is killed or proved equivalent (M58, M85, M95, M134, M161, M171 to M173), except the two waivers M27 and M39 | `make mutants-ci` (in `make ci`) |
@@ -283,15 +284,6 @@ as KNOWN by `make test`.
   are over 40,000 cells and were not run, and the other blocks were not
   started. Layouts of this list have now been attempted three times without
   finishing, so the misses stand with these figures.
-- `make gls` did not run in one piece on the present RTL. Its run on the
-  RTL at the start of this work passed `crn_ctrl` (5 of 5) and the decoder
-  core (4 of 4), whose RTL has not changed since, and found two faults in
-  the subsystem test: `axi_wdata` unknown from the reset on, and the encoder
-  table's build going unknown in the first TX job, which hung the test. Both
-  are fixed in the RTL. The subsystem test then passed 8 of 8 on a new
-  netlist of the present RTL (`GLS_BENCHES=top make gls` for the netlist,
-  with the testbench compiled by hand after its reset checks stopped using
-  `$isunknown` on a concatenation, which Icarus 13 misjudges).
 - The ERROR state of the interface specification (Descriptor rings) retires
   a ring's jobs in flight without writing their completions, which
   contradicts the rule of the same section that every consumed descriptor
