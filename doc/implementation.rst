@@ -1662,6 +1662,13 @@ and its testbench was compiled and run by hand with the testbench of commit
      - (the same netlist)
      - 229 s to run 964 cycles, 2.1 GB
      - 8 of 8 passed
+   * - commit ``a3f66d3``, ``make gls`` in one piece
+     - 499,077
+     - 1,202 s
+     - 964 cycles
+     - 8 of 8 passed, with ``crn_ctrl`` 5 of 5 and the decoder core 4 of 4
+       (17 of 17 in 25 minutes of wall time, ``FLOW_CORES=6`` beside a CI
+       run)
 
 The encoder table's build outputs became unknown in the first TX job, and
 with them the intake's job valid and ``tx_tvalid``. The table's fill counts
@@ -1729,10 +1736,6 @@ Open items
   4,096-bit flop buffer at its own level, so no unit list covers it, and
   ``crn_dma_rd`` has no units; ``syn/run_pnr.sh`` has no reduced size or unit
   list for either.
-- ``make gls`` did not run in one piece on the present RTL. ``crn_ctrl``
-  (5 of 5) and the decoder core (4 of 4) passed on commit ``630e37a``, and
-  their RTL has not changed since. The subsystem test passed 8 of 8 on the
-  netlist of commit ``a14f71a`` with the present testbench.
 - The port clock latency is a single value per block. A block whose tree
   spreads more than the input and output paths can absorb at both corners
   needs hold buffers on its ports.
