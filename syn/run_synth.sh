@@ -216,6 +216,13 @@ netlist_job() {
 top_job() {
   local build=$1 block count figures
   top_setup "$build"
+
+  # Mark the Yosys results newer than the block models written after them,
+  # or the flow would run Yosys again without the black boxes
+  if [ -n "$hier_blocks" ]; then
+    touch -d "@$(date +%s)" "$work/results/asap7/${design}_lanes$lanes/base/"* ||
+      fail "Yosys results of $build missing"
+  fi
   synthesize "$work" "$build" CRN_BLOCK_LIBS="$block_libs" CRN_BLOCK_LEFS="$block_lefs"
   total_cells=$cells
   total_area=$area
