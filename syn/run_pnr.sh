@@ -3,11 +3,11 @@
 set -u -o pipefail
 
 repo=$(cd "$(dirname "$0")/.." && pwd)
-out=$(mkdir -p "${1:-build/pnr}" && cd "${1:-build/pnr}" && pwd)
+out_arg=${1:-build/pnr}
 flow_name=pnr
 design=all
-result_file=$out/result.txt
-: >"$result_file"
+dry_run=${PNR_DRY_RUN:-0}
+result_file=
 source "$repo/syn/flow_common.sh"
 
 # Blocks as module or module:LANES, the cores at a reduced width
@@ -37,23 +37,180 @@ block_units() {
 block_params() {
   case "$1" in
     crn_fault_log) echo "NUM_SOURCES 9 LOST_W 4" ;;
+    crn_rob) echo "CREATORS 3 FILLERS 4 RX_FILLERS 7" ;;
+    crn_dispatch) echo "ARQ_PRESENT 1" ;;
     *) echo "" ;;
   esac
 }
 
+# Layout groups, each sized for one flow slot of about three hours on the
+# whole machine. An entry is a block of the default list or one of its units,
+# or parent/unit for a unit of a block that may be laid out whole, which
+# counts only while the parent is laid out unit by unit. A block laid out unit
+# by unit stands for those of its units that no group names on their own.
+layout_groups="ctrl regs rob ingress stats code_table enc_in enc_table dma_rd dispatch
+  unload_pack unload enc_core dec_core"
+group_entries() {
+  case "$1" in
+    ctrl) echo "crn_ring_mgr crn_cq crn_fault_log" ;;
+    regs) echo "crn_regs crn_irq crn_arq_combine" ;;
+    rob) echo "crn_rob crn_dma_wr" ;;
+    ingress) echo "crn_ingress crn_code_store" ;;
+    stats) echo "crn_stats" ;;
+    code_table) echo "crn_code_table" ;;
+    enc_in) echo "crn_enc_in" ;;
+    enc_table) echo "crn_enc_table" ;;
+    dma_rd) echo "crn_dma_rd" ;;
+    dispatch) echo "crn_dispatch" ;;
+    unload_pack) echo "crn_unload/crn_unload_pack crn_enc_out" ;;
+    unload) echo "crn_unload" ;;
+    enc_core) echo "crn_enc_core:32" ;;
+    dec_core) echo "crn_dec_core:32" ;;
+    *) return 1 ;;
+  esac
+}
+
 # Replace every block of PNR_UNITS by its units
-expanded=
-for block in $blocks; do
-  if [[ " $unit_blocks " == *" ${block%%:*} "* ]]; then
-    suffix=${block#"${block%%:*}"}
-    for unit in $(block_units "${block%%:*}"); do
-      expanded="$expanded $unit$suffix"
+expand_blocks() {
+  local block suffix unit
+  expanded=
+  for block in "$@"; do
+    if [[ " $unit_blocks " == *" ${block%%:*} "* ]]; then
+      suffix=${block#"${block%%:*}"}
+      for unit in $(block_units "${block%%:*}"); do
+        expanded="$expanded $unit$suffix"
+      done
+    else
+      expanded="$expanded $block"
+    fi
+  done
+}
+
+# Whether a word is in a list
+in_list() {
+  [[ " $(echo $2) " == *" $1 "* ]]
+}
+
+# Blocks of one group, into members
+group_members() {
+  local group=$1 entries entry parent unit
+  entries=$(group_entries "$group") || fail "unknown layout group '$group' (groups: $(echo $layout_groups))"
+  members=
+  for entry in $entries; do
+    parent=${entry%%/*}
+    if [ "$parent" != "$entry" ]; then
+      unit=${entry#*/}
+      in_list "$parent" "$default_blocks" ||
+        fail "group $group names $entry, whose parent is not a block of the default list"
+      if in_list "$parent" "$unit_blocks"; then
+        in_list "$unit" "$(block_units "$parent")" ||
+          fail "group $group names $entry, but $unit is not a unit of $parent"
+        members="$members $unit"
+      fi
+    elif in_list "$entry" "$default_expanded"; then
+      members="$members $entry"
+    elif in_list "$entry" "$default_blocks" && in_list "${entry%%:*}" "$unit_blocks"; then
+      expand_blocks "$entry"
+      for unit in $expanded; do
+        in_list "$unit" "$named_entries" || members="$members $unit"
+      done
+    else
+      fail "group $group names $entry, which is neither a block of the default list nor one of its units"
+    fi
+  done
+}
+
+# Check that every block of the default list is in exactly one group
+check_groups() {
+  local group block member count all=
+  group_of=()
+  for group in $layout_groups; do
+    group_members "$group"
+    all="$all $members"
+    for member in $members; do
+      group_of[$member]=$group
     done
-  else
-    expanded="$expanded $block"
-  fi
+  done
+  for block in $default_expanded; do
+    count=0
+    for member in $all; do
+      [ "$member" = "$block" ] && count=$((count + 1))
+    done
+    [ "$count" -eq 1 ] || fail "block $block of the default list is in $count layout groups"
+  done
+}
+
+declare -A group_of
+expand_blocks $default_blocks
+default_expanded=$expanded
+named_entries=
+for group in $layout_groups; do
+  for entry in $(group_entries "$group"); do
+    named_entries="$named_entries ${entry#*/}"
+  done
 done
-blocks=$expanded
+
+# Pick the blocks of a group, of PNR_BLOCKS or of the default list
+if [ -n "${PNR_GROUP+set}" ]; then
+  [ -z "${PNR_BLOCKS:-}" ] || fail "PNR_GROUP and PNR_BLOCKS are both set"
+  [ -n "$PNR_GROUP" ] || fail "PNR_GROUP is empty (groups: $(echo $layout_groups))"
+  check_groups
+  group_members "$PNR_GROUP"
+  [ -n "$members" ] || fail "layout group $PNR_GROUP holds no block with PNR_UNITS='$unit_blocks'"
+  blocks=$members
+else
+  [ "$dry_run" = 0 ] || check_groups
+  expand_blocks $blocks
+  blocks=$expanded
+fi
+
+# Parameters of a block as module or module:LANES
+block_setup() {
+  local block=$1
+  design=${block%%:*}
+  lanes=${block#*:}
+  if [ "$lanes" = "$block" ]; then
+    lanes=
+    top_params=$(block_params "$design")
+    nickname=$design
+  else
+    top_params="LANES $lanes $(block_params "$design")"
+    nickname=${design}_lanes$lanes
+  fi
+}
+
+# Print the blocks with their settings and stop
+if [ "$dry_run" != 0 ]; then
+  out=$(realpath -m "$out_arg")
+  echo "pnr: dry run of ${PNR_GROUP:+group $PNR_GROUP, }$(echo $blocks | wc -w) blocks, build folder $out"
+  sources=$(mktemp)
+  trap 'rm -f "$sources"' EXIT
+  for block in $blocks; do
+    block_setup "$block"
+    (resolve_sources "$(pick_filelist "$design")" "$sources") || exit 1
+    printf 'pnr: block %-20s group %-10s design %-16s lanes %-7s params "%s" settings "%s" sources %s\n' \
+      "$nickname" "${group_of[$block]:-none}" "$design" "${lanes:-default}" "$(echo $top_params)" \
+      "$(block_settings "$design")" "$(wc -l <"$sources")"
+  done
+  echo "pnr: dry run only, nothing laid out"
+  exit 0
+fi
+
+out=$(mkdir -p "$out_arg" && cd "$out_arg" && pwd)
+result_file=$out/result.txt
+touch "$result_file"
+
+# Replace the verdict of one block in result.txt, keeping those of the others
+record_result() {
+  local block=$1 line=$2
+  echo "$line"
+  (
+    flock 9
+    awk -v block="$block" '!(($1 == "PASS" || $1 == "FAIL") && $2 == "pnr" &&
+      ($3 == block || $3 == block ":"))' "$result_file" >"$result_file.new" &&
+      echo "$line" >>"$result_file.new" && mv "$result_file.new" "$result_file"
+  ) 9>"$out/result.lock"
+}
 
 # The commit laid out, marked when the RTL or the flow files differ from it
 commit=$(git -C "$repo" rev-parse --short HEAD 2>/dev/null || echo unknown)
@@ -65,23 +222,23 @@ check_tools
 passed=0
 failed=0
 
+# Drop a setup failure of an earlier run, which the checks above have passed
+(
+  flock 9
+  awk '!($1 == "FAIL" && $2 == "pnr" && $3 == "all:")' "$result_file" >"$result_file.new" &&
+    mv "$result_file.new" "$result_file"
+) 9>"$out/result.lock"
+
 for block in $blocks; do
-  design=${block%%:*}
-  lanes=${block#*:}
-  if [ "$lanes" = "$block" ]; then
-    lanes=
-    top_params=$(block_params "$design")
-    nickname=$design
-  else
-    top_params="LANES $lanes $(block_params "$design")"
-    nickname=${design}_lanes$lanes
-  fi
+  block_setup "$block"
   work=$out/$nickname
   mkdir -p "$work"
+  rm -f "$work/summary.txt"
 
   filelist=$(pick_filelist "$design")
   sources=$work/sources.txt
-  (resolve_sources "$filelist" "$sources") || {
+  (result_file= && resolve_sources "$filelist" "$sources") || {
+    record_result "$nickname" "FAIL pnr $nickname: sources of $filelist not resolved"
     failed=$((failed + 1))
     continue
   }
@@ -89,7 +246,7 @@ for block in $blocks; do
   flow_command "$work" "$sources" "${settings[@]}"
 
   # Run the flow through detailed routing
-  echo "pnr: $nickname ${settings[*]}, log $work/flow.log"
+  echo "pnr: $nickname ${settings[*]} ${top_params:+parameters $top_params}, log $work/flow.log"
   start=$(date +%s)
   timeout "${timeout_hours}h" "${flow[@]}" route >"$work/flow.log" 2>&1 &
   flow_pid=$!
@@ -102,7 +259,7 @@ for block in $blocks; do
   status=$?
   if [ "$status" -ne 0 ]; then
     tail -20 "$work/flow.log"
-    echo "FAIL pnr $nickname: flow stopped with status $status" | tee -a "$result_file"
+    record_result "$nickname" "FAIL pnr $nickname: flow stopped with status $status"
     failed=$((failed + 1))
     continue
   fi
@@ -113,7 +270,7 @@ for block in $blocks; do
   if ! "${flow[@]}" run RUN_SCRIPT="$repo/syn/pnr_timing.tcl" \
     CRN_SUMMARY="$summary" >"$work/timing.log" 2>&1; then
     tail -20 "$work/timing.log"
-    echo "FAIL pnr $nickname: timing script failed" | tee -a "$result_file"
+    record_result "$nickname" "FAIL pnr $nickname: timing script failed"
     failed=$((failed + 1))
     continue
   fi
@@ -138,13 +295,13 @@ for block in $blocks; do
       print bad
     }' "$summary")
   if [ -z "$verdict" ]; then
-    echo "PASS pnr $nickname" | tee -a "$result_file"
+    record_result "$nickname" "PASS pnr $nickname"
     passed=$((passed + 1))
   else
-    echo "FAIL pnr $nickname:$verdict" | tee -a "$result_file"
+    record_result "$nickname" "FAIL pnr $nickname:$verdict"
     failed=$((failed + 1))
   fi
 done
 
-echo "$passed passed, $failed failed" | tee -a "$result_file"
+echo "pnr: ${PNR_GROUP:+group $PNR_GROUP, }$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
