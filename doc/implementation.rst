@@ -77,6 +77,14 @@ environment.
    * - ``PNR_UNITS``
      - ``crn_ctrl``
      - blocks of ``PNR_BLOCKS`` laid out unit by unit instead of whole
+   * - ``PNR_GROUP``
+     - none
+     - layout group laid out by ``make pnr`` in place of ``PNR_BLOCKS`` (see
+       Layout groups)
+   * - ``PNR_DRY_RUN``
+     - 0
+     - 1 prints the blocks that ``make pnr`` would lay out, with their group,
+       parameters and floorplan settings, and stops
    * - ``PNR_TIMEOUT_HOURS``
      - 4
      - limit for the flow of one block, after which the block fails
@@ -98,18 +106,22 @@ For example, the decoder core alone at full size is timed with::
 
    DESIGN=crn_dec_core LANES=256 syn/run_synth.sh build/synth
 
-and a single block is laid out with::
+and a single block or a layout group is laid out with::
 
    PNR_BLOCKS=crn_dec_core:32 make pnr
+   PNR_GROUP=rob make pnr
 
 The default block list of ``make pnr`` is ``crn_ctrl``, ``crn_stats``,
 ``crn_dma_rd``, ``crn_dma_wr``, ``crn_code_store``, ``crn_code_table``,
 ``crn_ingress``, ``crn_arq_combine``, ``crn_dispatch``, ``crn_unload``,
 ``crn_rob``, ``crn_enc_in``, ``crn_enc_table``, ``crn_enc_out``, and the
-encoder core and decoder core at 32 lanes, each unit at its default
-parameters. The core checks that ``LANES`` is a multiple of 32, so 32 is its
-smallest size. The blocks run one after another to keep the memory of the run
-within the machine.
+encoder core and decoder core at 32 lanes. Each unit is laid out at its
+default parameters except where ``crn_top`` sets others, which
+``block_params`` in ``syn/run_pnr.sh`` repeats: the fault log's sources and
+lost count width, the reorder buffer's 3 creators and 4 fillers (the fourth
+for transmit jobs), and the dispatcher's ``ARQ_PRESENT``. The core checks
+that ``LANES`` is a multiple of 32, so 32 is its smallest size. The blocks
+run one after another to keep the memory of the run within the machine.
 
 A block past 40,000 cells can be laid out unit by unit. ``crn_ctrl`` (53,346
 cells) is, by default: ``make pnr`` lays out ``crn_regs``, ``crn_ring_mgr``,
@@ -119,15 +131,19 @@ between them in ``crn_ctrl`` holds no logic of its own. Set ``PNR_UNITS=`` to
 lay out ``crn_ctrl`` whole.
 
 Every run writes ``result.txt`` in its build folder with one ``PASS`` or
-``FAIL`` line per block. ``make synth`` fails when the worst setup slack at the
-slow corner is negative after ``repair_design``, in ``crn_top`` or in a block
-below it. ``make pnr`` fails a block that has an unrouted net, a router DRC
-violation, or negative setup or hold slack at either corner.
+``FAIL`` line per block. ``make synth`` and ``make gls`` start it afresh.
+``make pnr`` replaces only the lines of the blocks it lays out, so the groups
+can be run one at a time into the same ``build/pnr`` and a rerun of one group
+keeps the verdicts of the others. ``make synth`` fails when the worst setup
+slack at the slow corner is negative after ``repair_design``, in ``crn_top`` or
+in a block below it. ``make pnr`` fails a block that has an unrouted net, a
+router DRC violation, or negative setup or hold slack at either corner.
 ``syn/pnr_table.sh build/pnr`` writes one line per laid-out block from its
 summary: cells, area, utilization, setup WNS and TNS and hold WNS at both
 corners, router DRC count, verdict and the commit laid out (marked
-``+changes`` when ``rtl`` or ``syn`` differed from it). It takes several build
-folders when blocks were laid out in separate runs.
+``+changes`` when ``rtl`` or ``syn`` differed from it). A block of the default
+list with no folder yet gets a ``not run`` line with its group. The script
+takes several build folders when blocks were laid out in separate ones.
 
 Flow configuration
 ------------------
@@ -1357,6 +1373,159 @@ The worst path ending in each unit, after ``repair_design``
 
 The level counts after ``repair_design`` include the buffers it inserts.
 
+Layout groups
+-------------
+
+The layouts run as one flow job per slot of about three hours, on a copy of
+the repository with the machine to themselves (8 cores, 24 GB, ``FLOW_CORES``
+left at the core count). ``syn/run_pnr.sh`` divides the default list, after
+the unit lists of ``PNR_UNITS``, into the named groups below, and every block
+is in exactly one group. A group is laid out with::
+
+   PNR_GROUP=<group> make pnr
+
+and every group writes into ``build/pnr``, so that after any number of them::
+
+   syn/pnr_table.sh build/pnr
+
+shows the blocks laid out so far and a ``not run`` line for each of the rest.
+Before a slot you can check what a group will run, with its parameters and
+floorplan settings, without starting the flow::
+
+   PNR_DRY_RUN=1 PNR_GROUP=<group> make pnr
+
+``make pnr`` fails when the group is unknown or empty, when ``PNR_BLOCKS`` is
+set beside it, and when a block of the default list is in no group or in two.
+The last check runs for every group, so a change to the default list or to a
+unit list must come with a change to the groups.
+
+A group may name a whole block, a unit of a block laid out unit by unit, or
+``parent/unit``. The last form counts only while the parent is laid out unit
+by unit, and a parent named on its own stands for those of its units that no
+group names. This lets the groups of ``crn_unload`` hold for both its whole
+form and its unit list.
+
+The groups are sized from the synthesized cell counts. A block near 30,000
+cells or more runs alone. A block near 40,000 cells needs the memory of the
+machine (about 13 GB was estimated for ``crn_dma_rd`` at 43,290 cells), and
+the blocks of a shared group come to about 33,000 cells or less. The earlier
+layouts ran with ``FLOW_CORES=2`` on a loaded machine (see Layout results),
+where ``crn_irq`` (3,928 cells) took 39 minutes and ``crn_arq_combine``
+(10,375 cells) had not finished detailed routing after 115 minutes, so none
+of these figures is a run time on the whole machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - order
+     - group
+     - blocks
+     - cells (synthesis)
+   * - 1
+     - ``regs``
+     - ``crn_regs``, ``crn_irq``, ``crn_arq_combine``
+     - 13,428, 3,088 and 9,000 (25,516)
+   * - 2
+     - ``rob``
+     - ``crn_rob``, ``crn_dma_wr``
+     - 10,850 and 15,490 (26,340)
+   * - 3
+     - ``ingress``
+     - ``crn_ingress``, ``crn_code_store``
+     - not synthesized on their own
+   * - 4
+     - ``ctrl``
+     - ``crn_ring_mgr``, ``crn_cq``, ``crn_fault_log``
+     - 19,070, 7,494 and 5,548 (32,112)
+   * - 5
+     - ``enc_in``
+     - ``crn_enc_in``
+     - 30,424
+   * - 6
+     - ``stats``
+     - ``crn_stats``
+     - 32,334
+   * - 7
+     - ``dma_rd``
+     - ``crn_dma_rd``
+     - 34,382
+   * - 8
+     - ``code_table``
+     - ``crn_code_table``
+     - 37,199
+   * - 9
+     - ``enc_core``
+     - ``crn_enc_core`` at 32 lanes
+     - not synthesized, about 35,000 between the 73,200 cells at 64 lanes
+       and the 301,788 at 256
+   * - 10
+     - ``enc_table``
+     - ``crn_enc_table``
+     - 39,484
+   * - 11
+     - ``unload_pack``
+     - ``crn_unload_pack`` (once ``crn_unload`` is laid out unit by unit),
+       ``crn_enc_out``
+     - under 20,000 and 9,492
+   * - 12
+     - ``unload``
+     - the other units of ``crn_unload``, or ``crn_unload`` whole
+     - under 20,000 each, 72,178 whole
+   * - 13
+     - ``dec_core``
+     - ``crn_dec_core`` at 32 lanes
+     - 49,322
+   * - 14
+     - ``dispatch``
+     - ``crn_dispatch``
+     - 63,615 at ``ARQ_PRESENT`` 0
+
+The counts of the ``crn_ctrl`` units are their shares of the ``crn_ctrl``
+netlist (see Shared unit area). ``crn_rob`` and ``crn_dma_rd`` were
+synthesized for this section on commit ``40468ca`` with ``FLOW_CORES=2``,
+``crn_rob`` with the parameters that ``crn_top`` gives it. The other counts
+come from the sections above and from the README.
+
+Run the groups in the order of the table. The first two hold the blocks
+whose earlier layouts give a run time on the loaded machine, so their slots
+give the rate on the whole machine and show whether the larger groups fit
+before those start. The groups grow from there. ``enc_table``,
+``unload_pack`` and ``unload`` come after the changes that move the encoder
+table's slot RAMs onto macros and give ``crn_unload`` its unit list. Until
+the unit list is in, ``unload`` lays out ``crn_unload`` whole at 72,178
+cells, which does not fit a slot. ``dec_core`` and ``dispatch`` are over
+40,000 cells and come last. The core is already at its smallest ``LANES``.
+The dispatcher has no reduced size or unit list yet (its own level holds the
+buffer table summary, so its units do not cover it), and the rate measured
+in the first slots tells whether it needs one.
+
+``crn_dma_rd`` is laid out whole. The 43,290 cells once given for it were of
+an earlier RTL, and commit ``40468ca`` synthesizes to 34,382 cells
+(``DESIGN=crn_dma_rd FLOW_CORES=2 make synth``), under the 40,000 of a whole
+block. Its smallest meaningful reduction keeps one client of each kind, that
+is, the first-copy client with its reserved read slots (``RD_ARQ``), the frame
+client with its burst cap (``RD_FRAME``) and a plain client (``RD_DESC``).
+``CLIENTS`` 3 does exactly that, since the module needs ``RD_ARQ`` and
+``RD_FRAME`` below ``CLIENTS`` and the payload client is another plain one.
+``crn_top`` passes only ``ARQ_BUF_BEATS``, at 256 in the default build, which
+is the module's default.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``crn_dma_rd``
+     - cells
+     - area (um2)
+     - worst slack after ``repair_design`` (ps)
+   * - default, 4 clients
+     - 34,382
+     - 11,325
+     - +386.1
+   * - ``CLIENTS`` 3 (``SYNTH_PARAMS="CLIENTS 3"``)
+     - 26,883
+     - 9,086
+     - +458.2
+
 Layout results
 --------------
 
@@ -1518,8 +1687,8 @@ What the flow's reports show:
   placer took 13 min (10 macros), global routing 30 min (1,050 s of it pin
   access). The run was stopped at the start of detailed routing to free its
   slot for ``crn_irq``, since it could not finish in the time box. At the
-  global routing estimate the slow corner misses setup by 0.6 ps on an
-  output port, on the RTL path below, which must be fixed in the RTL:
+  global routing estimate the slow corner missed setup by 0.6 ps on an
+  output port, on the RTL path below, which the RTL now registers:
 
   .. list-table::
      :header-rows: 1
@@ -1536,12 +1705,48 @@ What the flow's reports show:
          valid and ``crn_log_hold``'s lost count, straight to the port with
          its 500 ps output budget
 
-  The lost count of ``crn_log_hold`` is combinational from the RAM read
-  through the check, so the path carries the macro's read, the syndrome and
-  the port budget in one cycle. Registering the log event valid (or the
-  lost count) before the port would fix it. ``SETUP_SLACK_MARGIN`` (20 ps,
-  committed after this run) asks the repair for 20 ps more on this path; its
-  next layout shows whether resizing is enough.
+  The lost count of ``crn_log_hold`` was combinational from the RAM read
+  through the check, so the path carried the macro's read, the syndrome and
+  the port budget in one cycle. Commit ``46eefdc`` registers the log event
+  and its valid before ``crn_log_hold``. Every event still enters the queue,
+  one cycle later and in the same order, because a retirement gives at most
+  one event and the register takes a new one every cycle. The lost count now
+  depends only on the queue's own registers and ``log_rob_ready``.
+  ``DESIGN=crn_rob make synth`` (``FLOW_CORES=2``, default parameters) gives
+  the worst path to each output after ``repair_design`` below, before on the
+  RTL laid out (commit ``78473c1``, the same ``crn_rob`` and ``crn_log_hold``
+  as ``f99729b``) and after on commit ``40468ca``. The other outputs start at
+  a flop and keep +958 ps or more in both, so they are left out. After the change
+  no path from the record RAM or its wrapper reaches an output, where before
+  only ``rob_log_lost`` had one.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - output
+       - before (ps, levels, start)
+       - after (ps, levels, start)
+     * - ``rob_log_lost``
+       - +167.8, 15, record RAM ``rdata_out``
+       - +526.7, 3, ``log_rob_ready``
+     * - ``rob_filler_ready``
+       - +373.7, 7, ``filler_rob_valid``
+       - +373.7, 7, ``filler_rob_valid``
+     * - ``rob_code_job_done``
+       - +574.7, 2, ``cq_rob_ready``
+       - +604.9, 1, ``cq_rob_ready``
+     * - ``rob_log_event``
+       - +800.0, 7, ``u_log_hold.rd_ptr_q``
+       - +812.4, 6, ``u_log_hold.rd_ptr_q``
+     * - ``rob_ring_empty``, ``rob_free``
+       - +917.4, 4 and +936.9, 3, the ring counts
+       - +896.2, 5 and +913.4, 5, the ring counts
+
+  At the parameters that ``crn_top`` gives it (``CREATORS`` 3, ``FILLERS``
+  4, ``RX_FILLERS`` 7), which ``make pnr`` now uses, ``crn_rob`` is 10,850
+  cells with a worst slack of +165.1 ps after ``repair_design``, and its
+  outputs keep the same starts (``rob_filler_ready`` +392.7 ps). Its layout
+  was not run again.
 - ``crn_unload`` (72,178 cells) is over 40,000 cells, and neither a reduced
   size nor its units fit. Its coarse elaboration (Yosys, no mapping) gives
   5,245 flop bits and 480 32-bit adders in ``crn_unload_pack``, 624 flop
@@ -1553,15 +1758,16 @@ What the flow's reports show:
   bits. This is RTL memory organization: the output buffer onto a RAM macro
   (through ``crn_ram_1r1w``) and the parent's control in a unit of its own
   would make a unit list possible. It was not run.
-- ``crn_dma_rd`` (43,290 cells, 25 macros) has no units, and its per-client
-  logic (16 SECDED decoders, four 3-entry output queues of 258 bits) does
-  not shrink with its buffer parameters, whose buffers are macros. It can be
-  laid out whole when nothing else large runs (about 13 GB at the rate of
-  the 30,000-cell blocks), or at a reduced ``CLIENTS``, which was not tried.
-  The earlier stops of ``crn_dma_rd`` and ``crn_dma_wr`` in global routing
-  match the pin access times above, not congestion.
-- ``crn_enc_table`` (82,219 cells) is mostly slot RAMs built from flops by
-  the RAM wrapper (each at most 4,096 bits), RTL memory organization.
+- ``crn_dma_rd`` has no units, and its per-client logic (a SECDED decoder
+  for every slice of every client, four 3-entry output queues of 258 bits)
+  does not shrink with its buffer parameters, whose buffers are macros. At
+  34,382 cells on commit ``40468ca`` it is laid out whole in a group of its
+  own (see Layout groups). The earlier stops of ``crn_dma_rd`` and
+  ``crn_dma_wr`` in global routing match the pin access times above, not
+  congestion.
+- ``crn_enc_table`` (39,484 cells, see Encoder table timing) is mostly slot
+  RAMs built from flops by the RAM wrapper (each at most 4,096 bits), RTL
+  memory organization.
 - The 32-lane decoder core (about 53,000 cells, 23 macros) was not run: it
   is over 40,000 cells and needs the machine alone. The cause of its earlier
   stop in detailed routing is still not established; its global routing
@@ -1729,13 +1935,15 @@ Open items
 - ``make pnr`` passes one block of its default list, ``crn_irq`` (see
   Layout results). ``crn_arq_combine`` and ``crn_rob`` were stopped in
   detailed routing at the end of their time box, and the other blocks were
-  not started. ``crn_rob`` misses setup by 0.6 ps at the global routing
-  estimate on its ``rob_log_lost`` output, an RTL path.
-- ``crn_unload`` (72,178 cells) and ``crn_dma_rd`` (43,290 cells) are over
-  the 40,000 cells of a whole block. ``crn_unload`` keeps logic and a
-  4,096-bit flop buffer at its own level, so no unit list covers it, and
-  ``crn_dma_rd`` has no units; ``syn/run_pnr.sh`` has no reduced size or unit
-  list for either.
+  not started. The 0.6 ps setup miss of ``crn_rob`` at the global routing
+  estimate on ``rob_log_lost`` was an RTL path, which is now registered, and
+  the block has not been laid out since. The remaining blocks run in the
+  layout groups, one group per slot (see Layout groups).
+- ``crn_unload`` (72,178 cells) is over the 40,000 cells of a whole block.
+  It keeps logic and a 4,096-bit flop buffer at its own level, so no unit
+  list covers it yet. ``crn_dispatch`` (63,615 cells) is over 40,000 cells
+  as well and has neither a reduced size nor a unit list in
+  ``syn/run_pnr.sh``.
 - The port clock latency is a single value per block. A block whose tree
   spreads more than the input and output paths can absorb at both corners
   needs hold buffers on its ports.

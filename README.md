@@ -277,12 +277,14 @@ as KNOWN by `make test`.
   iteration, ordinary lower-layer ones that later iterations clear), and
   `crn_rob` at the start of detailed routing, with -0.6 ps of setup at WC in
   the estimate after global routing (the RAM read select, SECDED syndrome
-  and the fault log hold's lost count, straight to the `rob_log_lost` port).
+  and the fault log hold's lost count, straight to the `rob_log_lost` port,
+  an RTL path that is now registered).
   No block had global routing overflow, and the router's pin access took
   most of each run. `crn_unload` (72,178 cells, with a 4,096-bit output
-  buffer of flops), `crn_dma_rd` (43,290 cells) and the 32-lane decoder core
-  are over 40,000 cells and were not run, and the other blocks were not
-  started. Layouts of this list have now been attempted three times without
+  buffer of flops) and the 32-lane decoder core are over 40,000 cells and
+  were not run. `crn_dma_rd` (34,382 cells on the present RTL) was not run
+  either, and the other blocks were not started. The remaining layouts are
+  planned in groups of one flow slot each (`PNR_GROUP`). Layouts of this list have now been attempted three times without
   finishing, so the misses stand with these figures.
 - The ERROR state of the interface specification (Descriptor rings) retires
   a ring's jobs in flight without writing their completions, which
