@@ -43,29 +43,30 @@ block_params() {
   esac
 }
 
-# Layout groups, each sized for one flow slot of about three hours on the
-# whole machine. An entry is a block of the default list or one of its units,
-# or parent/unit for a unit of a block that may be laid out whole, which
-# counts only while the parent is laid out unit by unit. A block laid out unit
-# by unit stands for those of its units that no group names on their own.
-layout_groups="ctrl regs rob ingress stats code_table enc_in enc_table dma_rd dispatch
-  unload_pack unload enc_core dec_core"
+# Layout groups in the order they are run, each sized for one flow slot of
+# about three hours on the whole machine. An entry is a block of the default
+# list or one of its units, or parent/unit for a unit of a block that may be
+# laid out whole, which counts only while the parent is laid out unit by unit.
+# A block laid out unit by unit stands for those of its units that no group
+# names on their own.
+layout_groups="regs rob ingress ctrl enc_in stats dma_rd code_table enc_core enc_table
+  unload_pack unload dec_core dispatch"
 group_entries() {
   case "$1" in
-    ctrl) echo "crn_ring_mgr crn_cq crn_fault_log" ;;
     regs) echo "crn_regs crn_irq crn_arq_combine" ;;
     rob) echo "crn_rob crn_dma_wr" ;;
     ingress) echo "crn_ingress crn_code_store" ;;
-    stats) echo "crn_stats" ;;
-    code_table) echo "crn_code_table" ;;
+    ctrl) echo "crn_ring_mgr crn_cq crn_fault_log" ;;
     enc_in) echo "crn_enc_in" ;;
-    enc_table) echo "crn_enc_table" ;;
+    stats) echo "crn_stats" ;;
     dma_rd) echo "crn_dma_rd" ;;
-    dispatch) echo "crn_dispatch" ;;
+    code_table) echo "crn_code_table" ;;
+    enc_core) echo "crn_enc_core:32" ;;
+    enc_table) echo "crn_enc_table" ;;
     unload_pack) echo "crn_unload/crn_unload_pack crn_enc_out" ;;
     unload) echo "crn_unload" ;;
-    enc_core) echo "crn_enc_core:32" ;;
     dec_core) echo "crn_dec_core:32" ;;
+    dispatch) echo "crn_dispatch" ;;
     *) return 1 ;;
   esac
 }
@@ -174,7 +175,8 @@ block_setup() {
     top_params=$(block_params "$design")
     nickname=$design
   else
-    top_params="LANES $lanes $(block_params "$design")"
+    top_params="LANES $lanes"
+    [ -z "$(block_params "$design")" ] || top_params="$top_params $(block_params "$design")"
     nickname=${design}_lanes$lanes
   fi
 }
@@ -246,7 +248,8 @@ for block in $blocks; do
   flow_command "$work" "$sources" "${settings[@]}"
 
   # Run the flow through detailed routing
-  echo "pnr: $nickname ${settings[*]} ${top_params:+parameters $top_params}, log $work/flow.log"
+  echo "pnr: $nickname${settings[*]:+ settings ${settings[*]}}${top_params:+ parameters $top_params}," \
+    "log $work/flow.log"
   start=$(date +%s)
   timeout "${timeout_hours}h" "${flow[@]}" route >"$work/flow.log" 2>&1 &
   flow_pid=$!
