@@ -1482,14 +1482,15 @@ of these figures is a run time on the whole machine.
 
 The counts of the ``crn_ctrl`` units are their shares of the ``crn_ctrl``
 netlist (see Shared unit area). ``crn_rob`` and ``crn_dma_rd`` were
-synthesized for this section on commit ``40468ca`` with ``FLOW_CORES=2``,
-``crn_rob`` with the parameters that ``crn_top`` gives it. The other counts
+synthesized for this section on commit ``40468ca`` with ``FLOW_CORES=2``
+on a shared machine (load average about 8 to 10 on its 8 cores), ``crn_rob``
+with the parameters that ``crn_top`` gives it. The other counts
 come from the sections above and from the README.
 
-Run the groups in the order of the table. The first two hold the blocks
-whose earlier layouts give a run time on the loaded machine, so their slots
-give the rate on the whole machine and show whether the larger groups fit
-before those start. The groups grow from there. ``enc_table``,
+Run the groups in the order of the table. The first two hold the three
+blocks laid out before (``crn_irq``, ``crn_arq_combine`` and ``crn_rob``),
+so their slots give the rate on the whole machine against the earlier runs
+and show whether the larger groups fit before those start. The groups grow from there. ``enc_table``,
 ``unload_pack`` and ``unload`` come after the changes that move the encoder
 table's slot RAMs onto macros and give ``crn_unload`` its unit list. Until
 the unit list is in, ``unload`` lays out ``crn_unload`` whole at 72,178
