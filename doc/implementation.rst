@@ -1483,7 +1483,7 @@ of these figures is a run time on the whole machine.
 The counts of the ``crn_ctrl`` units are their shares of the ``crn_ctrl``
 netlist (see Shared unit area). ``crn_rob`` and ``crn_dma_rd`` were
 synthesized for this section on commit ``40468ca`` with ``FLOW_CORES=2``
-on a shared machine (load average about 8 to 10 on its 8 cores), ``crn_rob``
+on a shared machine (load average 8 to 27 on its 8 cores), ``crn_rob``
 with the parameters that ``crn_top`` gives it. The other counts
 come from the sections above and from the README.
 
