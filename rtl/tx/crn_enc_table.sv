@@ -97,6 +97,7 @@ module crn_enc_table
 
   // Core read side
   logic      [       ENC_SLOTS-1:0][      RAM_W-1:0]             ram_rdata;
+  logic      [       ENC_SLOTS-1:0][SLOT_DATA_W-1:0]             ram_field;
   logic      [          SLOT_W-1:0]                              rd_turn_s1;
   logic      [      ENC_BANK_W-1:0]                              rd_bank_s1;
   logic      [       ENC_SLOTS-1:0]                              slot_valid_s1;
@@ -367,13 +368,17 @@ module crn_enc_table
     end
   end
 
-  // Pick the bank's field and turn RAM order back into slot order
+  // Pick the bank's field of every RAM ahead of the turn, which then moves
+  // fields instead of whole words
+  for (genvar k = 0; k < ENC_SLOTS; k++) begin : g_field
+    assign ram_field[k] = ram_rdata[k][SLOT_DATA_W*rd_bank_s1+:SLOT_DATA_W];
+  end
+
+  // Turn RAM order back into slot order
   for (genvar k = 0; k < ENC_SLOTS; k++) begin : g_unturn
-    logic [      RAM_W-1:0] ram_word;
     logic [SLOT_DATA_W-1:0] slot_data;
 
-    assign ram_word = ram_rdata[SLOT_W'(k)+rd_turn_s1];
-    assign slot_data = ram_word[SLOT_DATA_W*rd_bank_s1+:SLOT_DATA_W];
+    assign slot_data = ram_field[SLOT_W'(k)+rd_turn_s1];
     assign tbl_core_slots[k].valid = slot_valid_s1[k];
 
     // Zero empty slots, whose RAM words may never have been written
