@@ -395,8 +395,10 @@ syn/run_synth.sh``. Slack is as synthesized and equal after
      - +271.7
      - ``rob_cq_ring[2]`` to the completion queue write state, 17 levels
 
-Most of ``crn_enc_table`` is its slot RAMs, each at most 4,096 bits and so
-built from flops by the RAM wrapper.
+At that commit the encoder table held one code, and each of its slot RAMs
+(128 x 13 bits) was built from flops by the RAM wrapper. Each slot RAM now
+holds a 13-bit field for each of the four banks, 6,656 bits, and is one
+128 x 64 register file macro (see Encoder table timing).
 
 Shared unit timing
 ------------------
@@ -672,6 +674,50 @@ read pointer to the build fill counts (+426.7 ps, 22 levels). The worst path
 of the unit starts at the core's read column, a register of ``crn_enc_core``
 that the unit run charges 500 ps, so in ``crn_top`` it is expected to keep
 more slack than here.
+
+The eight slot RAMs are 128 x 52 bits each, past the 4,096 bits up to which
+``crn_ram_1r1w`` builds a RAM from flops, so each is one
+``fakeregfile_128x64`` macro with 12 bits unused. Fewer, wider macros would
+cost build rate. The core reads the same column from every slot RAM, but a
+build writes up to eight entries of different columns in one cycle, so every
+slot RAM needs its own write port. Most of the remaining
+cells are the fill counts, 2,048 flops for the banks and 512 for the build,
+with their lookups.
+
+The core's read used to turn whole 52-bit RAM words into slot order and then
+pick the bank's field. It now picks the field of each RAM first, so the turn
+moves 13-bit fields. The figures below are from ``DESIGN=crn_enc_table make
+synth`` at the slow corner with ``FLOW_CORES=2``, on a shared machine with a
+load average of 8 to 25 on 8 cores. Before is commit ``40468ca`` and after is
+commit ``661ba8e``. Slack is equal as synthesized and after ``repair_design``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - before
+     - after
+   * - cells
+     - 39,133
+     - 37,929
+   * - flops
+     - 3,799
+     - 3,799
+   * - area
+     - 7,012 um2
+     - 6,911 um2
+   * - macros
+     - 8 ``fakeregfile_128x64``
+     - 8 ``fakeregfile_128x64``
+   * - worst slack
+     - +385.5 ps, ``rsp_rd_q`` to ``build_fill_q``, 23 levels
+     - +394.4 ps, ``core_tbl_rd_col`` to ``slot_valid_s1``, 16 levels
+   * - slot RAM read to ``tbl_core_slots``
+     - +522.0 ps, 14 levels
+     - +555.9 ps, 12 levels
+
+The build path moved from +385.5 ps to +442.0 ps without a change to its
+RTL, which is the usual spread between runs.
 
 Shared unit area
 ----------------
@@ -1560,8 +1606,10 @@ What the flow's reports show:
   the 30,000-cell blocks), or at a reduced ``CLIENTS``, which was not tried.
   The earlier stops of ``crn_dma_rd`` and ``crn_dma_wr`` in global routing
   match the pin access times above, not congestion.
-- ``crn_enc_table`` (82,219 cells) is mostly slot RAMs built from flops by
-  the RAM wrapper (each at most 4,096 bits), RTL memory organization.
+- ``crn_enc_table`` (37,929 cells as synthesized, 8 register file macros
+  for its slot RAMs) is under 40,000 cells and can be laid out whole. It was
+  not run. The 82,219 cells of the earlier figure were from the RTL of
+  commit ``5bbe4e3``, whose slot RAMs were built from flops.
 - The 32-lane decoder core (about 53,000 cells, 23 macros) was not run: it
   is over 40,000 cells and needs the machine alone. The cause of its earlier
   stop in detailed routing is still not established; its global routing

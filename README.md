@@ -302,6 +302,10 @@ as KNOWN by `make test`.
   job count is lost. The code table's checker (`a_jobs_exact`) would report
   it, and no test has reached it. Found by reading the dispatcher and the
   code table.
+- The encoder table's slot RAMs hold the column-ordered code entries without
+  check bits, although Faults and recovery in the interface specification
+  asks for SECDED on every shared RAM that holds code entries. Found by
+  reading, not yet built.
 - Top-level test `commit_under_traffic` does not saturate the code under
   commit: each 36-cycle commit window sees 2 to 8 completions and 2 to 4 TX
   frames of that code, so the 16-cycle bound is met there with 0 to 4 extra
