@@ -680,9 +680,8 @@ The eight slot RAMs are 128 x 52 bits each, past the 4,096 bits up to which
 ``fakeregfile_128x64`` macro with 12 bits unused. Fewer, wider macros would
 cost build rate. The core reads the same column from every slot RAM, but a
 build writes up to eight entries of different columns in one cycle, so every
-slot RAM needs its own write port. Most of the remaining
-cells are the fill counts, 2,048 flops for the banks and 512 for the build,
-with their lookups.
+slot RAM needs its own write port. The fill counts are 2,560 of the unit's
+3,799 flops (2,048 for the banks and 512 for the build).
 
 The core's read used to turn whole 52-bit RAM words into slot order and then
 pick the bank's field. It now picks the field of each RAM first, so the turn
