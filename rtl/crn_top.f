@@ -44,7 +44,9 @@ rtl/rx/crn_load_bus.sv
 rtl/rx/crn_mem_src.sv
 rtl/rx/crn_rob.sv
 rtl/rx/crn_unload.sv
+rtl/rx/crn_unload_ctrl.sv
 rtl/rx/crn_unload_pack.sv
+rtl/rx/crn_unload_queue.sv
 rtl/rx/crn_watchdog.sv
 rtl/tx/crn_enc_pkg.sv
 rtl/tx/crn_enc_core.sv

@@ -99,7 +99,8 @@ module crn_top
   localparam int LOG_DMA_RD = LOG_CODE + 1;
   localparam int LOG_DMA_WR = LOG_DMA_RD + 1;
   localparam int LOG_ROB = LOG_DMA_WR + 1;
-  localparam int LOG_SOURCES = LOG_ROB + 1;
+  localparam int LOG_UNLD = LOG_ROB + 1;
+  localparam int LOG_SOURCES = LOG_UNLD + 1;
   localparam int LOG_LOST_W = 4;
   localparam int CORE_LOG_DEPTH = 4;
   localparam int ROB_COUNT_W = ROB_SLOT_W + 1;
@@ -322,6 +323,7 @@ module crn_top
   logic          [    NUM_CORES-1:0]                   core_copy_log_valid;
   fault_event_t  [    NUM_CORES-1:0]                   core_copy_log_event;
   logic                                                rob_log_lost;
+  logic                                                unld_log_lost;
 
   // Statistics
   logic                                                regs_stats_snap;
@@ -875,8 +877,14 @@ module crn_top
       .unld_rob_rec         (filler_rob_rec[ROB_FILL_UNLD]),
       .rob_unld_ready       (rob_filler_ready[ROB_FILL_UNLD]),
       .unld_disp_done       (unld_disp_done),
-      .unld_disp_core       (unld_disp_core)
+      .unld_disp_core       (unld_disp_core),
+      .unld_log_valid       (log_src_valid[LOG_UNLD]),
+      .unld_log_event       (log_src_event[LOG_UNLD]),
+      .log_unld_ready       (log_src_ready[LOG_UNLD]),
+      .unld_log_lost        (unld_log_lost)
   );
+
+  assign log_src_lost[LOG_UNLD] = LOG_LOST_W'(unld_log_lost);
 
   assign unused_unld_done = ^{unld_disp_done, unld_disp_core};
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_unld_mem

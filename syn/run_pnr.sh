@@ -15,7 +15,7 @@ default_blocks="crn_ctrl crn_stats crn_dma_rd crn_dma_wr crn_code_store crn_code
   crn_ingress crn_arq_combine crn_dispatch crn_unload crn_rob
   crn_enc_in crn_enc_table crn_enc_out crn_enc_core:32 crn_dec_core:32"
 blocks=${PNR_BLOCKS:-$default_blocks}
-unit_blocks=${PNR_UNITS-crn_ctrl}
+unit_blocks=${PNR_UNITS-crn_ctrl crn_unload}
 timeout_hours=${PNR_TIMEOUT_HOURS:-4}
 
 # Floorplan settings of a block that differ from the configuration
@@ -29,6 +29,7 @@ block_settings() {
 block_units() {
   case "$1" in
     crn_ctrl) echo "crn_regs crn_ring_mgr crn_cq crn_irq crn_fault_log" ;;
+    crn_unload) echo "crn_unload_ctrl crn_unload_pack crn_crc32 crn_unload_queue" ;;
     *) echo "$1" ;;
   esac
 }
@@ -36,7 +37,7 @@ block_units() {
 # Parameters of a unit that differ from its defaults, as crn_top sets them
 block_params() {
   case "$1" in
-    crn_fault_log) echo "NUM_SOURCES 9 LOST_W 4" ;;
+    crn_fault_log) echo "NUM_SOURCES 10 LOST_W 4" ;;
     *) echo "" ;;
   esac
 }

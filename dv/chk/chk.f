@@ -26,6 +26,8 @@ dv/chk/crn_rob_chk.sv
 dv/chk/crn_shift_chk.sv
 dv/chk/crn_stats_counter_chk.sv
 dv/chk/crn_unload_chk.sv
+dv/chk/crn_unload_ctrl_chk.sv
+dv/chk/crn_unload_queue_chk.sv
 dv/chk/crn_enc_core_chk.sv
 dv/chk/crn_enc_in_chk.sv
 dv/chk/crn_enc_pack_chk.sv

@@ -3,10 +3,7 @@
 module crn_unload_chk
   import crn_pkg::*;
 #(
-    parameter  int NUM_CORES  = NUM_CORES_MAX,
-    parameter  int OUT_DEPTH  = 16,
-    parameter  int PIPE_CNT_W = 4,
-    localparam int OUT_CNT_W  = $clog2(OUT_DEPTH + 1)
+    parameter int NUM_CORES = NUM_CORES_MAX
 ) (
     input logic                                  clk,
     input logic                                  rst_n,
@@ -35,14 +32,7 @@ module crn_unload_chk
     input logic      [CHAN_SEL_W-1:0]            disp_unld_kill_buffer,
     input logic                                  unld_disp_killed,
     input logic      [    CORE_W-1:0]            unld_disp_killed_core,
-    input logic      [CHAN_SEL_W-1:0]            unld_disp_killed_buffer,
-    input logic      [   BEATS_W-1:0]            beats_due_q,
-    input logic      [ OUT_CNT_W-1:0]            out_count_q,
-    input logic      [PIPE_CNT_W-1:0]            pipe_count_q,
-    input logic                                  save_pass_q,
-    input logic                                  flush_pending_q,
-    input logic                                  erase_pending_q,
-    input logic                                  out_push
+    input logic      [CHAN_SEL_W-1:0]            unld_disp_killed_buffer
 );
 
   // Quiet in reset
@@ -140,27 +130,6 @@ module crn_unload_chk
 
   no_column_on_kill :
   assert property (@(posedge clk) disable iff (!rst_n) kill_hit |-> unld_core_ready == '0);
-
-  // The output queue has a place for every beat still owed to it: the beats in the queue, one per
-  // column in the packing pipeline of the output pass and the flush of its partial beat, or two
-  // per column in the pipeline of the save pass and the erase beat that follows a hard beat. A
-  // column is taken only with room for all of them, so the queue never takes a beat while full
-  // and never overwrites the beat that it offers to the write client.
-  logic [31:0] beats_owed;
-
-  assign beats_owed = 32'(out_count_q) + (save_pass_q ?
-      2 * 32'(pipe_count_q) + 32'(erase_pending_q) : 32'(pipe_count_q) + 32'(flush_pending_q));
-
-  out_room :
-  assert property (@(posedge clk) disable iff (!rst_n) beats_owed <= 32'(OUT_DEPTH));
-
-  out_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    out_push |-> 32'(out_count_q) < 32'(OUT_DEPTH));
-
-  // Every requested beat is made before the record
-  beats_complete :
-  assert property (@(posedge clk) disable iff (!rst_n) unld_rob_valid |-> beats_due_q == '0);
 
   // Columns arrive in order after each start, and a core is released only with no column offered
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core

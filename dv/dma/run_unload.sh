@@ -24,7 +24,11 @@ if ! prebuilt "$build/obj/Vtb_crn_unload" && ! verilator $coverage --binary --ti
     --x-assign unique --x-initial unique \
     --timescale 1ns/1ps --top-module tb_crn_unload --Mdir "$build/obj" \
     rtl/lint/waivers.vlt dv/dma/waivers.vlt \
-    rtl/crn_pkg.sv rtl/rx/crn_crc32.sv rtl/rx/crn_unload.sv rtl/rx/crn_unload_pack.sv dv/chk/crn_unload_chk.sv \
+    rtl/crn_pkg.sv rtl/common/crn_secded_enc.sv rtl/common/crn_secded_dec.sv \
+    rtl/common/crn_ram_1r1w.sv -f dv/macros/macros.f dv/macros/crn_ram_1r1w_flip.sv \
+    rtl/rx/crn_crc32.sv rtl/rx/crn_unload.sv rtl/rx/crn_unload_ctrl.sv rtl/rx/crn_unload_pack.sv \
+    rtl/rx/crn_unload_queue.sv dv/chk/crn_unload_chk.sv dv/chk/crn_unload_ctrl_chk.sv \
+    dv/chk/crn_unload_queue_chk.sv \
     dv/dma/tb_crn_unload.sv >"$build/build.log" 2>&1; then
   grep -E "%(Error|Warning)" "$build/build.log" | head -30
   echo "FAIL tb_crn_unload (build)"

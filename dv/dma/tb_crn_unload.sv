@@ -16,85 +16,93 @@ module tb_crn_unload;
   // Assert reset before the first edge so that flops start in reset
   initial #0.5 rst_n = 1'b0;
 
-  logic                                      disp_unld_valid;
-  logic                                      unld_disp_ready;
-  unld_job_t                                 disp_unld_job;
-  logic                                      disp_unld_kill;
-  logic                                      unld_disp_kill_ready;
-  logic      [    CORE_W-1:0]                disp_unld_kill_core;
-  logic      [CHAN_SEL_W-1:0]                disp_unld_kill_buffer;
-  logic                                      unld_disp_killed;
-  logic      [    CORE_W-1:0]                unld_disp_killed_core;
-  logic      [CHAN_SEL_W-1:0]                unld_disp_killed_buffer;
-  logic      [ NUM_CORES-1:0]                unld_core_start;
-  logic      [ NUM_CORES-1:0]                core_unld_valid;
-  logic      [ NUM_CORES-1:0]                unld_core_ready;
-  logic      [ NUM_CORES-1:0][    COL_W-1:0] core_unld_col;
-  logic      [ NUM_CORES-1:0][LANES_MAX-1:0] core_unld_dec;
-  logic      [ NUM_CORES-1:0][LANES_MAX-1:0] core_unld_hard;
-  logic      [ NUM_CORES-1:0][LANES_MAX-1:0] core_unld_erase;
-  logic      [ NUM_CORES-1:0]                core_disp_unld_done;
-  logic      [ NUM_CORES-1:0]                core_disp_unld_fault;
-  mem_id_e                                   core_disp_unld_mem    [NUM_CORES];
-  logic      [ NUM_CORES-1:0][         15:0] core_disp_unld_addr;
-  logic      [ NUM_CORES-1:0]                unld_core_release;
-  logic                                      unld_dma_wr_req_valid;
-  logic                                      dma_unld_wr_req_ready;
-  dma_req_t                                  unld_dma_wr_req;
-  logic                                      unld_dma_wr_valid;
-  logic                                      dma_unld_wr_ready;
-  logic      [AXI_DATA_W-1:0]                unld_dma_wr_data;
-  logic                                      dma_unld_wr_rsp_valid;
-  logic                                      dma_unld_wr_rsp_error;
-  logic                                      unld_rob_valid;
-  logic      [ROB_ADDR_W-1:0]                unld_rob_index;
-  cpl_rec_t                                  unld_rob_rec;
-  logic                                      rob_unld_ready;
-  logic                                      unld_disp_done;
-  logic      [    CORE_W-1:0]                unld_disp_core;
+  logic                                         disp_unld_valid;
+  logic                                         unld_disp_ready;
+  unld_job_t                                    disp_unld_job;
+  logic                                         disp_unld_kill;
+  logic                                         unld_disp_kill_ready;
+  logic         [    CORE_W-1:0]                disp_unld_kill_core;
+  logic         [CHAN_SEL_W-1:0]                disp_unld_kill_buffer;
+  logic                                         unld_disp_killed;
+  logic         [    CORE_W-1:0]                unld_disp_killed_core;
+  logic         [CHAN_SEL_W-1:0]                unld_disp_killed_buffer;
+  logic         [ NUM_CORES-1:0]                unld_core_start;
+  logic         [ NUM_CORES-1:0]                core_unld_valid;
+  logic         [ NUM_CORES-1:0]                unld_core_ready;
+  logic         [ NUM_CORES-1:0][    COL_W-1:0] core_unld_col;
+  logic         [ NUM_CORES-1:0][LANES_MAX-1:0] core_unld_dec;
+  logic         [ NUM_CORES-1:0][LANES_MAX-1:0] core_unld_hard;
+  logic         [ NUM_CORES-1:0][LANES_MAX-1:0] core_unld_erase;
+  logic         [ NUM_CORES-1:0]                core_disp_unld_done;
+  logic         [ NUM_CORES-1:0]                core_disp_unld_fault;
+  mem_id_e                                      core_disp_unld_mem      [NUM_CORES];
+  logic         [ NUM_CORES-1:0][         15:0] core_disp_unld_addr;
+  logic         [ NUM_CORES-1:0]                unld_core_release;
+  logic                                         unld_dma_wr_req_valid;
+  logic                                         dma_unld_wr_req_ready;
+  dma_req_t                                     unld_dma_wr_req;
+  logic                                         unld_dma_wr_valid;
+  logic                                         dma_unld_wr_ready;
+  logic         [AXI_DATA_W-1:0]                unld_dma_wr_data;
+  logic                                         dma_unld_wr_rsp_valid;
+  logic                                         dma_unld_wr_rsp_error;
+  logic                                         unld_rob_valid;
+  logic         [ROB_ADDR_W-1:0]                unld_rob_index;
+  cpl_rec_t                                     unld_rob_rec;
+  logic                                         rob_unld_ready;
+  logic                                         unld_disp_done;
+  logic         [    CORE_W-1:0]                unld_disp_core;
+  logic                                         unld_log_valid;
+  fault_event_t                                 unld_log_event;
+  logic                                         log_unld_ready;
+  logic                                         unld_log_lost;
 
   crn_unload #(
       .NUM_CORES(NUM_CORES)
   ) u_dut (
-      .clk                  (clk),
-      .rst_n                (rst_n),
-      .disp_unld_valid      (disp_unld_valid),
-      .unld_disp_ready      (unld_disp_ready),
-      .disp_unld_job        (disp_unld_job),
-      .disp_unld_kill       (disp_unld_kill),
-      .unld_disp_kill_ready (unld_disp_kill_ready),
-      .disp_unld_kill_core  (disp_unld_kill_core),
-      .disp_unld_kill_buffer(disp_unld_kill_buffer),
-      .unld_disp_killed     (unld_disp_killed),
-      .unld_disp_killed_core(unld_disp_killed_core),
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .disp_unld_valid        (disp_unld_valid),
+      .unld_disp_ready        (unld_disp_ready),
+      .disp_unld_job          (disp_unld_job),
+      .disp_unld_kill         (disp_unld_kill),
+      .unld_disp_kill_ready   (unld_disp_kill_ready),
+      .disp_unld_kill_core    (disp_unld_kill_core),
+      .disp_unld_kill_buffer  (disp_unld_kill_buffer),
+      .unld_disp_killed       (unld_disp_killed),
+      .unld_disp_killed_core  (unld_disp_killed_core),
       .unld_disp_killed_buffer(unld_disp_killed_buffer),
-      .unld_core_start      (unld_core_start),
-      .core_unld_valid      (core_unld_valid),
-      .unld_core_ready      (unld_core_ready),
-      .core_unld_col        (core_unld_col),
-      .core_unld_dec        (core_unld_dec),
-      .core_unld_hard       (core_unld_hard),
-      .core_unld_erase      (core_unld_erase),
-      .core_disp_unld_done  (core_disp_unld_done),
-      .core_disp_unld_fault (core_disp_unld_fault),
-      .core_disp_unld_mem   (core_disp_unld_mem),
-      .core_disp_unld_addr  (core_disp_unld_addr),
-      .unld_core_release    (unld_core_release),
-      .unld_dma_wr_req_valid(unld_dma_wr_req_valid),
-      .dma_unld_wr_req_ready(dma_unld_wr_req_ready),
-      .unld_dma_wr_req      (unld_dma_wr_req),
-      .unld_dma_wr_valid    (unld_dma_wr_valid),
-      .dma_unld_wr_ready    (dma_unld_wr_ready),
-      .unld_dma_wr_data     (unld_dma_wr_data),
-      .dma_unld_wr_rsp_valid(dma_unld_wr_rsp_valid),
-      .dma_unld_wr_rsp_error(dma_unld_wr_rsp_error),
-      .dma_unld_wr_rsp_ecc  (1'b0),
-      .unld_rob_valid       (unld_rob_valid),
-      .unld_rob_index       (unld_rob_index),
-      .unld_rob_rec         (unld_rob_rec),
-      .rob_unld_ready       (rob_unld_ready),
-      .unld_disp_done       (unld_disp_done),
-      .unld_disp_core       (unld_disp_core)
+      .unld_core_start        (unld_core_start),
+      .core_unld_valid        (core_unld_valid),
+      .unld_core_ready        (unld_core_ready),
+      .core_unld_col          (core_unld_col),
+      .core_unld_dec          (core_unld_dec),
+      .core_unld_hard         (core_unld_hard),
+      .core_unld_erase        (core_unld_erase),
+      .core_disp_unld_done    (core_disp_unld_done),
+      .core_disp_unld_fault   (core_disp_unld_fault),
+      .core_disp_unld_mem     (core_disp_unld_mem),
+      .core_disp_unld_addr    (core_disp_unld_addr),
+      .unld_core_release      (unld_core_release),
+      .unld_dma_wr_req_valid  (unld_dma_wr_req_valid),
+      .dma_unld_wr_req_ready  (dma_unld_wr_req_ready),
+      .unld_dma_wr_req        (unld_dma_wr_req),
+      .unld_dma_wr_valid      (unld_dma_wr_valid),
+      .dma_unld_wr_ready      (dma_unld_wr_ready),
+      .unld_dma_wr_data       (unld_dma_wr_data),
+      .dma_unld_wr_rsp_valid  (dma_unld_wr_rsp_valid),
+      .dma_unld_wr_rsp_error  (dma_unld_wr_rsp_error),
+      .dma_unld_wr_rsp_ecc    (1'b0),
+      .unld_rob_valid         (unld_rob_valid),
+      .unld_rob_index         (unld_rob_index),
+      .unld_rob_rec           (unld_rob_rec),
+      .rob_unld_ready         (rob_unld_ready),
+      .unld_disp_done         (unld_disp_done),
+      .unld_disp_core         (unld_disp_core),
+      .unld_log_valid         (unld_log_valid),
+      .unld_log_event         (unld_log_event),
+      .log_unld_ready         (log_unld_ready),
+      .unld_log_lost          (unld_log_lost)
   );
 
   // Current case
@@ -139,6 +147,22 @@ module tb_crn_unload;
   } kill_mode_e;
 
   kill_mode_e kill_mode = KILL_NONE;
+
+  // Output queue flips: none, one bit, or two bits of one slice of a queued word
+  typedef enum int {
+    FLIP_NONE,
+    FLIP_SINGLE,
+    FLIP_DOUBLE
+  } flip_mode_e;
+
+  localparam int QUEUE_SLICE_W = 72;
+  localparam int FLIP_WAIT = 2000;
+
+  fault_event_t log_events[$];
+  int status_expected = 0;
+  int log_lost = 0;
+  bit hold_write = 0;
+  bit flips_done = 0;
   bit killed_seen = 0;
   bit kill_at_record = 0;
   bit stop_stream = 0;
@@ -205,6 +229,8 @@ module tb_crn_unload;
           case_errors++;
         end
       end
+      if (unld_log_valid && log_unld_ready) log_events.push_back(unld_log_event);
+      if (unld_log_lost) log_lost++;
       if (unld_disp_done) begin
         done_seen = 1;
         if (int'(unld_disp_core) != core) begin
@@ -293,7 +319,9 @@ module tb_crn_unload;
         end
       end
       dma_unld_wr_req_ready = $urandom_range(3) != 0;
-      if (slow_write) begin
+      if (hold_write) begin
+        dma_unld_wr_ready = 1'b0;
+      end else if (slow_write) begin
         if (write_stall > 0) begin
           dma_unld_wr_ready = 1'b0;
           write_stall--;
@@ -307,6 +335,7 @@ module tb_crn_unload;
         dma_unld_wr_ready = full_rate || $urandom_range(5) != 0;
       end
       rob_unld_ready = $urandom_range(2) != 0;
+      log_unld_ready = $urandom_range(1) != 0;
     end
   end
 
@@ -338,7 +367,7 @@ module tb_crn_unload;
 
   // Compare what reached memory with the expected images
   task automatic check_memory(input logic [AXI_ADDR_W-1:0] addr_out,
-                              input logic [AXI_ADDR_W-1:0] addr_save);
+                              input logic [AXI_ADDR_W-1:0] addr_save, input int untrusted);
     int want_requests;
     int errors;
     int save_request;
@@ -364,7 +393,7 @@ module tb_crn_unload;
     for (int b = 0; b < beats_seen.size(); b++) begin
       logic [AXI_DATA_W-1:0] want;
       want = (b < exp_out_beats) ? exp_out[b] : exp_save[b-exp_out_beats];
-      if (beats_seen[b] !== want) begin
+      if (b != untrusted && beats_seen[b] !== want) begin
         if (errors < 3)
           $display(
               "ERROR case %0d beat %0d\n  got  %h\n  want %h", case_index, b, beats_seen[b], want
@@ -454,7 +483,7 @@ module tb_crn_unload;
         case_errors++;
       end
       check_memory(disp_unld_job.job.desc.addr_out[AXI_ADDR_W-1:0],
-                   disp_unld_job.job.desc.addr_save[AXI_ADDR_W-1:0]);
+                   disp_unld_job.job.desc.addr_save[AXI_ADDR_W-1:0], -1);
     end else begin
       $display("ERROR case %0d neither killed nor done", case_index);
       case_errors++;
@@ -477,15 +506,213 @@ module tb_crn_unload;
     end
   endtask
 
+  // Hold the write client until words wait in the queue RAM, then flip the oldest of them
+  task automatic flip_queued_word(input flip_mode_e flip, output int beat, output int address);
+    int ids[$];
+    int waited;
+    int slice;
+    int bits[2];
+    beat = -1;
+    address = -1;
+    crn_macro_pkg::find_wrappers("u_dut.u_out_ram", ids);
+    if (ids.size() != 1) begin
+      $display("ERROR case %0d no single queue RAM in the wrapper registry (%0d found)",
+               case_index, ids.size());
+      case_errors++;
+      return;
+    end
+    hold_write = 1;
+    waited = 0;
+    while (u_dut.u_queue.ram_count_q < 2 && waited < FLIP_WAIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    repeat (2) @(negedge clk);
+    if (u_dut.u_queue.ram_count_q < 2) begin
+      $display("ERROR case %0d queue RAM never held two words", case_index);
+      case_errors++;
+      hold_write = 0;
+      return;
+    end
+    address = int'(u_dut.u_queue.rd_ptr_q);
+    beat = beats_seen.size() + int'(u_dut.u_queue.stage_count_q);
+    slice = $urandom_range(3);
+    bits[0] = slice * QUEUE_SLICE_W + $urandom_range(QUEUE_SLICE_W - 1);
+    bits[1] = slice * QUEUE_SLICE_W +
+        (bits[0] % QUEUE_SLICE_W + 1 + $urandom_range(QUEUE_SLICE_W - 2)) % QUEUE_SLICE_W;
+    for (int f = 0; f < ((flip == FLIP_DOUBLE) ? 2 : 1); f++) begin
+      bit flops;
+      int id;
+      int word;
+      if (!crn_macro_pkg::request_flip(ids[0], address, bits[f], flops, id, word)) begin
+        $display("ERROR case %0d no storage for bit %0d of queue word %0d", case_index, bits[f],
+                 address);
+        case_errors++;
+      end
+      @(negedge clk);
+      crn_macro_pkg::clear_flip();
+    end
+    hold_write = 0;
+  endtask
+
+  // One record for a flipped word, none otherwise
+  task automatic check_queue_log(input flip_mode_e flip, input int address);
+    int want;
+    want = (flip == FLIP_NONE) ? 0 : 1;
+    expect_field("queue log records", log_events.size(), want);
+    expect_field("queue log lost", log_lost, 0);
+    if (want == 0 || log_events.size() != 1) return;
+    expect_field("queue log kind", longint'(log_events[0].kind),
+                 (flip == FLIP_DOUBLE) ? longint'(FK_RAM_UNCORR) : longint'(FK_RAM_CORRECTED));
+    expect_field("queue log source", longint'(log_events[0].source), 6);
+    expect_field("queue log address", longint'(log_events[0].addr), address);
+    expect_field("queue log ring", longint'(log_events[0].ring), case_index % NUM_RINGS);
+    expect_field("queue log desc_index", longint'(log_events[0].desc_index), case_index);
+  endtask
+
+  function automatic string flip_label(input flip_mode_e flip, input int beat, input int address);
+    if (flip == FLIP_NONE) return "";
+    return $sformatf(
+        ", %s flip of beat %0d in queue word %0d",
+        (flip == FLIP_DOUBLE) ? "double" : "single",
+        beat,
+        address
+    );
+  endfunction
+
+  // Run the current case, with a flip of a queued word if asked
+  task automatic run_case(input flip_mode_e flip, inout int passed, inout int failed);
+    int waited;
+    int flip_beat;
+    int flip_addr;
+    logic [AXI_ADDR_W-1:0] addr_out;
+    logic [AXI_ADDR_W-1:0] addr_save;
+
+    flip_beat = -1;
+    flip_addr = -1;
+    status_expected = exp_status;
+    // An uncorrectable queue word ends the job ECC_ERROR
+    if (flip == FLIP_DOUBLE) exp_status = int'(ST_ECC_ERROR);
+
+    // Start the job
+    log_events.delete();
+    log_lost = 0;
+    requests.delete();
+    beats_seen.delete();
+    rsp_delay.delete();
+    answered = 0;
+    responses_sent = 0;
+    record_seen = 0;
+    release_seen = 0;
+    done_seen = 0;
+    killed_seen = 0;
+    kill_at_record = 0;
+    stop_stream = 0;
+    case_errors = 0;
+    passes = 0;
+    streaming = 0;
+    done_countdown = -1;
+    addr_out = 48'h0010_0000_0000 + AXI_ADDR_W'(case_index) * 48'h1_0000;
+    addr_save = 48'h0020_0000_0000 + AXI_ADDR_W'(case_index) * 48'h1_0000;
+    disp_unld_job = '0;
+    disp_unld_job.core = CORE_W'(core);
+    disp_unld_job.buffer = CHAN_SEL_W'(case_index % 3);
+    disp_unld_job.rob_index = ROB_ADDR_W'(case_index % ROB_RECORDS);
+    disp_unld_job.retried = case_index % 2 != 0;
+    disp_unld_job.job.kind = JOB_MEM;
+    disp_unld_job.job.ring = RING_W'(case_index % NUM_RINGS);
+    disp_unld_job.job.desc_index = RING_IDX_W'(case_index);
+    disp_unld_job.job.desc.tag = tag;
+    disp_unld_job.job.desc.addr_out = 64'(addr_out);
+    disp_unld_job.job.desc.addr_save = 64'(addr_save);
+    disp_unld_job.job.desc.ctrl.whole_codeword = whole != 0;
+    disp_unld_job.job.desc.ctrl.save_on_fail = save != 0;
+    disp_unld_job.code.code_id = CODE_ID_W'(case_index % NUM_CODES);
+    disp_unld_job.code.generation = GEN_W'(case_index);
+    disp_unld_job.code.z = Z_W'(z);
+    disp_unld_job.code.n_b = NB_W'(nb);
+    disp_unld_job.code.m_b = MB_W'(mb);
+    disp_unld_job.code.shorten = POS_W'(shorten);
+    disp_unld_job.code.puncture = POS_W'(puncture);
+    disp_unld_job.code.crc_en = crc_en != 0;
+    disp_unld_job.result.iterations = ITER_W'(iterations);
+    disp_unld_job.result.converged = converged != 0;
+    disp_unld_job.result.unsat = UNSAT_W'(unsat);
+    full_rate = case_index == 0 && flip == FLIP_NONE;
+    slow_write = case_index % 2 == 1;
+    write_stall = 0;
+
+    disp_unld_valid = 1'b1;
+    waited = 0;
+    while (!unld_disp_ready && waited < CASE_TIMEOUT) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!unld_disp_ready) begin
+      $display("FAIL case %0d: unload never ready for a job within %0d cycles", case_index,
+               CASE_TIMEOUT);
+      failed++;
+    end
+    @(negedge clk);
+    disp_unld_valid = 1'b0;
+
+    if (kill_mode != KILL_NONE) begin
+      run_kill(kill_mode, passed, failed);
+      exp_status = status_expected;
+      return;
+    end
+
+    if (flip != FLIP_NONE) flip_queued_word(flip, flip_beat, flip_addr);
+
+    // Wait for the record
+    waited = 0;
+    while (!(record_seen && done_seen) && waited < CASE_TIMEOUT) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (!record_seen || !done_seen || !release_seen) begin
+      $display("ERROR case %0d timed out (record %0d, release %0d, done %0d)", case_index,
+               record_seen, release_seen, done_seen);
+      case_errors++;
+    end
+    check_memory(addr_out, addr_save, flip == FLIP_DOUBLE ? flip_beat : -1);
+    check_queue_log(flip, flip_addr);
+    // The first case runs with the core and the write path at full rate
+    if (case_index == 0 && flip == FLIP_NONE) begin
+      if (nb == COL_MAX && z == LANES_MAX && last_beat_cycle - start_cycle <= RATE_LIMIT) begin
+        passed++;
+        $display(
+            "PASS unload_rate: %0d columns at Z=%0d in %0d cycles from start to last output beat, limit %0d",
+            nb, z, last_beat_cycle - start_cycle, RATE_LIMIT);
+      end else begin
+        failed++;
+        $display(
+            "FAIL unload_rate: %0d columns at Z=%0d in %0d cycles from start to last output beat, limit %0d",
+            nb, z, last_beat_cycle - start_cycle, RATE_LIMIT);
+      end
+    end
+    full_rate = 0;
+
+    if (case_errors == 0) begin
+      passed++;
+      $display(
+          "PASS case %0d: Z=%0d n_b=%0d S=%0d P=%0d crc=%0d whole=%0d status=%0d save=%0d beats%s",
+          case_index, z, nb, shorten, puncture, crc_en, whole, exp_status, exp_save_beats,
+          flip_label(flip, flip_beat, flip_addr));
+    end else begin
+      failed++;
+      $display("FAIL case %0d: Z=%0d n_b=%0d S=%0d P=%0d crc=%0d whole=%0d%s", case_index, z, nb,
+               shorten, puncture, crc_en, whole, flip_label(flip, flip_beat, flip_addr));
+    end
+    exp_status = status_expected;
+  endtask
+
   initial begin
     string path;
     int file;
     int count;
     int passed;
     int failed;
-    int waited;
-    logic [AXI_ADDR_W-1:0] addr_out;
-    logic [AXI_ADDR_W-1:0] addr_save;
 
     void'($urandom(32'h0b10ad));
     passed = 0;
@@ -509,6 +736,7 @@ module tb_crn_unload;
     dma_unld_wr_rsp_valid = 1'b0;
     dma_unld_wr_rsp_error = 1'b0;
     rob_unld_ready = 1'b0;
+    log_unld_ready = 1'b0;
     core = 0;
 
     if (!$value$plusargs("vectors=%s", path)) path = "unload_vectors.txt";
@@ -578,120 +806,32 @@ module tb_crn_unload;
 
       if (only_case >= 0 && case_index != only_case) continue;
 
-      // Start the job
-      requests.delete();
-      beats_seen.delete();
-      rsp_delay.delete();
-      answered = 0;
-      responses_sent = 0;
-      record_seen = 0;
-      release_seen = 0;
-      done_seen = 0;
-      killed_seen = 0;
-      kill_at_record = 0;
-      stop_stream = 0;
-      case_errors = 0;
-      passes = 0;
-      streaming = 0;
-      done_countdown = -1;
-      addr_out = 48'h0010_0000_0000 + AXI_ADDR_W'(case_index) * 48'h1_0000;
-      addr_save = 48'h0020_0000_0000 + AXI_ADDR_W'(case_index) * 48'h1_0000;
-      disp_unld_job = '0;
-      disp_unld_job.core = CORE_W'(core);
-      disp_unld_job.buffer = CHAN_SEL_W'(case_index % 3);
-      disp_unld_job.rob_index = ROB_ADDR_W'(case_index % ROB_RECORDS);
-      disp_unld_job.retried = case_index % 2 != 0;
-      disp_unld_job.job.kind = JOB_MEM;
-      disp_unld_job.job.ring = RING_W'(case_index % NUM_RINGS);
-      disp_unld_job.job.desc_index = RING_IDX_W'(case_index);
-      disp_unld_job.job.desc.tag = tag;
-      disp_unld_job.job.desc.addr_out = 64'(addr_out);
-      disp_unld_job.job.desc.addr_save = 64'(addr_save);
-      disp_unld_job.job.desc.ctrl.whole_codeword = whole != 0;
-      disp_unld_job.job.desc.ctrl.save_on_fail = save != 0;
-      disp_unld_job.code.code_id = CODE_ID_W'(case_index % NUM_CODES);
-      disp_unld_job.code.generation = GEN_W'(case_index);
-      disp_unld_job.code.z = Z_W'(z);
-      disp_unld_job.code.n_b = NB_W'(nb);
-      disp_unld_job.code.m_b = MB_W'(mb);
-      disp_unld_job.code.shorten = POS_W'(shorten);
-      disp_unld_job.code.puncture = POS_W'(puncture);
-      disp_unld_job.code.crc_en = crc_en != 0;
-      disp_unld_job.result.iterations = ITER_W'(iterations);
-      disp_unld_job.result.converged = converged != 0;
-      disp_unld_job.result.unsat = UNSAT_W'(unsat);
-      full_rate = case_index == 0;
-      slow_write = case_index % 2 == 1;
-      write_stall = 0;
-
       // Kill every third case at a point picked from the case number
       kill_mode = KILL_NONE;
       if (case_index % 3 == 2) kill_mode = kill_mode_e'(1 + (case_index / 3) % 4);
       if (kill_mode == KILL_SAVE && exp_save_beats == 0) kill_mode = KILL_RANDOM;
       if (kill_filter >= 0 && int'(kill_mode) != kill_filter) continue;
-      disp_unld_valid = 1'b1;
-      waited = 0;
-      while (!unld_disp_ready && waited < CASE_TIMEOUT) begin
-        @(negedge clk);
-        waited++;
-      end
-      if (!unld_disp_ready) begin
-        $display("FAIL case %0d: unload never ready for a job within %0d cycles", case_index,
-                 CASE_TIMEOUT);
-        failed++;
-      end
-      @(negedge clk);
-      disp_unld_valid = 1'b0;
+      run_case(FLIP_NONE, passed, failed);
 
-      if (kill_mode != KILL_NONE) begin
-        run_kill(kill_mode, passed, failed);
+      // Flip a queued word in the first long case without a kill or a write error, with the same
+      // expected beats and record apart from what the flip changes
+      if (!flips_done && kill_filter < 0 && kill_mode == KILL_NONE && wr_error == 0 &&
+          exp_out_beats >= 8) begin
+        flips_done = 1;
         repeat ($urandom_range(5)) @(negedge clk);
-        continue;
-      end
-
-      // Wait for the record
-      waited = 0;
-      while (!(record_seen && done_seen) && waited < CASE_TIMEOUT) begin
-        @(negedge clk);
-        waited++;
-      end
-      if (!record_seen || !done_seen || !release_seen) begin
-        $display("ERROR case %0d timed out (record %0d, release %0d, done %0d)", case_index,
-                 record_seen, release_seen, done_seen);
-        case_errors++;
-      end
-      check_memory(addr_out, addr_save);
-      // The first case runs with the core and the write path at full rate
-      if (case_index == 0) begin
-        if (nb == COL_MAX && z == LANES_MAX && last_beat_cycle - start_cycle <= RATE_LIMIT) begin
-          passed++;
-          $display(
-              "PASS unload_rate: %0d columns at Z=%0d in %0d cycles from start to last output beat, limit %0d",
-              nb, z, last_beat_cycle - start_cycle, RATE_LIMIT);
-        end else begin
-          failed++;
-          $display(
-              "FAIL unload_rate: %0d columns at Z=%0d in %0d cycles from start to last output beat, limit %0d",
-              nb, z, last_beat_cycle - start_cycle, RATE_LIMIT);
-        end
-      end
-      full_rate = 0;
-
-      if (case_errors == 0) begin
-        passed++;
-        $display(
-            "PASS case %0d: Z=%0d n_b=%0d S=%0d P=%0d crc=%0d whole=%0d status=%0d save=%0d beats",
-            case_index, z, nb, shorten, puncture, crc_en, whole, exp_status, exp_save_beats);
-      end else begin
-        failed++;
-        $display("FAIL case %0d: Z=%0d n_b=%0d S=%0d P=%0d crc=%0d whole=%0d", case_index, z, nb,
-                 shorten, puncture, crc_en, whole);
+        run_case(FLIP_SINGLE, passed, failed);
+        repeat ($urandom_range(5)) @(negedge clk);
+        run_case(FLIP_DOUBLE, passed, failed);
       end
       repeat ($urandom_range(5)) @(negedge clk);
     end
 
     $display("%0d kills ended jobs, %0d came too late and the record was written", kills_done,
              kills_ignored);
+    if (kill_filter < 0 && only_case < 0 && !flips_done) begin
+      $display("FAIL no case long enough for the output queue flips");
+      failed++;
+    end
     if (kill_filter < 0 && only_case < 0 && kills_done == 0) begin
       $display("FAIL no job was killed");
       failed++;
@@ -704,8 +844,4 @@ module tb_crn_unload;
 
 endmodule
 
-bind crn_unload crn_unload_chk #(
-    .NUM_CORES (NUM_CORES),
-    .OUT_DEPTH (OUT_DEPTH),
-    .PIPE_CNT_W(PIPE_CNT_W)
-) u_chk (.*);
+bind crn_unload crn_unload_chk #(.NUM_CORES(NUM_CORES)) u_chk (.*);

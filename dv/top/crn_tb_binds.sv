@@ -25,10 +25,6 @@ bind crn_dma_wr crn_dma_wr_chk #(
     .OUTSTANDING(OUTSTANDING)
 ) u_dma_wr_chk (.*);
 
-bind crn_unload crn_unload_chk #(
-    .NUM_CORES (NUM_CORES),
-    .OUT_DEPTH (OUT_DEPTH),
-    .PIPE_CNT_W(PIPE_CNT_W)
-) u_unload_chk (.*);
+bind crn_unload crn_unload_chk #(.NUM_CORES(NUM_CORES)) u_unload_chk (.*);
 
 bind crn_stats_counter crn_stats_counter_chk #(.ADDEND_W(ADDEND_W)) u_stats_counter_chk (.*);
