@@ -75,7 +75,7 @@ environment.
      - every shared unit, the encoder units and both cores at 32 lanes
      - blocks laid out by ``make pnr``, each as ``module`` or ``module:LANES``
    * - ``PNR_UNITS``
-     - ``crn_ctrl``
+     - ``crn_ctrl crn_unload``
      - blocks of ``PNR_BLOCKS`` laid out unit by unit instead of whole
    * - ``PNR_TIMEOUT_HOURS``
      - 4
@@ -114,9 +114,11 @@ within the machine.
 A block past 40,000 cells can be laid out unit by unit. ``crn_ctrl`` (53,346
 cells) is, by default: ``make pnr`` lays out ``crn_regs``, ``crn_ring_mgr``,
 ``crn_cq``, ``crn_irq`` and ``crn_fault_log`` in its place, the fault log with
-the 9 sources and 4-bit lost counts that ``crn_top`` gives it. The wiring
-between them in ``crn_ctrl`` holds no logic of its own. Set ``PNR_UNITS=`` to
-lay out ``crn_ctrl`` whole.
+the 10 sources and 4-bit lost counts that ``crn_top`` gives it. The wiring
+between them in ``crn_ctrl`` holds no logic of its own. ``crn_unload`` is laid
+out as ``crn_unload_ctrl``, ``crn_unload_pack``, ``crn_crc32`` and
+``crn_unload_queue`` in the same way, and its output queue (``u_out_ram``) is
+a RAM macro. Set ``PNR_UNITS=`` to lay out ``crn_ctrl`` whole.
 
 Every run writes ``result.txt`` in its build folder with one ``PASS`` or
 ``FAIL`` line per block. ``make synth`` fails when the worst setup slack at the
@@ -1731,11 +1733,9 @@ Open items
   detailed routing at the end of their time box, and the other blocks were
   not started. ``crn_rob`` misses setup by 0.6 ps at the global routing
   estimate on its ``rob_log_lost`` output, an RTL path.
-- ``crn_unload`` (72,178 cells) and ``crn_dma_rd`` (43,290 cells) are over
-  the 40,000 cells of a whole block. ``crn_unload`` keeps logic and a
-  4,096-bit flop buffer at its own level, so no unit list covers it, and
-  ``crn_dma_rd`` has no units; ``syn/run_pnr.sh`` has no reduced size or unit
-  list for either.
+- ``crn_dma_rd`` (43,290 cells) is over the 40,000 cells of a whole block,
+  and it has no units. ``syn/run_pnr.sh`` has no reduced size for it.
+  ``crn_unload`` is laid out unit by unit, which was not run yet.
 - The port clock latency is a single value per block. A block whose tree
   spreads more than the input and output paths can absorb at both corners
   needs hold buffers on its ports.

@@ -1281,10 +1281,20 @@ the read it belongs to ends as follows.
 A burst that also got SLVERR or DECERR completes its job DMA_READ_ERROR,
 which ranks above ECC_ERROR.
 
+The unload passes every beat it writes, of the output and of the saved copy,
+through an output queue of 16 words, which carries SECDED like the write
+engine's staging buffers. A single error in a queue word is corrected, so the
+job's output is correct and the job completes as it would have. One record is
+logged with kind 7 and source 6. A double error completes the job ECC_ERROR,
+as an uncorrectable staging buffer word does, and the job's output must not be
+trusted. One record is logged with kind 8 and source 6. Both records give the
+job's ring and descriptor index, and the queue entry as the address. Later
+jobs are not affected.
+
 Every fault event goes to the fault log, which holds 16 records and takes one
 event per cycle. Events waiting in the same cycle are taken in this source
 order: the dispatcher, cores 0 to 3, the code store, the DMA read engine, the
-DMA write engine and the reorder buffer. A record is stamped with the cycle it
+DMA write engine, the reorder buffer and the unload. A record is stamped with the cycle it
 enters the log, so stamps never decrease, and a record can be stamped later
 than the fault it reports. Each core has its own queue of four events in front
 of the log, which takes up to two events in a cycle, one from the decode or
@@ -1292,7 +1302,8 @@ unload and one from a copy read, in that order. The reorder buffer has a queue
 of four events of its own, and its retirement never waits for the log. An
 event is lost only when the log is full, when a core's or the reorder
 buffer's queue is full, when the code store's queue of pool words is full,
-or when a DMA engine finds a second buffer error before its first is logged.
+or when a DMA engine or the unload finds a second buffer error before its
+first is logged.
 Each lost event increments LOG_STATUS[31:16] and sets LOG_STATUS[8], both of
 which LOG_POP[1] clears. IRQ_STATUS[16] is set for lost events as well. The
 code store reports one event for each pool entry with an error, so a pool
@@ -1342,13 +1353,13 @@ errors are reported in the completion entry and in STATUS[4], not in the log.
      - DMA write error, never given
      -
    * - 7
-     - shared RAM corrected: a single error in a reorder buffer or DMA engine
-       buffer word
-     - 5 or 7
+     - shared RAM corrected: a single error in a reorder buffer, unload output
+       queue or DMA engine buffer word
+     - 5, 6 or 7
    * - 8
-     - shared RAM uncorrectable: a double error in a reorder buffer or DMA
-       engine buffer word
-     - 5 or 7
+     - shared RAM uncorrectable: a double error in a reorder buffer, unload
+       output queue or DMA engine buffer word
+     - 5, 6 or 7
 
 .. list-table:: Fault record memory or source (LOG_DATA1[6:4])
    :header-rows: 1
@@ -1385,9 +1396,11 @@ errors are reported in the completion entry and in STATUS[4], not in the log.
      - the record RAM of the reorder buffer
      - 7, 8
    * - 6
-     - staging buffer
-     - reserved, never given. The write engine's staging buffers log as 7
-     -
+     - output queue
+     - the unload's output queue, which holds the beats of the output and the
+       saved copy on their way to the write engine. The address is the queue
+       entry
+     - 7, 8
    * - 7
      - DMA engine
      - a buffer of a DMA engine: a return buffer of the read engine

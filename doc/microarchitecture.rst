@@ -22,8 +22,8 @@ Unit ownership
      - ``crn_regs``, ``crn_ring_mgr``, ``crn_cq``, ``crn_irq``, ``crn_fault_log``,
        ``crn_log_hold``
    * - DMA engine and unload
-     - ``crn_dma_rd``, ``crn_dma_wr``, ``crn_unload``, ``crn_unload_pack``,
-       ``crn_crc32``
+     - ``crn_dma_rd``, ``crn_dma_wr``, ``crn_unload``, ``crn_unload_ctrl``,
+       ``crn_unload_pack``, ``crn_unload_queue``, ``crn_crc32``
    * - code memory
      - ``crn_code_store``, ``crn_code_table``, ``crn_code_check``,
        ``crn_secded_enc``, ``crn_secded_dec``
@@ -556,10 +556,71 @@ Unload unit
 the core's column stream, packs the output beats and writes them through
 ``WR_DATA``, optionally writes a saved copy in a second pass, and writes the
 completion record into the reorder buffer. It then releases the core with
-``unld_core_release`` and pulses ``unld_disp_done``. The six-stage pipeline
-that clips, shifts and counts each column is placed in ``crn_unload_pack``.
-An empty output (every information bit shortened, no CRC, information only)
-is not requested from the write client.
+``unld_core_release`` and pulses ``unld_disp_done``. An empty output (every
+information bit shortened, no CRC, information only) is not requested from
+the write client.
+
+``crn_unload`` holds only its units and the wiring between them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - instance
+     - module
+     - contents
+   * - ``u_ctrl``
+     - ``crn_unload_ctrl``
+     - job registers and lengths, the pass state machine, the core and kill
+       handshakes, the merge into output beats, the write requests and
+       responses, and the completion record
+   * - ``u_pack``
+     - ``crn_unload_pack``
+     - the six-stage pipeline that clips, shifts and counts each column
+   * - ``u_crc``
+     - ``crn_crc32``
+     - the CRC of the payload beats
+   * - ``u_queue``
+     - ``crn_unload_queue``
+     - the pointers, counts, SECDED encoders and decoders, prefetch stage and
+       fault event of the output queue
+   * - ``u_out_ram``
+     - ``crn_ram_1r1w``
+     - the output queue words, 16 by 288 bits
+
+The output queue holds 16 beats. Each beat is written to ``u_out_ram`` in the
+cycle it is made, with eight check bits for each 64-bit slice, so the RAM maps
+to macros. A two-entry output stage in front of ``unld_dma_wr_valid`` and
+``unld_dma_wr_data`` hides the RAM's read latency. A read is issued while the
+stage will have a free entry when the word arrives, counting the read in
+flight and the beat taken in the same cycle, so the write client gets one
+beat per cycle while ``dma_unld_wr_ready`` is high. The control counts a beat
+from its push until the write client takes it, and takes a column only while
+the queue has room for every beat the packing pipeline still owes. A beat
+reaches the write client three cycles after it is made.
+
+Each word read from the queue is corrected slice by slice in the cycle it
+leaves the RAM. A single error is corrected and a double error is passed on
+uncorrected, and the job's status becomes ECC_ERROR. Either raises one fault
+event with source 6 (``MEM_STAGE`` in ``crn_pkg``), the job's ring and
+descriptor index, and the queue entry as the address. The event waits in a
+one-entry register for ``log_unld_ready``, and a second event that finds it
+full is counted as lost on ``unld_log_lost``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - dir
+     - meaning
+   * - ``unld_log_valid``, ``unld_log_event``
+     - out
+     - queue ECC event (``fault_event_t``), held until ``log_unld_ready``
+   * - ``log_unld_ready``
+     - in
+     - the fault log takes the event
+   * - ``unld_log_lost``
+     - out
+     - pulse, an event was dropped
 
 The dispatcher ends the job being unloaded with a kill when its ring is
 aborted or when the core reports a parity fault of the unload.
@@ -732,8 +793,9 @@ write completes. The abort rules of the specification count from that cycle.
    * - ``ingr_regs_drop`` (8 bits)
      - pulse per ring when a line frame is dropped
    * - ``log_src_valid``, ``log_src_event`` (arrays of ``fault_event_t``)
-     - fault events from the cores, the code store, the dispatcher and the
-       DMA engine, each held until ``log_src_ready``
+     - fault events from the cores, the code store, the dispatcher, the DMA
+       engine, the reorder buffer and the unload, each held until
+       ``log_src_ready``
 
 The ring manager also takes ``rob_ring_empty`` and ``rob_ring_count``
 (6 bits per ring) from the reorder buffer, and the completion queue unit
@@ -757,7 +819,7 @@ port with fillers 0 unload, 1 dispatcher and 2 ingress. ``rob_fill_done`` and
 ``rob_fill_index`` pulse one cycle after a record is accepted, and that pulse
 frees the job's channel buffer. The fault log sources are, in order, the
 dispatcher, one per core, the code store, the DMA read engine, the DMA write
-engine and the reorder buffer.
+engine, the reorder buffer and the unload.
 
 A core's two event outputs have no ready. The top places a ``crn_log_hold``
 queue of four events in front of each core's log source, with two inputs

@@ -847,6 +847,17 @@ scripts/mutants.sh --ci``, and the baselines passed.
 M227 and M228 were run with ``MUTANT_IDS="M227 M228" scripts/mutants.sh
 --ci``, and the baseline passed.
 
+The unload's control moved from ``crn_unload.sv`` into ``crn_unload_ctrl.sv``
+when the output queue moved into a RAM, and its rows M19, M31, M45, M46, M47,
+M224 and M225 moved with their lines. M46's line now ends the kill on an
+empty output queue (``out_empty``) instead of no beat offered to the write
+client, which is the same condition, and the row negates it as before. The
+moved rows were run with ``MUTANT_IDS="M19 M31 M45 M46 M47 M224 M225"
+scripts/mutants.sh --ci build/mutants unload``. The three baselines passed
+and all seven rows were killed: M19 and M31 by a wrong case 0 and case 3,
+M45 and M224 by assertion ``no_record_after_kill``, M225 by assertion
+``no_column_on_kill``, and M46 and M47 by case 20, killed in the save pass.
+
 Rows M264 to M266 were added by hand on the first-copy priority of
 ``crn_dma_rd.sv``, with the first operator that fits each line. They run the
 read phases of the DMA suite (``dv/dma/run.sh BUILD SEED +phases=67``), whose
