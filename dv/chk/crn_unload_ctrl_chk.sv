@@ -10,7 +10,7 @@ module crn_unload_ctrl_chk
     input logic                  clk,
     input logic                  rst_n,
     input logic [   BEATS_W-1:0] beats_due_q,
-    input logic [ OUT_CNT_W-1:0] out_count,
+    input logic [ OUT_CNT_W-1:0] out_count_q,
     input logic [PIPE_CNT_W-1:0] pipe_count_q,
     input logic                  save_pass_q,
     input logic                  flush_pending_q,
@@ -26,7 +26,7 @@ module crn_unload_ctrl_chk
   // and never overwrites the beat that it offers to the write client.
   logic [31:0] beats_owed;
 
-  assign beats_owed = 32'(out_count) + (save_pass_q ?
+  assign beats_owed = 32'(out_count_q) + (save_pass_q ?
       2 * 32'(pipe_count_q) + 32'(erase_pending_q) : 32'(pipe_count_q) + 32'(flush_pending_q));
 
   out_room :
@@ -34,7 +34,7 @@ module crn_unload_ctrl_chk
 
   out_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n)
-    out_push |-> 32'(out_count) < 32'(OUT_DEPTH));
+    out_push |-> 32'(out_count_q) < 32'(OUT_DEPTH));
 
   // Every requested beat is made before the record
   beats_complete :
@@ -49,7 +49,7 @@ bind crn_unload_ctrl crn_unload_ctrl_chk #(
     .clk            (clk),
     .rst_n          (rst_n),
     .beats_due_q    (beats_due_q),
-    .out_count      (out_count),
+    .out_count_q    (out_count_q),
     .pipe_count_q   (pipe_count_q),
     .save_pass_q    (save_pass_q),
     .flush_pending_q(flush_pending_q),

@@ -12,15 +12,21 @@ module crn_unload_queue_chk #(
     input logic                   queue_ram_rd_en,
     input logic                   unld_dma_wr_valid,
     input logic                   dma_unld_wr_ready,
-    input logic [    COUNT_W-1:0] count_q,
     input logic [    COUNT_W-1:0] ram_count_q,
     input logic                   read_s1_q,
     input logic [STAGE_CNT_W-1:0] stage_count_q
 );
 
-  logic pop;
+  logic               pop;
+  logic [COUNT_W-1:0] count_q;
 
   assign pop = unld_dma_wr_valid && dma_unld_wr_ready;
+
+  // Beats pushed and not yet taken
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) count_q <= '0;
+    else if (unld_queue_push != pop) count_q <= unld_queue_push ? count_q + 1'b1 : count_q - 1'b1;
+  end
 
   // No push into a full queue, no pop or read of an empty one
   push_not_full :
@@ -55,7 +61,6 @@ bind crn_unload_queue crn_unload_queue_chk #(
     .queue_ram_rd_en  (queue_ram_rd_en),
     .unld_dma_wr_valid(unld_dma_wr_valid),
     .dma_unld_wr_ready(dma_unld_wr_ready),
-    .count_q          (count_q),
     .ram_count_q      (ram_count_q),
     .read_s1_q        (read_s1_q),
     .stage_count_q    (stage_count_q)

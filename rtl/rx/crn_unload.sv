@@ -72,7 +72,6 @@ module crn_unload
   localparam int CRC_BYTES_W = $clog2(BEAT_BYTES + 1);
   localparam int OUT_DEPTH = 16;
   localparam int OUT_PTR_W = $clog2(OUT_DEPTH);
-  localparam int OUT_CNT_W = $clog2(OUT_DEPTH + 1);
   localparam int SLICE_W = 64;
   localparam int CHECK_W = 8;
   localparam int OUT_WORD_W = (BEAT_W / SLICE_W) * (SLICE_W + CHECK_W);
@@ -109,12 +108,11 @@ module crn_unload
   logic                   crc_unld_done;
   logic [      CRC_W-1:0] crc_unld_value;
 
-  // Control to the output queue
-  logic                   out_push;
-  logic [     BEAT_W-1:0] out_push_data;
+  // Control to the output queue and its RAM
+  logic                   unld_queue_push;
   logic [     RING_W-1:0] unld_queue_ring;
   logic [ RING_IDX_W-1:0] unld_queue_desc_index;
-  logic [  OUT_CNT_W-1:0] out_count;
+  logic                   queue_unld_pop;
   logic                   queue_unld_uncorrectable;
 
   // Queue RAM port
@@ -194,11 +192,11 @@ module crn_unload
       .unld_crc_data           (unld_crc_data),
       .crc_unld_done           (crc_unld_done),
       .crc_unld_value          (crc_unld_value),
-      .unld_queue_push         (out_push),
-      .unld_queue_data         (out_push_data),
+      .unld_queue_push         (unld_queue_push),
+      .unld_queue_wdata        (queue_ram_wdata),
       .unld_queue_ring         (unld_queue_ring),
       .unld_queue_desc_index   (unld_queue_desc_index),
-      .queue_unld_count        (out_count),
+      .queue_unld_pop          (queue_unld_pop),
       .queue_unld_uncorrectable(queue_unld_uncorrectable)
   );
 
@@ -248,18 +246,16 @@ module crn_unload
   ) u_queue (
       .clk                     (clk),
       .rst_n                   (rst_n),
-      .unld_queue_push         (out_push),
-      .unld_queue_data         (out_push_data),
+      .unld_queue_push         (unld_queue_push),
       .unld_queue_ring         (unld_queue_ring),
       .unld_queue_desc_index   (unld_queue_desc_index),
-      .queue_unld_count        (out_count),
+      .queue_unld_pop          (queue_unld_pop),
       .queue_unld_uncorrectable(queue_unld_uncorrectable),
       .queue_ram_rd_en         (queue_ram_rd_en),
       .queue_ram_rd_addr       (queue_ram_rd_addr),
       .ram_queue_rdata         (ram_queue_rdata),
       .queue_ram_wr_en         (queue_ram_wr_en),
       .queue_ram_wr_addr       (queue_ram_wr_addr),
-      .queue_ram_wdata         (queue_ram_wdata),
       .unld_dma_wr_valid       (unld_dma_wr_valid),
       .dma_unld_wr_ready       (dma_unld_wr_ready),
       .unld_dma_wr_data        (unld_dma_wr_data),

@@ -13,7 +13,10 @@ module crn_unload_ctrl
     localparam int CRC_W        = 32,
     localparam int CRC_BYTES_W  = $clog2(BEAT_BYTES + 1),
     localparam int OUT_CNT_W    = $clog2(OUT_DEPTH + 1),
-    localparam int PIPE_CNT_W   = 4
+    localparam int PIPE_CNT_W   = 4,
+    localparam int SLICE_W      = 64,
+    localparam int CHECK_W      = 8,
+    localparam int WORD_W       = (BEAT_W / SLICE_W) * (SLICE_W + CHECK_W)
 ) (
     input logic clk,
     input logic rst_n,
@@ -96,12 +99,11 @@ module crn_unload_ctrl
 
     // Output queue
     output logic                  unld_queue_push,
-    output logic [    BEAT_W-1:0] unld_queue_data,
+    output logic [    WORD_W-1:0] unld_queue_wdata,
     output logic [    RING_W-1:0] unld_queue_ring,
     output logic [RING_IDX_W-1:0] unld_queue_desc_index,
-    input  logic [ OUT_CNT_W-1:0] queue_unld_count,
+    input  logic                  queue_unld_pop,
     input  logic                  queue_unld_uncorrectable
-
 );
 
   localparam int SEL_W = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
@@ -163,7 +165,7 @@ module crn_unload_ctrl
   logic                          kill_pad;
   logic                          kill_finish;
   logic          [  BEATS_W-1:0] beats_due_q;
-  logic          [OUT_CNT_W-1:0] out_count;
+  logic          [OUT_CNT_W-1:0] out_count_q;
   logic                          out_empty;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -325,9 +327,9 @@ module crn_unload_ctrl
   // the beat it offered to the write client.
   assign col_phase = ((state_q == UL_COLUMNS) || (state_q == UL_SAVE_COLUMNS)) && !cols_done;
   assign take_room = save_pass_q ?
-      (32'(out_count) + 2 * 32'(pipe_count_q) + 32'(erase_pending_q) + 2 <= OUT_DEPTH) &&
+      (32'(out_count_q) + 2 * 32'(pipe_count_q) + 32'(erase_pending_q) + 2 <= OUT_DEPTH) &&
       !save_take_q :
-      (32'(out_count) + 32'(pipe_count_q) + 2 <= OUT_DEPTH);
+      (32'(out_count_q) + 32'(pipe_count_q) + 2 <= OUT_DEPTH);
 
   // A killed job takes and drops the rest of the core's columns, because the core holds an
   // offered column until it is taken and only ends its pass after the last one
@@ -393,6 +395,9 @@ module crn_unload_ctrl
   logic [BEAT_IDX_W-1:0] out_beat_idx_q;
   logic [          31:0] fixed_total_q;
   logic [          31:0] erased_total_q;
+  logic                  count_add_q;
+  logic [ COL_CNT_W-1:0] fixed_add_q;
+  logic [ COL_CNT_W-1:0] erased_add_q;
 
   assign merged = pipe_wide_s6 | WIDE_W'(partial_q);
 
@@ -424,6 +429,7 @@ module crn_unload_ctrl
       out_beat_idx_q  <= '0;
       fixed_total_q   <= '0;
       erased_total_q  <= '0;
+      count_add_q     <= 1'b0;
     end else if (state_q == UL_SETUP) begin
       partial_q       <= '0;
       flush_pending_q <= 1'b0;
@@ -431,6 +437,7 @@ module crn_unload_ctrl
       out_beat_idx_q  <= '0;
       fixed_total_q   <= '0;
       erased_total_q  <= '0;
+      count_add_q     <= 1'b0;
     end else begin
       if (flush_pending_q) begin
         flush_pending_q <= 1'b0;
@@ -441,15 +448,24 @@ module crn_unload_ctrl
       if (pipe_valid_s6 && !save_pass_q) begin
         partial_q       <= pipe_emit_s6 ? merged[WIDE_W-1:BEAT_W] : merged[BEAT_W-1:0];
         flush_pending_q <= pipe_last_s6 && (pipe_fill_after_s6 != '0);
-        fixed_total_q   <= fixed_total_q + 32'(col_fixed_s6);
-        erased_total_q  <= erased_total_q + 32'(col_erased_s6);
+      end
+      count_add_q <= pipe_valid_s6 && !save_pass_q;
+      if (count_add_q) begin
+        fixed_total_q  <= fixed_total_q + 32'(fixed_add_q);
+        erased_total_q <= erased_total_q + 32'(erased_add_q);
       end
       if (out_push && !save_pass_q) out_beat_idx_q <= out_beat_idx_q + 1'b1;
     end
   end
 
+  // Add each column's counts one cycle later, because the counts come straight from the
+  // pipeline's last stage
   always_ff @(posedge clk) begin
     if (pipe_valid_s6 && save_pass_q) erase_hold_q <= pipe_erase_s6;
+    if (pipe_valid_s6 && !save_pass_q) begin
+      fixed_add_q  <= col_fixed_s6;
+      erased_add_q <= col_erased_s6;
+    end
   end
 
   // Columns between acceptance and the merge
@@ -523,12 +539,46 @@ module crn_unload_ctrl
   end
 
   // Output queue, counted from the push to the beat taken by the write client
-  assign unld_queue_push       = out_push;
-  assign unld_queue_data       = out_push_data;
+  assign out_empty = out_count_q == '0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_count_q <= '0;
+    else if (out_push != queue_unld_pop)
+      out_count_q <= out_push ? out_count_q + 1'b1 : out_count_q - 1'b1;
+  end
+
+  // Register the beat and encode each 64-bit slice, so that the RAM's write data leaves a
+  // register
+  logic              out_push_q;
+  logic [BEAT_W-1:0] out_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) out_push_q <= 1'b0;
+    else out_push_q <= out_push;
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_push) out_data_q <= out_push_data;
+  end
+
+  for (genvar s = 0; s < BEAT_W / SLICE_W; s++) begin : g_encode
+    logic [CHECK_W-1:0] slice_check;
+
+    crn_secded_enc #(
+        .DATA_W(SLICE_W)
+    ) u_enc (
+        .secded_data_in  (out_data_q[s*SLICE_W+:SLICE_W]),
+        .secded_check_out(slice_check)
+    );
+
+    assign unld_queue_wdata[s*(SLICE_W+CHECK_W)+:SLICE_W+CHECK_W] = {
+      slice_check, out_data_q[s*SLICE_W+:SLICE_W]
+    };
+  end
+
+  assign unld_queue_push       = out_push_q;
   assign unld_queue_ring       = job_q.job.ring;
   assign unld_queue_desc_index = job_q.job.desc_index;
-  assign out_count             = queue_unld_count;
-  assign out_empty             = out_count == '0;
 
   // Beats still owed to issued write requests
   always_ff @(posedge clk or negedge rst_n) begin
@@ -544,7 +594,7 @@ module crn_unload_ctrl
   // Pad a killed job's writes with zero beats once the columns in flight are out, because the
   // write client needs exactly the beats it asked for
   assign kill_pad = (state_q == UL_KILL) && pipe_empty && !flush_pending_q && !erase_pending_q &&
-      (beats_due_q != '0) && (32'(out_count) < OUT_DEPTH);
+      (beats_due_q != '0) && (32'(out_count_q) < OUT_DEPTH);
   assign kill_finish = (state_q == UL_KILL) && pipe_empty && !flush_pending_q &&
       !erase_pending_q && (beats_due_q == '0) && !req_valid_q && (rsp_pending_q == '0) &&
       out_empty && !pass_open_q;

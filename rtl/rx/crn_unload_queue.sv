@@ -17,10 +17,9 @@ module crn_unload_queue
 
     // Beats from the unload control
     input  logic                  unld_queue_push,
-    input  logic [    BEAT_W-1:0] unld_queue_data,
     input  logic [    RING_W-1:0] unld_queue_ring,
     input  logic [RING_IDX_W-1:0] unld_queue_desc_index,
-    output logic [   COUNT_W-1:0] queue_unld_count,
+    output logic                  queue_unld_pop,
     output logic                  queue_unld_uncorrectable,
 
     // Queue RAM
@@ -29,7 +28,6 @@ module crn_unload_queue
     input  logic [WORD_W-1:0] ram_queue_rdata,
     output logic              queue_ram_wr_en,
     output logic [ PTR_W-1:0] queue_ram_wr_addr,
-    output logic [WORD_W-1:0] queue_ram_wdata,
 
     // DMA write beats
     output logic              unld_dma_wr_valid,
@@ -49,22 +47,7 @@ module crn_unload_queue
   logic pop;
 
   assign pop = unld_dma_wr_valid && dma_unld_wr_ready;
-
-  // Encode each 64-bit slice
-  for (genvar s = 0; s < SLICES; s++) begin : g_encode
-    logic [CHECK_W-1:0] slice_check;
-
-    crn_secded_enc #(
-        .DATA_W(SLICE_W)
-    ) u_enc (
-        .secded_data_in  (unld_queue_data[s*SLICE_W+:SLICE_W]),
-        .secded_check_out(slice_check)
-    );
-
-    assign queue_ram_wdata[s*(SLICE_W+CHECK_W)+:SLICE_W+CHECK_W] = {
-      slice_check, unld_queue_data[s*SLICE_W+:SLICE_W]
-    };
-  end
+  assign queue_unld_pop = pop;
 
   // Write pointer
   logic [PTR_W-1:0] wr_ptr_q;
@@ -75,16 +58,6 @@ module crn_unload_queue
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) wr_ptr_q <= '0;
     else if (unld_queue_push) wr_ptr_q <= wr_ptr_q + 1'b1;
-  end
-
-  // Beats anywhere in the queue, from the push to the pop
-  logic [COUNT_W-1:0] count_q;
-
-  assign queue_unld_count = count_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) count_q <= '0;
-    else if (unld_queue_push != pop) count_q <= unld_queue_push ? count_q + 1'b1 : count_q - 1'b1;
   end
 
   // Prefetch into the output stage
