@@ -1544,17 +1544,53 @@ What the flow's reports show:
   lost count) before the port would fix it. ``SETUP_SLACK_MARGIN`` (20 ps,
   committed after this run) asks the repair for 20 ps more on this path; its
   next layout shows whether resizing is enough.
-- ``crn_unload`` (72,178 cells) is over 40,000 cells, and neither a reduced
-  size nor its units fit. Its coarse elaboration (Yosys, no mapping) gives
-  5,245 flop bits and 480 32-bit adders in ``crn_unload_pack``, 624 flop
-  bits in ``crn_crc32``, and 1,171 flop bits plus the 16 by 256 output
-  buffer (4,096 bits, built from flops) in ``crn_unload`` itself. Laying out
-  ``crn_unload_pack`` and ``crn_crc32`` as units would leave the parent's
-  logic unlaid (unlike ``crn_ctrl``, whose level has no logic), and
-  ``NUM_CORES`` 1 removes only the four-to-one selection of the 768 core
-  bits. This is RTL memory organization: the output buffer onto a RAM macro
-  (through ``crn_ram_1r1w``) and the parent's control in a unit of its own
-  would make a unit list possible. It was not run.
+- ``crn_unload`` is now laid out unit by unit, and its output queue is a
+  RAM macro. Its control moved into ``crn_unload_ctrl`` and its 16 by
+  256-bit flop queue into ``u_out_ram`` (16 by 288 bits with SECDED, five
+  64 by 64 register files), so its own level holds only wiring. The units
+  were not laid out yet. ``DESIGN=<module> FLOW_CORES=2 make synth`` gives
+  these figures at the slow corner, as synthesized, on a machine shared with
+  other flow runs. The figures before are from the commit before the change.
+  ``crn_unload_pack`` and ``crn_crc32`` did not change and were synthesized
+  once.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - design
+       - cells before
+       - cells after
+       - worst slack WC before (ps)
+       - worst slack WC after (ps)
+     * - ``crn_unload``
+       - 71,969
+       - 56,016 and 5 macros
+       - +416.7
+       - +421.8
+     * - ``crn_unload_ctrl``
+       -
+       - 17,119
+       -
+       - +332.4
+     * - ``crn_unload_queue``
+       -
+       - 3,773
+       -
+       - +512.6
+     * - ``crn_unload_pack``
+       - 28,666
+       - 28,666
+       - +477.8
+       - +477.8
+     * - ``crn_crc32``
+       - 5,650
+       - 5,650
+       - +913.4
+       - +913.4
+
+  A unit alone is timed with 30 % of the clock period on each port, so its
+  worst paths start or end at ports. Those of ``crn_unload_ctrl`` run from
+  the job lengths to the CRC unit's inputs.
 - ``crn_dma_rd`` (43,290 cells, 25 macros) has no units, and its per-client
   logic (16 SECDED decoders, four 3-entry output queues of 258 bits) does
   not shrink with its buffer parameters, whose buffers are macros. It can be

@@ -571,8 +571,9 @@ the write client.
    * - ``u_ctrl``
      - ``crn_unload_ctrl``
      - job registers and lengths, the pass state machine, the core and kill
-       handshakes, the merge into output beats, the write requests and
-       responses, and the completion record
+       handshakes, the merge into output beats, the queue's beat count, write
+       register and SECDED encoders, the write requests and responses, and the
+       completion record
    * - ``u_pack``
      - ``crn_unload_pack``
      - the six-stage pipeline that clips, shifts and counts each column
@@ -581,22 +582,24 @@ the write client.
      - the CRC of the payload beats
    * - ``u_queue``
      - ``crn_unload_queue``
-     - the pointers, counts, SECDED encoders and decoders, prefetch stage and
-       fault event of the output queue
+     - the queue's pointers, SECDED decoders, prefetch stage and fault event
    * - ``u_out_ram``
      - ``crn_ram_1r1w``
      - the output queue words, 16 by 288 bits
 
-The output queue holds 16 beats. Each beat is written to ``u_out_ram`` in the
-cycle it is made, with eight check bits for each 64-bit slice, so the RAM maps
-to macros. A two-entry output stage in front of ``unld_dma_wr_valid`` and
+The output queue holds 16 beats. Each beat is registered in the control unit
+and written to ``u_out_ram`` in the next cycle, with eight check bits for each
+64-bit slice, so the RAM maps to macros. The RAM's write data comes from that
+register through the encoders, and ``crn_unload_queue`` drives only the RAM's
+enables and addresses. A two-entry output stage in front of ``unld_dma_wr_valid`` and
 ``unld_dma_wr_data`` hides the RAM's read latency. A read is issued while the
 stage will have a free entry when the word arrives, counting the read in
 flight and the beat taken in the same cycle, so the write client gets one
 beat per cycle while ``dma_unld_wr_ready`` is high. The control counts a beat
-from its push until the write client takes it, and takes a column only while
-the queue has room for every beat the packing pipeline still owes. A beat
-reaches the write client three cycles after it is made.
+from the cycle it is made until the queue reports it taken by the write
+client, and takes a column only while the queue has room for every beat the
+packing pipeline still owes. A beat reaches the write client four cycles after
+it is made.
 
 Each word read from the queue is corrected slice by slice in the cycle it
 leaves the RAM. A single error is corrected and a double error is passed on
