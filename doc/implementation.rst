@@ -75,7 +75,7 @@ environment.
      - every shared unit, the encoder units and both cores at 32 lanes
      - blocks laid out by ``make pnr``, each as ``module`` or ``module:LANES``
    * - ``PNR_UNITS``
-     - ``crn_ctrl``
+     - ``crn_ctrl crn_unload``
      - blocks of ``PNR_BLOCKS`` laid out unit by unit instead of whole
    * - ``PNR_GROUP``
      - none
@@ -126,9 +126,11 @@ run one after another to keep the memory of the run within the machine.
 A block past 40,000 cells can be laid out unit by unit. ``crn_ctrl`` (53,346
 cells) is, by default: ``make pnr`` lays out ``crn_regs``, ``crn_ring_mgr``,
 ``crn_cq``, ``crn_irq`` and ``crn_fault_log`` in its place, the fault log with
-the 9 sources and 4-bit lost counts that ``crn_top`` gives it. The wiring
-between them in ``crn_ctrl`` holds no logic of its own. Set ``PNR_UNITS=`` to
-lay out ``crn_ctrl`` whole.
+the 10 sources and 4-bit lost counts that ``crn_top`` gives it. The wiring
+between them in ``crn_ctrl`` holds no logic of its own. ``crn_unload`` is laid
+out as ``crn_unload_ctrl``, ``crn_unload_pack``, ``crn_crc32`` and
+``crn_unload_queue`` in the same way, and its output queue (``u_out_ram``) is
+a RAM macro. Set ``PNR_UNITS=`` to lay out ``crn_ctrl`` whole.
 
 Every run writes ``result.txt`` in its build folder with one ``PASS`` or
 ``FAIL`` line per block. ``make synth`` and ``make gls`` start it afresh.
@@ -1793,17 +1795,53 @@ What the flow's reports show:
   cells with a worst slack of +165.1 ps after ``repair_design``, and its
   outputs keep the same starts (``rob_filler_ready`` +392.7 ps). Its layout
   was not run again.
-- ``crn_unload`` (72,178 cells) is over 40,000 cells, and neither a reduced
-  size nor its units fit. Its coarse elaboration (Yosys, no mapping) gives
-  5,245 flop bits and 480 32-bit adders in ``crn_unload_pack``, 624 flop
-  bits in ``crn_crc32``, and 1,171 flop bits plus the 16 by 256 output
-  buffer (4,096 bits, built from flops) in ``crn_unload`` itself. Laying out
-  ``crn_unload_pack`` and ``crn_crc32`` as units would leave the parent's
-  logic unlaid (unlike ``crn_ctrl``, whose level has no logic), and
-  ``NUM_CORES`` 1 removes only the four-to-one selection of the 768 core
-  bits. This is RTL memory organization: the output buffer onto a RAM macro
-  (through ``crn_ram_1r1w``) and the parent's control in a unit of its own
-  would make a unit list possible. It was not run.
+- ``crn_unload`` is now laid out unit by unit, and its output queue is a
+  RAM macro. Its control moved into ``crn_unload_ctrl`` and its 16 by
+  256-bit flop queue into ``u_out_ram`` (16 by 288 bits with SECDED, five
+  64 by 64 register files), so its own level holds only wiring. The units
+  were not laid out yet. ``DESIGN=<module> FLOW_CORES=2 make synth`` gives
+  these figures at the slow corner, as synthesized, on a machine shared with
+  other flow runs. The figures before are from the commit before the change.
+  ``crn_unload_pack`` and ``crn_crc32`` did not change and were synthesized
+  once.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - design
+       - cells before
+       - cells after
+       - worst slack WC before (ps)
+       - worst slack WC after (ps)
+     * - ``crn_unload``
+       - 71,969
+       - 56,016 and 5 macros
+       - +416.7
+       - +421.8
+     * - ``crn_unload_ctrl``
+       -
+       - 17,119
+       -
+       - +332.4
+     * - ``crn_unload_queue``
+       -
+       - 3,773
+       -
+       - +512.6
+     * - ``crn_unload_pack``
+       - 28,666
+       - 28,666
+       - +477.8
+       - +477.8
+     * - ``crn_crc32``
+       - 5,650
+       - 5,650
+       - +913.4
+       - +913.4
+
+  A unit alone is timed with 30 % of the clock period on each port, so its
+  worst paths start or end at ports. Those of ``crn_unload_ctrl`` run from
+  the job lengths to the CRC unit's inputs.
 - ``crn_dma_rd`` has no units, and its per-client logic (a SECDED decoder
   for every slice of every client, four 3-entry output queues of 258 bits)
   does not shrink with its buffer parameters, whose buffers are macros. At
@@ -1986,11 +2024,9 @@ Open items
   estimate on ``rob_log_lost`` was an RTL path, which is now registered, and
   the block has not been laid out since. The remaining blocks run in the
   layout groups, one group per slot (see Layout groups).
-- ``crn_unload`` (72,178 cells) is over the 40,000 cells of a whole block.
-  It keeps logic and a 4,096-bit flop buffer at its own level, so no unit
-  list covers it yet. ``crn_dispatch`` (63,615 cells) is over 40,000 cells
-  as well and has neither a reduced size nor a unit list in
-  ``syn/run_pnr.sh``.
+- ``crn_unload`` is laid out unit by unit, which was not run yet.
+  ``crn_dispatch`` (63,615 cells) is over 40,000 cells and has neither a
+  reduced size nor a unit list in ``syn/run_pnr.sh``.
 - The port clock latency is a single value per block. A block whose tree
   spreads more than the input and output paths can absorb at both corners
   needs hold buffers on its ports.
