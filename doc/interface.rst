@@ -1253,8 +1253,11 @@ found there is logged in the same way and does not stop the job, and its
 status is unchanged. The lanes of the slice count as erased positions, not as
 corrected bits, and are written as erased in the saved copy. The channel
 buffer holds the only copy of the frame, so a re-decode would read the same
-word, and an erased slice correctly marks those positions as unknown. A single error in a code entry or a shared
-RAM word is corrected, written back and logged. A double error in a code entry
+word, and an erased slice correctly marks those positions as unknown. A single error in a code entry is corrected,
+written back and logged. The other shared RAMs (the reorder buffer, the DMA
+engines' buffers and the unload's output queue) read each word once, so a
+single error there is corrected in the word read and logged, and nothing is
+written back. A double error in a code entry
 completes the job with CODE_ECC_ERROR, and in a shared RAM with ECC_ERROR.
 
 The DMA read engine keeps the beats it returns in a return buffer for each
