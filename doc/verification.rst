@@ -639,6 +639,37 @@ original payload.
        code and more TX jobs on it, which the encoder must encode with the new
        code
      -
+   * - ``tx_code_mix``
+     - eight codes, twice the encoder's four table banks, on TX rings 4 and 5
+       (TDEST 0 to 3 and 4 to 7), 32 jobs posted at once with 85%
+       ``tx_tready``. The codes are a Z = 32 code with every information
+       column of degree 8 and its entries shuffled within each layer,
+       ``z64_e512`` and ``mb32_e640`` (n_b = 128), ``z64_crc`` and a copy of
+       it with other information shifts under its own id, ``z24_adjacent``,
+       ``z20_shift19`` and ``z16_mb3``. The jobs alternate between the rings
+       and run through every code twice in one random order, so that no
+       table is still built when its code returns, then repeat the last four
+       codes twice, so that their tables are used again, then run the order
+       backwards. Three more jobs follow on the idle encoder. Every frame is
+       compared with the model's encoder and every completion with its
+       status and generation. The cycle watchdog is 200,000 cycles.
+     -
+   * - ``tx_code_reload``
+     - code R (Z = 32, every information column of degree 8) and four team
+       codes take TX jobs on rings 4 and 5, so that five codes have competed
+       for the banks. Then 12 jobs of R and two of ``z64_crc`` are posted
+       with 30% ``tx_tready``. After two have completed the egress is held,
+       R is recommitted with new information shifts, shortening and
+       puncturing, and ``z20_shift19``, which has no job, is invalidated.
+       CODE_INFO must show jobs of the old generation in flight. Each job
+       across the commit is compared with the model's frame of the version
+       whose generation its completion reports, and the generations of a
+       ring must never go back. Jobs posted after the commit must report the
+       new generation and send its frame, and a job on the invalidated code
+       must complete CODE_INVALID with generation 0 and send nothing. Then
+       ``z20_shift19`` is committed again with new shifts, and its jobs must
+       send the new version's frames. The cycle watchdog is 300,000 cycles.
+     -
    * - ``arq_uc4``
      - use case 4 through ARQ: first copies that exhaust their iterations are
        delivered DECODE_FAIL with their unsatisfied-check count and CRC result
