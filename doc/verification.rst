@@ -650,9 +650,12 @@ original payload.
        and run through every code twice in one random order, so that no
        table is still built when its code returns, then repeat the last four
        codes twice, so that their tables are used again, then run the order
-       backwards. Three more jobs follow on the idle encoder. Every frame is
-       compared with the model's encoder and every completion with its
-       status and generation. The cycle watchdog is 200,000 cycles.
+       backwards. Three more jobs follow on the idle encoder. Last, six jobs
+       of six codes are posted with the egress held for 3,000 cycles and
+       harsh memory timing, so that the encoder fills while every bank is
+       read by a job in progress. Every frame is compared with the model's
+       encoder and every completion with its status and generation. The
+       cycle watchdog is 200,000 cycles.
      -
    * - ``tx_code_reload``
      - code R (Z = 32, every information column of degree 8) and four team

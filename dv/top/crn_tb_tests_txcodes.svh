@@ -14,13 +14,16 @@ endfunction
 task automatic test_tx_code_mix();
   tb_job first[$];
   tb_job second[$];
+  tb_job third[$];
   tb_frame unused[$];
   tb_job all_jobs[$];
   bring_up_tx();
   select_group(0, first, unused);
   select_group(1, second, unused);
+  select_group(2, third, unused);
   foreach (first[i]) all_jobs.push_back(first[i]);
   foreach (second[i]) all_jobs.push_back(second[i]);
+  foreach (third[i]) all_jobs.push_back(third[i]);
   setup_rings_for(all_jobs, 6, 6);
   u_tx.ready_pct = 85;
   start_service();
@@ -37,6 +40,16 @@ task automatic test_tx_code_mix();
   u_tx.ready_pct = 100;
   post_jobs(second);
   wait_jobs(second);
+
+  // Hold the egress while jobs of six codes fill the encoder, with slow reads
+  $display("[%0d] %s: posting %0d TX jobs of different codes behind a held egress", cycle,
+           test_name, third.size());
+  axi_harsh();
+  u_tx.ready_pct = 0;
+  post_jobs(third);
+  wait_cycles(3000);
+  u_tx.ready_pct = 70;
+  wait_jobs(third);
   end_checks();
 
   foreach (codes[id]) begin

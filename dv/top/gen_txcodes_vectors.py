@@ -8,7 +8,8 @@ back to back on TX rings 4 (TDEST 0 to 3) and 5 (TDEST 4 to 7). Group 0
 cycles through every code twice in one order, so that no table survives
 until its code comes back, then repeats four of them, so that their tables
 are found again, then runs the whole order backwards. Group 1 is posted on
-the idle encoder afterwards.
+the idle encoder afterwards, and group 2, six jobs of six codes, while the
+egress is held.
 
 tx_code_reload: code R (every information column of degree 8) is
 recommitted with new information shifts, shortening and puncturing while its
@@ -102,6 +103,11 @@ def build_tx_code_mix(vec):
         send(vec, name, 4 + index % 2, 0)
     for index, name in enumerate(order[-2:] + order[:1]):
         send(vec, name, 4 + index % 2, 1)
+
+    # Group 2 waits behind a held egress, so that every bank is read by a job
+    # in progress when the next code needs one
+    for index, code in enumerate(vec.rng.permutation(len(MIX_CODES))[:6]):
+        send(vec, MIX_CODES[code], 4 + index % 2, 2)
     print(f"gen_txcodes_vectors: code order {' '.join(sequence)}", flush=True)
 
 
