@@ -48,8 +48,9 @@ def degree8_code(vec):
     encoder builds differs from the order in the pool.
     """
     mb, kb = 8, 12
-    code = build_code("deg8", 32, mb, kb, [list(range(mb))] * kb, r=3, x=int(vec.rng.integers(0, 32)),
-                      rng=vec.rng, avoid_cycles=False, s=40, p=48, crc=True,
+    code = build_code("deg8", 32, mb, kb, [list(range(mb))] * kb, r=3,
+                      x=int(vec.rng.integers(0, 32)), rng=vec.rng, avoid_cycles=False, s=40,
+                      p=48, crc=True,
                       weights=tuple(int(w) for w in vec.rng.integers(0, 4, 16)))
     for layer in code.layers:
         vec.rng.shuffle(layer)
