@@ -658,8 +658,8 @@ original payload.
        cycle watchdog is 200,000 cycles.
      -
    * - ``tx_code_reload``
-     - code R (Z = 32, every information column of degree 8) and four team
-       codes take TX jobs on rings 4 and 5, so that five codes have competed
+     - code R (Z = 32, every information column of degree 8) and five team
+       codes take TX jobs on rings 4 and 5, so that six codes have competed
        for the banks. Then 12 jobs of R and two of ``z64_crc`` are posted
        with 30% ``tx_tready``. After two have completed the egress is held,
        R is recommitted with new information shifts, shortening and
@@ -671,7 +671,16 @@ original payload.
        new generation and send its frame, and a job on the invalidated code
        must complete CODE_INVALID with generation 0 and send nothing. Then
        ``z20_shift19`` is committed again with new shifts, and its jobs must
-       send the new version's frames. The cycle watchdog is 300,000 cycles.
+       send the new version's frames. Last, with the egress held, jobs of
+       four other codes whose payload reads are answered 6,000 cycles late
+       take every bank, and eight jobs of R are posted behind them. Once
+       CODE_INFO shows a job of R taken, R is committed a third time with
+       new shifts while the four jobs still wait for their payloads, so that
+       the jobs of the old generation need their table built after the
+       commit. Each of these jobs is judged by its generation as
+       above, at least one must report the old one, and the jobs posted
+       after the commit must send the third version. The cycle watchdog is
+       300,000 cycles.
      -
    * - ``arq_uc4``
      - use case 4 through ARQ: first copies that exhaust their iterations are

@@ -94,16 +94,20 @@ task automatic test_tx_code_reload();
   tb_job held[$];
   tb_job after[$];
   tb_job again[$];
+  tb_job stalled[$];
+  tb_job last[$];
   tb_frame unused[$];
   tb_job all_jobs[$];
   int records[$];
   int invalid_id;
   int waited = 0;
+  int unsigned old_before;
+  int unsigned new_before;
   logic [31:0] info;
   bring_up_tx();
   foreach (code_alias[record]) records.push_back(record);
-  if (records.size() != 2) begin
-    fail($sformatf("vectors: %0d aliased code records, expected 2", records.size()));
+  if (records.size() != 3) begin
+    fail($sformatf("vectors: %0d aliased code records, expected 3", records.size()));
     return;
   end
   reload_code_id = code_alias[records[0]];
@@ -113,10 +117,14 @@ task automatic test_tx_code_reload();
   select_group(1, held, unused);
   select_group(2, after, unused);
   select_group(3, again, unused);
+  select_group(4, stalled, unused);
+  select_group(5, last, unused);
   foreach (warm[i]) all_jobs.push_back(warm[i]);
   foreach (held[i]) all_jobs.push_back(held[i]);
   foreach (after[i]) all_jobs.push_back(after[i]);
   foreach (again[i]) all_jobs.push_back(again[i]);
+  foreach (stalled[i]) all_jobs.push_back(stalled[i]);
+  foreach (last[i]) all_jobs.push_back(last[i]);
   setup_rings_for(all_jobs, 6, 6);
   u_tx.ready_pct = 70;
   start_service();
@@ -173,26 +181,73 @@ task automatic test_tx_code_reload();
   // Jobs posted after the commit take the new version, the invalidated code none
   post_jobs(after);
   wait_jobs(after);
-  foreach (after[i]) begin
-    if (after[i].code_id == reload_code_id && after[i].entry_seen[27:20] != reload_new_gen) begin
-      fail($sformatf("job %0d posted after the commit reported generation %0d, expected %0d",
-                     after[i].id, after[i].entry_seen[27:20], reload_new_gen));
-    end
-  end
+  check_new_generation(after);
 
   // Commit the invalidated code again with other shifts
   program_alias(records[1]);
   post_jobs(again);
   wait_jobs(again);
+  require_count("old-generation completion across the first commit", reload_old_seen);
+  require_count("new-generation completion across the first commit", reload_new_seen);
+
+  // Start the second reload from the version now in use
+  reload_old_gen = code_gen[reload_code_id];
+  reload_committed = 1'b0;
+  foreach (ring_saw_new_gen[r]) ring_saw_new_gen[r] = 1'b0;
+  old_before = reload_old_seen;
+  new_before = reload_new_seen;
+
+  // Four other codes take every bank and wait for their late payloads, so
+  // that the jobs of the reloaded code behind them wait for a table build
+  u_tx.ready_pct = 0;
+  post_jobs(stalled);
+  waited = 0;
+  apb_write(REG_CODE_SEL, 32'(reload_code_id));
+  do begin
+    wait_cycles(64);
+    waited += 64;
+    apb_read(REG_CODE_INFO, info);
+  end while (info[15:8] == 0 && waited < 4000);
+  $display("[%0d] %s: generation %0d has %0d jobs in flight behind four other codes", cycle,
+           test_name, info[7:0], info[15:8]);
+  if (info[15:8] == 0) fail("no job of the reloaded code taken behind the four other codes");
+  program_alias(records[2]);
+  reload_new_gen = code_gen[reload_code_id];
+  reload_committed = 1'b1;
+  apb_write(REG_CODE_SEL, 32'(reload_code_id));
+  apb_read(REG_CODE_INFO, info);
+  $display("[%0d] %s: generation %0d committed, %0d current and %0d old jobs in flight", cycle,
+           test_name, info[7:0], info[15:8], info[23:16]);
+  if (info[23:16] == 0) fail("no job of the old generation in flight at the second commit");
+  u_tx.ready_pct = 70;
+  wait_jobs(stalled);
+  $display("[%0d] %s: jobs across the second commit done, %0d on the old generation, %0d on the new",
+           cycle, test_name, reload_old_seen - old_before, reload_new_seen - new_before);
+  if (reload_old_seen == old_before) begin
+    fail("cover: no old-generation completion across the second commit");
+  end
+  post_jobs(last);
+  wait_jobs(last);
+  check_new_generation(last);
+
   end_checks();
   if (tx_frames_checked + 1 != all_jobs.size()) begin
     fail($sformatf("%0d egress frames checked, expected %0d", tx_frames_checked,
                    all_jobs.size() - 1));
   end
-  require_count("old-generation completion across the commit", reload_old_seen);
-  require_count("new-generation completion across the commit", reload_new_seen);
   require_status(ST_CODE_INVALID);
 endtask
+
+// Jobs of the reloaded code posted after its commit report the new generation
+function automatic void check_new_generation(input tb_job job_list[$]);
+  foreach (job_list[i]) begin
+    if (job_list[i].code_id == reload_code_id && job_list[i].entry_seen[27:20] != reload_new_gen)
+        begin
+      fail($sformatf("job %0d posted after the commit reported generation %0d, expected %0d",
+                     job_list[i].id, job_list[i].entry_seen[27:20], reload_new_gen));
+    end
+  end
+endfunction
 
 // Cycle limits of this group
 function automatic logic [63:0] txcodes_cycle_limit(input string name);

@@ -14,11 +14,15 @@ egress is held.
 tx_code_reload: code R (every information column of degree 8) is
 recommitted with new information shifts, shortening and puncturing while its
 jobs are queued, and code I is invalidated with no job, then committed again
-with new shifts. The record of R's new version comes before that of I's, and
-the test tells them apart by that order. Group 0 warms every code, group 1
-holds the jobs in flight across the commit (each with its frame under both
-versions), group 2 follows the commit and holds one job on I that must end
-CODE_INVALID, and group 3 follows I's new commit.
+with new shifts. Later R is committed a third time while its jobs wait for a
+table build. The aliased records come in the order R's second version, I's
+second version, R's third version, and the test tells them apart by that
+order. Group 0 warms every code, group 1 holds the jobs in flight across the
+first commit (each with its frame under both versions), group 2 follows the
+commit and holds one job on I that must end CODE_INVALID, and group 3
+follows I's new commit. In group 4 four other codes with late payload reads
+take every bank ahead of R's jobs across the second commit, and group 5
+follows it.
 """
 
 import dataclasses
@@ -37,6 +41,7 @@ RING_DESTS = {4: (0, 1, 2, 3), 5: (4, 5, 6, 7)}
 MIX_CODES = ["deg8", "z64_e512", "mb32_e640", "z64_crc", "z64_crc_b", "z24_adjacent",
              "z20_shift19", "z16_mb3"]
 REPEATED = 4
+STALL_READ_CYCLES = 6000
 
 
 # Codes made here
@@ -151,21 +156,29 @@ def invalid_job(vec, code_id, ring, group):
                         False, code_id, False, False, 0, b"")
 
 
+def job_in_addr(vec, job):
+    start = vec.lines.index(next(line for line in vec.lines if line.startswith(f"job {job} ")))
+    return int(vec.lines[start + 1].split()[1], 16) >> 128 & ((1 << 48) - 1)
+
+
 def build_tx_code_reload(vec):
     checker_line(vec)
     old = degree8_code(vec)
     reload_id, _ = own_code(vec, "deg8", old)
-    others = ["z64_crc", "mb32_e640", "z24_adjacent"]
+    others = ["z64_crc", "mb32_e640", "z24_adjacent", "z16_mb3"]
     for name in others:
         vec.code(name)
     invalid_id, invalid_old = vec.code("z20_shift19")
-    new_record, new = own_code(vec, "deg8_v2", reload_version(vec, old))
+    second_record, second = own_code(vec, "deg8_v2", reload_version(vec, old))
     again_record, _ = own_code(vec, "z20_shift19_v2",
                                checked(variant_code(invalid_old, vec.rng, "z20_shift19_v2")))
-    vec.lines.append(f"alias {new_record} {reload_id}")
-    vec.lines.append(f"alias {again_record} {invalid_id}")
+    third_record, third = own_code(vec, "deg8_v3",
+                                   checked(variant_code(old, vec.rng, "deg8_v3")))
+    for record, target in ((second_record, reload_id), (again_record, invalid_id),
+                           (third_record, reload_id)):
+        vec.lines.append(f"alias {record} {target}")
 
-    # Group 0: every code, so that five codes have competed for the four banks
+    # Group 0: every code, so that six codes have competed for the four banks
     for index, name in enumerate(["deg8", "z20_shift19"] + others + ["deg8", "z20_shift19"]):
         send(vec, name, 4 + index % 2, 0)
 
@@ -173,8 +186,8 @@ def build_tx_code_reload(vec):
     for index in range(12):
         ring = 4 + index % 2
         if index >= 6 and index % 3 == 0:
-            send(vec, others[index % len(others)], ring, 1)
-        reload_pair(vec, reload_id, (old, new), (reload_id, new_record), ring, 1)
+            send(vec, others[0], ring, 1)
+        reload_pair(vec, reload_id, (old, second), (reload_id, second_record), ring, 1)
 
     # Group 2: after the commit, with one job on the invalidated code
     for index in range(6):
@@ -191,7 +204,23 @@ def build_tx_code_reload(vec):
         send(vec, "z20_shift19_v2" if index % 2 == 0 else "deg8_v2", ring, 3,
              as_id=invalid_id if index % 2 == 0 else reload_id)
         if index == 3:
-            send(vec, "z64_crc", ring, 3)
+            send(vec, others[0], ring, 3)
+
+    # Group 4: four other codes whose payload reads are answered late hold
+    # every bank, so that the reloaded code's jobs wait for a table build
+    for index, name in enumerate(others):
+        job = send(vec, name, 4 + index % 2, 4)
+        addr = job_in_addr(vec, job)
+        size = max(32, -(-vec.code(name)[1].payload_bits // 256) * 32)
+        vec.lines.append(f"rdelay {addr:012x} {addr + size - 1:012x} {STALL_READ_CYCLES}")
+    for index in range(8):
+        reload_pair(vec, reload_id, (second, third), (second_record, third_record), 4 + index % 2,
+                    4)
+
+    # Group 5: after the second commit
+    for index in range(4):
+        send(vec, "deg8_v3", 4 + index % 2, 5, as_id=reload_id)
+    send(vec, others[1], 4, 5)
 
 
 TXCODES_BUILDERS = {
