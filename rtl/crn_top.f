@@ -23,6 +23,7 @@ rtl/ctrl/crn_ctrl.sv
 rtl/ctrl/crn_fault_log.sv
 rtl/ctrl/crn_irq.sv
 rtl/ctrl/crn_log_hold.sv
+rtl/ctrl/crn_regs_decode.sv
 rtl/ctrl/crn_regs.sv
 rtl/ctrl/crn_ring_mgr.sv
 rtl/ctrl/crn_stats.sv

@@ -26,8 +26,8 @@ if ! prebuilt "$build/obj/tb_crn_ctrl" && ! verilator $coverage --binary --timin
     --x-assign unique --x-initial unique -j "${CRN_JOBS:-0}" -MAKEFLAGS OPT_FAST=-O0 \
     -Idv/ctrl --top-module tb_crn_ctrl --Mdir "$build/obj" -o tb_crn_ctrl \
     dv/ctrl/waivers.vlt rtl/crn_pkg.sv \
-    rtl/ctrl/crn_regs.sv rtl/ctrl/crn_ring_mgr.sv rtl/ctrl/crn_cq.sv rtl/ctrl/crn_irq.sv \
-    rtl/ctrl/crn_fault_log.sv rtl/ctrl/crn_log_hold.sv rtl/ctrl/crn_ctrl.sv \
+    rtl/ctrl/crn_regs_decode.sv rtl/ctrl/crn_regs.sv rtl/ctrl/crn_ring_mgr.sv rtl/ctrl/crn_cq.sv \
+    rtl/ctrl/crn_irq.sv rtl/ctrl/crn_fault_log.sv rtl/ctrl/crn_log_hold.sv rtl/ctrl/crn_ctrl.sv \
     dv/chk/crn_regs_chk.sv dv/chk/crn_ring_mgr_chk.sv dv/chk/crn_cq_chk.sv \
     dv/chk/crn_irq_chk.sv dv/chk/crn_fault_log_chk.sv dv/chk/crn_log_hold_chk.sv dv/chk/crn_ctrl_chk.sv \
     dv/ctrl/tb_crn_ctrl.sv >"$build/build.log" 2>&1; then

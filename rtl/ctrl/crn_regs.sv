@@ -128,27 +128,6 @@ module crn_regs
   localparam logic [6:0] RING_PAGE = REG_RING_BASE[APB_ADDR_W-1:9];
   localparam int DESC_ALIGN = 5;
 
-  // What the register block reads of one ring
-  typedef struct packed {
-    logic [AXI_ADDR_W-1:DESC_ALIGN] desc_base;
-    logic [AXI_ADDR_W-1:DESC_ALIGN] cq_base;
-    logic [1:0]             kind;
-    logic [LOG2_W-1:0]      log2;
-    logic [LOG2_W-1:0]      cq_log2;
-    logic                   enable;
-    logic [RING_IDX_W-1:0]  producer;
-    logic [RING_IDX_W-1:0]  consumer;
-    logic [RING_IDX_W-1:0]  cq_head;
-    logic [RING_IDX_W-1:0]  cq_tail;
-    logic [2:0]             state;
-    logic                   error_seen;
-    logic [ROB_COUNT_W-1:0] rob_count;
-    logic [APB_DATA_W-1:0]  coalesce;
-    logic [APB_DATA_W-1:0]  drops;
-    logic                   idle;
-    logic                   bad;
-  } ring_view_t;
-
   // Access pipeline
   access_state_e                                             state_q;
   logic                                                      write_s1;
@@ -159,7 +138,6 @@ module crn_regs
 
   // Decode of the captured access
   logic                                                      is_ring;
-  logic                                                      ring_idle;
   logic                                                      hit;
   logic                                                      refuse;
   logic                                                      pool_access;
@@ -175,12 +153,8 @@ module crn_regs
   logic          [            15:0]                          offset_wr;
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [   NUM_RINGS-1:0]                          ring_hit_s1;
-  ring_view_t    [   NUM_RINGS-1:0]                          ring_view;
-  ring_view_t                                                view;
   logic                                                      commit_refuse;
   logic                                                      producer_over;
-  logic                                                      config_bad;
-  logic          [  RING_IDX_W-1:0]                          posted;
 
   // Stored registers
   logic          [       IRQ_W-1:0]                          irq_enable_q;
@@ -211,250 +185,94 @@ module crn_regs
   logic          [   NUM_RINGS-1:0][            COUNT_W-1:0] coalesce_count_q;
   logic          [   NUM_RINGS-1:0][            TIMER_W-1:0] coalesce_timer_q;
   logic          [   NUM_RINGS-1:0][         APB_DATA_W-1:0] drops_q;
+  logic          [   NUM_RINGS-1:0]                          idle_by_ring;
+  logic          [   NUM_RINGS-1:0]                          bad_by_ring;
 
   // Capability value of this build
   localparam logic [APB_DATA_W-1:0] CAPABILITY = {
     13'd0, ENABLE_STATS, ENABLE_ARQ, ENABLE_ENCODER, 3'd0, 9'(LANES), 1'b0, 3'(NUM_CORES)
   };
 
-  // Select the addressed ring by the one-hot ring decode
-  // The decode is registered with the access, so every select of the read
-  // multiplexer drives a few dozen loads, where the bits of a captured
-  // address would each drive hundreds through a long buffer tree.
-  always_comb begin
-    view = '0;
-    for (int r = 0; r < NUM_RINGS; r++) begin
-      if (ring_hit_s1[r]) view = view | ring_view[r];
-    end
-  end
+  // Access decode and read mux
+  crn_regs_decode #(
+      .LOG2_W     (LOG2_W),
+      .IRQ_W      (IRQ_W),
+      .COUNT_W    (COUNT_W),
+      .TIMER_W    (TIMER_W),
+      .LOG_COUNT_W(LOG_COUNT_W),
+      .STAMP_W    (STAMP_W),
+      .ROB_COUNT_W(ROB_COUNT_W),
+      .CORE_MASK_W(CORE_MASK_W),
+      .STAT_W     (STAT_W),
+      .DESC_ALIGN (DESC_ALIGN),
+      .CAPABILITY (CAPABILITY)
+  ) u_decode (
+      .write_s1                 (write_s1),
+      .wdata_s1                 (wdata_s1),
+      .strb_ok_s1               (strb_ok_s1),
+      .global_hit_s1            (global_hit_s1),
+      .offset_hit_s1            (offset_hit_s1),
+      .ring_hit_s1              (ring_hit_s1),
+      .desc_base_q              (desc_base_q),
+      .cq_base_q                (cq_base_q),
+      .ring_type_q              (ring_type_q),
+      .ring_log2_q              (ring_log2_q),
+      .cq_log2_q                (cq_log2_q),
+      .enable_q                 (enable_q),
+      .coalesce_count_q         (coalesce_count_q),
+      .coalesce_timer_q         (coalesce_timer_q),
+      .drops_q                  (drops_q),
+      .idle_by_ring             (idle_by_ring),
+      .bad_by_ring              (bad_by_ring),
+      .ring_state               (ring_state),
+      .ring_regs_error_seen     (ring_regs_error_seen),
+      .ring_regs_producer       (ring_regs_producer),
+      .ring_regs_consumer       (ring_regs_consumer),
+      .cq_regs_head             (cq_regs_head),
+      .cq_regs_tail             (cq_regs_tail),
+      .rob_ring_count           (rob_ring_count),
+      .irq_enable_q             (irq_enable_q),
+      .fault_limit_q            (fault_limit_q),
+      .watchdog_q               (watchdog_q),
+      .stats_sel_q              (stats_sel_q),
+      .code_sel_q               (code_sel_q),
+      .code_z_q                 (code_z_q),
+      .code_nb_q                (code_nb_q),
+      .code_mb_q                (code_mb_q),
+      .code_base_q              (code_base_q),
+      .code_count_q             (code_count_q),
+      .code_shorten_q           (code_shorten_q),
+      .code_puncture_q          (code_puncture_q),
+      .code_crc_q               (code_crc_q),
+      .code_weights_q           (code_weights_q),
+      .pool_addr_q              (pool_addr_q),
+      .pool_increment_q         (pool_increment_q),
+      .pool_corrected_q         (pool_corrected_q),
+      .pool_uncorrectable_q     (pool_uncorrectable_q),
+      .irq_regs_status          (irq_regs_status),
+      .disp_regs_in_service     (disp_regs_in_service),
+      .disp_regs_busy           (disp_regs_busy),
+      .disp_regs_fault_counts   (disp_regs_fault_counts),
+      .log_regs_count           (log_regs_count),
+      .log_regs_overflow        (log_regs_overflow),
+      .log_regs_lost            (log_regs_lost),
+      .log_regs_stamp           (log_regs_stamp),
+      .log_regs_fault           (log_regs_fault),
+      .stats_regs_value         (stats_regs_value),
+      .code_regs_busy           (code_regs_busy),
+      .code_regs_result         (code_regs_result),
+      .code_regs_entry          (code_regs_entry),
+      .code_regs_valid          (code_regs_valid),
+      .code_regs_info           (code_regs_info),
+      .pool_regs_corrected_count(pool_regs_corrected_count),
+      .is_ring                  (is_ring),
+      .hit                      (hit),
+      .refuse                   (refuse),
+      .pool_access              (pool_access),
+      .producer_over            (producer_over),
+      .rdata                    (rdata)
+  );
 
-  assign is_ring = |ring_hit_s1;
-  assign ring_idle = view.idle;
-
-  // PRODUCER may post at most the ring size
-  assign posted = wdata_s1[RING_IDX_W-1:0] - view.consumer;
-  assign producer_over = {1'b0, posted} > ((RING_IDX_W + 1)'(1) << view.log2);
-
-  // Enabling needs a ring type and both sizes in range
-  assign config_bad = view.bad;
-
-  // Decode, read mux and refusals
-  // The one-hot decodes select at most one register, so each selected
-  // register ORs its value, and the multiplexer is one AND-OR level per bit.
-  always_comb begin
-    hit = 1'b0;
-    refuse = 1'b0;
-    pool_access = 1'b0;
-    rdata = '0;
-    if (is_ring) begin
-      if (offset_hit_s1[RING_DESC_BASE_LO[5:2]]) begin
-        hit = 1'b1;
-        rdata |= {view.desc_base[31:DESC_ALIGN], {DESC_ALIGN{1'b0}}};
-        refuse |= write_s1 && !ring_idle;
-      end
-      if (offset_hit_s1[RING_DESC_BASE_HI[5:2]]) begin
-        hit = 1'b1;
-        rdata |= 32'(view.desc_base[AXI_ADDR_W-1:32]);
-        refuse |= write_s1 && !ring_idle;
-      end
-      if (offset_hit_s1[RING_CONFIG[5:2]]) begin
-        hit = 1'b1;
-        rdata[1:0] |= view.kind;
-        rdata[11:8] |= view.log2;
-        rdata[19:16] |= view.cq_log2;
-        refuse |= write_s1 && !ring_idle;
-      end
-      if (offset_hit_s1[RING_CONTROL[5:2]]) begin
-        hit = 1'b1;
-        rdata[0] |= view.enable;
-        refuse |= write_s1 && ring_idle && wdata_s1[0] && config_bad;
-      end
-      if (offset_hit_s1[RING_PRODUCER[5:2]]) begin
-        hit = 1'b1;
-        rdata |= 32'(view.producer);
-        refuse |= write_s1 && producer_over;
-      end
-      if (offset_hit_s1[RING_CONSUMER[5:2]]) begin
-        hit = 1'b1;
-        rdata |= 32'(view.consumer);
-        refuse |= write_s1 && !ring_idle;
-      end
-      if (offset_hit_s1[RING_CQ_BASE_LO[5:2]]) begin
-        hit = 1'b1;
-        rdata |= {view.cq_base[31:DESC_ALIGN], {DESC_ALIGN{1'b0}}};
-        refuse |= write_s1 && !ring_idle;
-      end
-      if (offset_hit_s1[RING_CQ_BASE_HI[5:2]]) begin
-        hit = 1'b1;
-        rdata |= 32'(view.cq_base[AXI_ADDR_W-1:32]);
-        refuse |= write_s1 && !ring_idle;
-      end
-      if (offset_hit_s1[RING_CQ_HEAD[5:2]]) begin
-        hit = 1'b1;
-        rdata |= 32'(view.cq_head);
-      end
-      if (offset_hit_s1[RING_CQ_TAIL[5:2]]) begin
-        hit = 1'b1;
-        rdata |= 32'(view.cq_tail);
-        refuse |= write_s1 && !ring_idle;
-      end
-      if (offset_hit_s1[RING_STATUS[5:2]]) begin
-        hit = 1'b1;
-        rdata[2:0] |= view.state;
-        rdata[4] |= view.error_seen;
-        rdata[13:8] |= view.rob_count;
-      end
-      if (offset_hit_s1[RING_COALESCE[5:2]]) begin
-        hit = 1'b1;
-        rdata |= view.coalesce;
-      end
-      if (offset_hit_s1[RING_DROPS[5:2]]) begin
-        hit = 1'b1;
-        rdata |= view.drops;
-      end
-    end else begin
-      if (global_hit_s1[REG_ID[7:2]]) begin
-        hit = 1'b1;
-        rdata |= CRN_ID_VALUE;
-      end
-      if (global_hit_s1[REG_VERSION[7:2]]) begin
-        hit = 1'b1;
-        rdata |= CRN_VERSION_VALUE;
-      end
-      if (global_hit_s1[REG_CAPABILITY[7:2]]) begin
-        hit = 1'b1;
-        rdata |= CAPABILITY;
-      end
-      if (global_hit_s1[REG_IRQ_STATUS[7:2]]) begin
-        hit = 1'b1;
-        rdata |= 32'(irq_regs_status);
-      end
-      if (global_hit_s1[REG_IRQ_ENABLE[7:2]]) begin
-        hit = 1'b1;
-        rdata |= 32'(irq_enable_q);
-      end
-      if (global_hit_s1[REG_CORE_STATUS[7:2]]) begin
-        hit = 1'b1;
-        rdata[3:0] |= disp_regs_in_service;
-        rdata[11:8] |= disp_regs_busy;
-      end
-      if (global_hit_s1[REG_CORE_CMD[7:2]] || global_hit_s1[REG_LOG_POP[7:2]] ||
-          global_hit_s1[REG_STATS_SNAP[7:2]] || global_hit_s1[REG_CODE_COMMIT[7:2]]) begin
-        hit = 1'b1;
-        refuse |= write_s1 && global_hit_s1[REG_CODE_COMMIT[7:2]] && wdata_s1[0] && code_regs_busy;
-      end
-      if (global_hit_s1[REG_FAULT_LIMIT[7:2]]) begin
-        hit = 1'b1;
-        rdata |= 32'(fault_limit_q);
-      end
-      if (global_hit_s1[REG_WATCHDOG[7:2]]) begin
-        hit = 1'b1;
-        rdata |= 32'(watchdog_q);
-      end
-      if (global_hit_s1[REG_CORE_FAULTS[7:2]]) begin
-        hit = 1'b1;
-        rdata |= disp_regs_fault_counts;
-      end
-      if (global_hit_s1[REG_LOG_STATUS[7:2]]) begin
-        hit = 1'b1;
-        rdata[4:0] |= log_regs_count;
-        rdata[8] |= log_regs_overflow;
-        rdata[31:16] |= log_regs_lost;
-      end
-      if (global_hit_s1[REG_LOG_DATA0[7:2]]) begin
-        hit = 1'b1;
-        rdata |= log_regs_stamp[31:0];
-      end
-      if (global_hit_s1[REG_LOG_DATA1[7:2]]) begin
-        hit = 1'b1;
-        rdata[3:0] |= log_regs_fault.kind;
-        rdata[6:4] |= log_regs_fault.source;
-        rdata[9:8] |= log_regs_fault.core;
-        rdata[14:12] |= log_regs_fault.ring;
-        rdata[31:16] |= log_regs_fault.desc_index;
-      end
-      if (global_hit_s1[REG_LOG_DATA2[7:2]]) begin
-        hit = 1'b1;
-        rdata |= {log_regs_stamp[STAMP_W-1:32], log_regs_fault.addr};
-      end
-      if (global_hit_s1[REG_LOG_DATA3[7:2]]) begin
-        hit = 1'b1;
-        rdata[0] |= log_regs_fault.repeat_fault;
-      end
-      if (global_hit_s1[REG_STATS_SEL[7:2]]) begin
-        hit = 1'b1;
-        rdata |= 32'(stats_sel_q);
-      end
-      if (global_hit_s1[REG_STATS_LO[7:2]]) begin
-        hit = 1'b1;
-        rdata |= stats_regs_value[31:0];
-      end
-      if (global_hit_s1[REG_STATS_HI[7:2]]) begin
-        hit = 1'b1;
-        rdata |= 32'(stats_regs_value[STAT_W-1:32]);
-      end
-      if (global_hit_s1[REG_CODE_SEL[7:2]]) begin
-        hit = 1'b1;
-        rdata |= 32'(code_sel_q);
-      end
-      if (global_hit_s1[REG_CODE_GEOM[7:2]]) begin
-        hit = 1'b1;
-        rdata[8:0] |= code_z_q;
-        rdata[23:16] |= code_nb_q;
-        rdata[29:24] |= code_mb_q;
-      end
-      if (global_hit_s1[REG_CODE_REGION[7:2]]) begin
-        hit = 1'b1;
-        rdata[13:0] |= code_base_q;
-        rdata[25:16] |= code_count_q;
-      end
-      if (global_hit_s1[REG_CODE_SHORTEN[7:2]]) begin
-        hit = 1'b1;
-        rdata |= 32'(code_shorten_q);
-      end
-      if (global_hit_s1[REG_CODE_PUNCTURE[7:2]]) begin
-        hit = 1'b1;
-        rdata |= 32'(code_puncture_q);
-      end
-      if (global_hit_s1[REG_CODE_FLAGS[7:2]]) begin
-        hit = 1'b1;
-        rdata[0] |= code_crc_q;
-      end
-      if (global_hit_s1[REG_CODE_WEIGHTS[7:2]]) begin
-        hit = 1'b1;
-        rdata |= code_weights_q;
-      end
-      if (global_hit_s1[REG_CODE_STATUS[7:2]]) begin
-        hit = 1'b1;
-        rdata[0] |= code_regs_busy;
-        rdata[7:4] |= code_regs_result;
-        rdata[25:16] |= code_regs_entry;
-      end
-      if (global_hit_s1[REG_CODE_VALID[7:2]]) begin
-        hit = 1'b1;
-        rdata |= 32'(code_regs_valid);
-      end
-      if (global_hit_s1[REG_CODE_INFO[7:2]]) begin
-        hit = 1'b1;
-        rdata |= code_regs_info;
-      end
-      if (global_hit_s1[REG_POOL_ADDR[7:2]]) begin
-        hit = 1'b1;
-        rdata[13:0] |= pool_addr_q;
-        rdata[31] |= pool_increment_q;
-      end
-      if (global_hit_s1[REG_POOL_DATA[7:2]]) begin
-        hit = 1'b1;
-        pool_access |= !write_s1 || strb_ok_s1;
-      end
-      if (global_hit_s1[REG_POOL_STATUS[7:2]]) begin
-        hit = 1'b1;
-        rdata[15:0] |= pool_regs_corrected_count;
-        rdata[16] |= pool_corrected_q;
-        rdata[17] |= pool_uncorrectable_q;
-      end
-    end
-  end
 
   assign do_write = (state_q == ACC_DECODE) && write_s1 && hit && strb_ok_s1 && !refuse;
 
@@ -662,27 +480,9 @@ module crn_regs
         && !(idle && wdata_s1[0] && bad);
     assign producer_write = ring_write && offset_wr[RING_PRODUCER[5:2]];
 
-    // What the register block reads of this ring
-    always_comb begin
-      ring_view[r] = '0;
-      ring_view[r].desc_base = desc_base_q[r];
-      ring_view[r].cq_base = cq_base_q[r];
-      ring_view[r].kind = ring_type_q[r];
-      ring_view[r].log2 = ring_log2_q[r];
-      ring_view[r].cq_log2 = cq_log2_q[r];
-      ring_view[r].enable = enable_q[r];
-      ring_view[r].producer = ring_regs_producer[r];
-      ring_view[r].consumer = ring_regs_consumer[r];
-      ring_view[r].cq_head = cq_regs_head[r];
-      ring_view[r].cq_tail = cq_regs_tail[r];
-      ring_view[r].state = ring_state[r];
-      ring_view[r].error_seen = ring_regs_error_seen[r];
-      ring_view[r].rob_count = rob_ring_count[r];
-      ring_view[r].coalesce = {coalesce_timer_q[r], coalesce_count_q[r]};
-      ring_view[r].drops = drops_q[r];
-      ring_view[r].idle = idle;
-      ring_view[r].bad = bad;
-    end
+    // Ring state and configuration checks, read by the access decode
+    assign idle_by_ring[r] = idle;
+    assign bad_by_ring[r] = bad;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
