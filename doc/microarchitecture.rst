@@ -20,7 +20,7 @@ Unit ownership
      - modules
    * - control
      - ``crn_regs``, ``crn_ring_mgr``, ``crn_cq``, ``crn_irq``, ``crn_fault_log``,
-       ``crn_log_hold``
+       ``crn_log_hold``, ``crn_regs_decode``
    * - DMA engine and unload
      - ``crn_dma_rd``, ``crn_dma_wr``, ``crn_unload``, ``crn_unload_pack``,
        ``crn_crc32``
@@ -34,7 +34,7 @@ Unit ownership
      - ``crn_arq_combine``
    * - decoder core
      - ``crn_dec_core``, ``crn_core_mem``, ``crn_check_pipe``,
-       ``crn_col_scoreboard``, ``crn_iter_ctrl``
+       ``crn_col_scoreboard``, ``crn_iter_ctrl``, ``crn_core_out``
    * - core support and shared wrappers
      - ``crn_shift``, ``crn_layer_seq``, ``crn_ram_1p``, ``crn_ram_1r1w``,
        ``crn_rst_sync``

@@ -12,6 +12,7 @@ rtl/core/crn_check_pipe.sv
 rtl/core/crn_check_update.sv
 rtl/core/crn_col_scoreboard.sv
 rtl/core/crn_core_mem.sv
+rtl/core/crn_core_out.sv
 rtl/core/crn_dec_core.sv
 rtl/core/crn_iter_ctrl.sv
 rtl/core/crn_layer_seq.sv

@@ -817,7 +817,7 @@ module crn_core_tb
         end
         unld_core_ready = 1'b0;
         if (which == "kill_unload") check(u_core.state_q == 3'd3, "core not unloading at the kill");
-        else check(u_core.sweep_active_q, "message parity sweep not running at the kill");
+        else check(u_core.u_core_out.sweep_active_q, "message parity sweep not running at the kill");
       end else begin
         repeat (5) @(negedge clk);
         check(u_core.state_q == 3'd2, "core not waiting for the unload at the kill");

@@ -11,4 +11,5 @@ rtl/core/crn_iter_ctrl.sv
 rtl/core/crn_core_mem.sv
 rtl/core/crn_check_update.sv
 rtl/core/crn_check_pipe.sv
+rtl/core/crn_core_out.sv
 rtl/core/crn_dec_core.sv
