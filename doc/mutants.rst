@@ -1029,6 +1029,53 @@ killed.
      - ``a_install_shift`` in the code table checker, code suite
        ``commit_traffic``
 
+The register block and the decoder core were each split in two with no
+change of logic. The access decode and read multiplexer of ``crn_regs`` moved
+to ``crn_regs_decode``, which took the lines of M112 and M114, and their unit
+is now ``crn_regs_decode``. The copy reads, unload and message parity sweep
+of ``crn_dec_core`` moved to ``crn_core_out``, which took the lines of M04,
+M06, M07 and M09. The new unit receives the core state and the job fields as
+inputs of their own, so the lines of M04, M06 and M07 now read
+``state_unload``, ``state_hold`` and ``job_n_b`` in place of ``state_q`` and
+``job_q``, and M04's expression fits on one line. Each row keeps its
+operator. M01 to M03, M113, M271, M272 and M280 kept their text and only
+their line numbers changed. The 13 rows were run again with
+``MUTANT_IDS="M01 M02 M03 M04 M06 M07 M09 M112 M113 M114 M271 M272 M280"
+scripts/mutants.sh --ci`` (101 s of CPU with the baselines). All four
+baselines passed and every row is killed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - id
+     - fault
+     - result
+     - first failing check
+   * - M04
+     - unload finishes only while a sweep word is being checked
+     - killed
+     - ``z16_mb3_et0_iterations``, unload did not finish
+   * - M06
+     - message parity sweep starts only after one is done
+     - killed
+     - ``z16_mb3_et0_fault_msg_sweep``, no flip was read
+   * - M07
+     - unload column count compared inverted
+     - killed
+     - assertion ``core_unload_stable`` in ``z16_mb3_et0_quick``
+   * - M09
+     - sweep reads issued outside the sweep
+     - killed
+     - ``z16_mb3_et0_iterations``, unload did not finish
+   * - M112
+     - every access is taken as a pool window access
+     - killed
+     - control suite ``reset_values``, register reads differ
+   * - M114
+     - every access is refused
+     - killed
+     - control suite ``reset_values``, PSLVERR on a read
+
 Rows M65 to M79 were drawn from the transmit path files around the encoder
 core, four from ``crn_enc_in.sv``, two from ``crn_enc_pack.sv``, four from
 ``crn_enc_table.sv`` and five from ``crn_enc_out.sv``, eight on control lines
