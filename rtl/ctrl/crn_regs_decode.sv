@@ -17,7 +17,7 @@ module crn_regs_decode
 ) (
     // Captured access
     input logic                  write_s1,
-    // Only the enable bit and the ring index are checked here
+    // Only the enable bit and the ring index are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [APB_DATA_W-1:0] wdata_s1,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -124,7 +124,7 @@ module crn_regs_decode
   logic                        config_bad;
   logic       [RING_IDX_W-1:0] posted;
 
-  // What the register block reads of each ring
+  // Gather the view of each ring
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
     always_comb begin
       ring_view[r] = '0;
