@@ -12,6 +12,7 @@ rtl/core/crn_check_pipe.sv
 rtl/core/crn_check_update.sv
 rtl/core/crn_col_scoreboard.sv
 rtl/core/crn_core_mem.sv
+rtl/core/crn_core_out.sv
 rtl/core/crn_dec_core.sv
 rtl/core/crn_iter_ctrl.sv
 rtl/core/crn_layer_seq.sv
@@ -23,6 +24,7 @@ rtl/ctrl/crn_ctrl.sv
 rtl/ctrl/crn_fault_log.sv
 rtl/ctrl/crn_irq.sv
 rtl/ctrl/crn_log_hold.sv
+rtl/ctrl/crn_regs_decode.sv
 rtl/ctrl/crn_regs.sv
 rtl/ctrl/crn_ring_mgr.sv
 rtl/ctrl/crn_stats.sv
