@@ -91,7 +91,7 @@ if prebuilt "$BUILD/code/Vtb_crn_code" || verilator "${FLAGS[@]}" --top-module t
   "${COMMON[@]}" $MACROS rtl/common/crn_ram_1p.sv \
   rtl/code/crn_code_check.sv rtl/code/crn_code_table.sv rtl/code/crn_code_store.sv \
   dv/chk/crn_code_store_chk.sv dv/chk/crn_code_table_chk.sv dv/chk/crn_code_check_chk.sv \
-  dv/code/crn_code_binds.sv dv/code/tb_crn_code.sv \
+  -Idv/code dv/code/crn_code_binds.sv dv/code/tb_crn_code.sv \
   >"$BUILD/code_build.log" 2>&1; then
   echo "Running tb_crn_code"
   timeout 1200 "$BUILD/code/Vtb_crn_code" +verilator+rand+reset+2 +verilator+seed+"$SEED" \
