@@ -34,7 +34,7 @@ echo "recovery: building tb_crn_recovery"
 # shellcheck disable=SC2086
 if ! prebuilt "$build/obj/Vtb_crn_recovery" && ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" -MAKEFLAGS OPT_FAST=-O0 \
     --x-assign unique --x-initial unique --timescale 1ns/1ps \
-    --top-module tb_crn_recovery --Mdir "$build/obj" \
+    --top-module tb_crn_recovery --Mdir "$build/obj" -Idv/rx \
     rtl/lint/waivers.vlt dv/rx/waivers.vlt -f dv/macros/macros.f -f "$build/rtl.f" \
     dv/chk/crn_dispatch_chk.sv dv/chk/crn_disp_copy_chk.sv dv/rx/tb_crn_recovery.sv >"$build/build.log" 2>&1; then
   grep -E "%(Error|Warning)" "$build/build.log" | head -20

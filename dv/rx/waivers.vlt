@@ -6,9 +6,9 @@ lint_off -rule BLKSEQ -file "*dv/rx/tb_crn_rx.sv"
 // Design outputs the receive path testbench does not check stay on named signals for tracing
 lint_off -rule UNUSEDSIGNAL -file "*dv/rx/tb_crn_rx.sv"
 // The recovery testbench models count and check with blocking assignments
-lint_off -rule BLKSEQ -file "*dv/rx/tb_crn_recovery.sv"
+lint_off -rule BLKSEQ -file "*dv/rx/tb_crn_recovery*"
 // Its models read only the fields they check
-lint_off -rule UNUSEDSIGNAL -file "*dv/rx/tb_crn_recovery.sv"
+lint_off -rule UNUSEDSIGNAL -file "*dv/rx/tb_crn_recovery*"
 // The encoder package is compiled with the whole file list, but no encoder unit is in these testbenches
 lint_off -rule UNUSEDPARAM -file "*rtl/tx/crn_enc_pkg.sv"
 // The reorder buffer event testbench counts with blocking assignments, uses
