@@ -134,7 +134,7 @@ fi
 for unit in shift layer_seq col_scoreboard check_issue check_update check_pipe iter_ctrl core_mem dec_core; do
   [ -f "dv/chk/crn_${unit}_chk.sv" ] && core_files+=("dv/chk/crn_${unit}_chk.sv")
 done
-core_files+=(dv/core/crn_core_binds.sv dv/core/core_code_store_model.sv dv/core/crn_core_tb.sv)
+core_files+=(-Idv/core dv/core/crn_core_binds.sv dv/core/core_code_store_model.sv dv/core/crn_core_tb.sv)
 
 # Pick the core runs, every case and the fault set on the use case 1 code
 runs=()
