@@ -335,7 +335,7 @@ parameters, which you can use to tell a netlist problem from a testbench
 problem::
 
    verilator --binary --timing -Wno-fatal -Wno-lint -Wno-style \
-     --timescale 1ns/1ps -DGLS_TOP_RTL --top-module tb_gls_top -Irtl -Idv/macros \
+     --timescale 1ns/1ps -DGLS_TOP_RTL --top-module tb_gls_top -Irtl -Idv/macros -Idv/gls \
      --Mdir build/gls_rtl/obj -o tb_gls_top -f dv/macros/macros.f -f rtl/crn_top.f \
      dv/gls/tb_gls_top.sv
    build/gls_rtl/obj/tb_gls_top +vector=build/gls/top_vector

@@ -144,7 +144,7 @@ if [[ "$benches" == *" top "* ]]; then
     fail "subsystem vector not written, see $out/top_vector.log"
   netlist=$(netlist_of crn_top 32)
   plusargs=("+vector=$out/top_vector")
-  run_bench tb_gls_top rtl/crn_pkg.sv "${cell_models[@]}" "$out/macros.v" "$netlist" \
+  run_bench tb_gls_top -Idv/gls rtl/crn_pkg.sv "${cell_models[@]}" "$out/macros.v" "$netlist" \
     dv/gls/tb_gls_top.sv
 fi
 
