@@ -19,7 +19,7 @@ echo "dma: building"
 # shellcheck disable=SC2086
 if ! prebuilt "$build/obj/Vtb_crn_dma" && ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-0}" -MAKEFLAGS OPT_FAST=-O0 \
     --x-assign unique --x-initial unique --timescale 1ns/1ps \
-    --top-module tb_crn_dma --Mdir "$build/obj" \
+    --top-module tb_crn_dma --Mdir "$build/obj" -Idv/dma \
     rtl/lint/waivers.vlt dv/dma/waivers.vlt \
     rtl/crn_pkg.sv rtl/common/crn_secded_enc.sv rtl/common/crn_secded_dec.sv \
     rtl/common/crn_ram_1r1w.sv -f dv/macros/macros.f \
