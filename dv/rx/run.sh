@@ -58,7 +58,7 @@ build_tb() {
   # shellcheck disable=SC2086
   if ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" -MAKEFLAGS OPT_FAST=-O0 \
       --x-assign unique --x-initial unique --timescale 1ns/1ps \
-      --top-module "$top" --Mdir "$build/$top" \
+      --top-module "$top" --Mdir "$build/$top" -Idv/rx \
       rtl/lint/waivers.vlt dv/rx/waivers.vlt \
       -f dv/macros/macros.f -f "$build/rtl.f" "$@" >"$build/$top.build.log" 2>&1; then
     grep -E "%(Error|Warning)" "$build/$top.build.log" | head -20
