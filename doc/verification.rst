@@ -748,7 +748,7 @@ These tests need a reduced build and are run on it:
 Uncorrectable errors, fault statuses and reset points
 -----------------------------------------------------
 
-These tests live in ``dv/top/crn_tb_tests_faults2.svh`` with their vectors in
+These tests live in ``dv/top/crn_tb_tests_faults2.svh`` and ``dv/top/crn_tb_tests_status.svh`` with their vectors in
 ``dv/top/gen_faults2_vectors.py``. A double error is made by flipping two bits
 of one SECDED word through the RAM wrapper's flip port, in the same 32-bit
 entry of a pool word or the same 64-bit slice of a record or buffer word.

@@ -489,6 +489,7 @@ task automatic run_test(input string name);
       if (!found) run_test_held(name, found);
       if (!found) run_test_sweep(name, found);
       if (!found) run_test_faults2(name, found);
+      if (!found) run_test_status(name, found);
       if (!found) run_test_errors(name, found);
       if (!found) run_test_bounds(name, found);
       if (!found) run_test_discard(name, found);

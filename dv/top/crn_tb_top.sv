@@ -340,6 +340,7 @@ module crn_tb_top
     `include "crn_tb_tests_held.svh"
     `include "crn_tb_tests_sweep.svh"
     `include "crn_tb_tests_faults2.svh"
+    `include "crn_tb_tests_status.svh"
     `include "crn_tb_tests_errors.svh"
     `include "crn_tb_tests_bounds.svh"
     `include "crn_tb_tests_discard.svh"
