@@ -340,9 +340,11 @@ module crn_tb_top
     `include "crn_tb_tests_held.svh"
     `include "crn_tb_tests_sweep.svh"
     `include "crn_tb_tests_faults2.svh"
+    `include "crn_tb_tests_status.svh"
     `include "crn_tb_tests_errors.svh"
     `include "crn_tb_tests_bounds.svh"
     `include "crn_tb_tests_txcodes.svh"
+    `include "crn_tb_tests_discard.svh"
   endclass
 
   crn_tb_program bench = new();
