@@ -74,7 +74,15 @@ module crn_disp_bufs
     output status_e      [ NUM_CORES-1:0][SLOTS-1:0]                 buf_rec_status_q,
     output logic         [ NUM_CORES-1:0]                            core_older_q,
     output logic         [    RING_W-1:0]                            copy_job_ring_q,
-    output logic         [RING_IDX_W-1:0]                            copy_job_desc_index_q
+    output logic         [RING_IDX_W-1:0]                            copy_job_desc_index_q,
+
+    // Table summary
+    output logic [NUM_CORES-1:0][SLOTS-1:0]                 buf_free,
+    output logic [NUM_CORES-1:0][SLOTS-1:0]                 buf_copy_wait,
+    output logic [NUM_CORES-1:0][SLOTS-1:0][      NB_W-1:0] buf_n_b,
+    output logic [NUM_CORES-1:0][SLOTS-1:0][    RING_W-1:0] buf_ring,
+    output logic [NUM_CORES-1:0][SLOTS-1:0][RING_IDX_W-1:0] buf_desc_index,
+    output logic                                            copy_pending
 );
 
   logic                                     mem_done_q;
@@ -89,6 +97,7 @@ module crn_disp_bufs
   logic         [CHAN_SEL_W-1:0]            line_buffer_q;
   logic         [ NUM_CORES-1:0][SLOTS-1:0] buf_copy_fault_q;
   logic         [ NUM_CORES-1:0][SLOTS-1:0] buf_loaded_now;
+  logic         [ NUM_CORES-1:0][SLOTS-1:0] buf_copy_held;
   job_t                                     src_job;
   code_params_t                             src_code;
   logic         [ROB_ADDR_W-1:0]            src_rob_index;
@@ -201,6 +210,14 @@ module crn_disp_bufs
           ((buf_state_q[c][s] == BUF_LOADING && (here_mem_done || here_line_done) &&
             !load_error && core_in_service[c] && !here_release) ||
            (buf_state_q[c][s] == BUF_COPY_IN && here_copy_landed && core_in_service[c]));
+
+      // Summarize the buffer for admission, copies and the fault log
+      assign buf_free[c][s] = buf_state_q[c][s] == BUF_FREE;
+      assign buf_copy_held[c][s] = buf_state_q[c][s] == BUF_COPY_WAIT;
+      assign buf_copy_wait[c][s] = buf_copy_held[c][s] && !aborting;
+      assign buf_n_b[c][s] = buf_code_q[c][s].n_b;
+      assign buf_ring[c][s] = buf_job_q[c][s].ring;
+      assign buf_desc_index[c][s] = buf_job_q[c][s].desc_index;
 
       // Step the buffer through its job
       always_ff @(posedge clk or negedge rst_n) begin
@@ -351,5 +368,10 @@ module crn_disp_bufs
       end
     end
   end
+
+  // Hold new frames behind every waiting copy, also one whose ring aborts now,
+  // so that the abort stays off the paths to the ring pop and the code table.
+  // Such a buffer leaves BUF_COPY_WAIT in the next cycle.
+  assign copy_pending = buf_copy_held != '0;
 
 endmodule

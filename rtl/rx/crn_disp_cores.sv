@@ -43,6 +43,9 @@ module crn_disp_cores
     output logic [NUM_CORES-1:0]                 core_end_abort,
     output logic [NUM_CORES-1:0]                 core_in_service_q,
 
+    // Line frame admission
+    output logic disp_ingr_in_service,
+
     // Unload kill
     output logic                  disp_unld_kill,
     input  logic                  unld_disp_kill_ready,
@@ -209,6 +212,7 @@ module crn_disp_cores
   end
 
   assign disp_regs_core_left = (core_leaving & core_in_service_q) != '0;
+  assign disp_ingr_in_service = core_in_service_q != '0;
   assign disp_stats_fault = core_fault_event;
 
   // Ask for a kill of an unload that faults or whose ring aborts, in the cycle of the fault

@@ -131,7 +131,6 @@ module crn_dispatch
   status_e      [ NUM_CORES-1:0][     SLOTS-1:0]                 buf_rec_status_q;
   logic         [ NUM_CORES-1:0][     SLOTS-1:0]                 buf_free;
   logic         [ NUM_CORES-1:0][     SLOTS-1:0]                 buf_copy_wait;
-  logic         [ NUM_CORES-1:0][     SLOTS-1:0]                 buf_copy_held;
   logic         [ NUM_CORES-1:0][     SLOTS-1:0][      NB_W-1:0] buf_n_b;
   logic         [ NUM_CORES-1:0][     SLOTS-1:0]                 rec_take;
   logic         [ NUM_CORES-1:0]                                 core_older_q;
@@ -192,24 +191,6 @@ module crn_dispatch
   logic                                                          unld_killed_fault;
   logic         [    CORE_W-1:0]                                 unld_killed_core;
   logic         [CHAN_SEL_W-1:0]                                 unld_killed_buffer;
-
-  // Summarize the table for admission and copies
-  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
-    for (genvar s = 0; s < SLOTS; s++) begin : g_slot
-      assign buf_free[c][s] = buf_state_q[c][s] == BUF_FREE;
-      assign buf_copy_held[c][s] = buf_state_q[c][s] == BUF_COPY_WAIT;
-      assign buf_copy_wait[c][s] = buf_copy_held[c][s] && !ring_aborting[buf_job_q[c][s].ring];
-      assign buf_n_b[c][s] = buf_code_q[c][s].n_b;
-      assign disp_log_ring[c][s] = buf_job_q[c][s].ring;
-      assign disp_log_desc_index[c][s] = buf_job_q[c][s].desc_index;
-    end
-  end
-
-  // Hold new frames behind every waiting copy, also one whose ring aborts now,
-  // so that the abort stays off the paths to the ring pop and the code table.
-  // Such a buffer leaves BUF_COPY_WAIT in the next cycle.
-  assign copy_pending = buf_copy_held != '0;
-  assign disp_ingr_in_service = core_in_service_q != '0;
 
   crn_disp_admit #(
       .NUM_CORES  (NUM_CORES),
@@ -387,7 +368,13 @@ module crn_dispatch
       .buf_rec_status_q      (buf_rec_status_q),
       .core_older_q          (core_older_q),
       .copy_job_ring_q       (disp_log_copy_ring),
-      .copy_job_desc_index_q (disp_log_copy_desc_index)
+      .copy_job_desc_index_q (disp_log_copy_desc_index),
+      .buf_free              (buf_free),
+      .buf_copy_wait         (buf_copy_wait),
+      .buf_n_b               (buf_n_b),
+      .buf_ring              (disp_log_ring),
+      .buf_desc_index        (disp_log_desc_index),
+      .copy_pending          (copy_pending)
   );
 
   crn_disp_cores #(
@@ -421,6 +408,7 @@ module crn_dispatch
       .core_end_code_ecc      (core_end_code_ecc),
       .core_end_abort         (core_end_abort),
       .core_in_service_q      (core_in_service_q),
+      .disp_ingr_in_service   (disp_ingr_in_service),
       .disp_unld_kill         (disp_unld_kill),
       .unld_disp_kill_ready   (unld_disp_kill_ready),
       .disp_unld_kill_core    (disp_unld_kill_core),
