@@ -15,7 +15,7 @@ default_blocks="crn_ctrl crn_stats crn_dma_rd crn_dma_wr crn_code_store crn_code
   crn_ingress crn_arq_combine crn_dispatch crn_unload crn_rob
   crn_enc_in crn_enc_table crn_enc_out crn_enc_core:32 crn_dec_core:32"
 blocks=${PNR_BLOCKS:-$default_blocks}
-unit_blocks=${PNR_UNITS-crn_ctrl}
+unit_blocks=${PNR_UNITS-crn_ctrl crn_dispatch}
 timeout_hours=${PNR_TIMEOUT_HOURS:-4}
 
 # Floorplan settings of a block that differ from the configuration
@@ -29,6 +29,7 @@ block_settings() {
 block_units() {
   case "$1" in
     crn_ctrl) echo "crn_regs crn_ring_mgr crn_cq crn_irq crn_fault_log" ;;
+    crn_dispatch) echo "crn_disp_admit crn_mem_src crn_disp_copy crn_load_bus crn_disp_bufs crn_disp_cores crn_disp_records" ;;
     *) echo "$1" ;;
   esac
 }
@@ -39,6 +40,7 @@ block_params() {
     crn_fault_log) echo "NUM_SOURCES 9 LOST_W 4" ;;
     crn_rob) echo "CREATORS 3 FILLERS 4 RX_FILLERS 7" ;;
     crn_dispatch) echo "ARQ_PRESENT 1" ;;
+    crn_disp_admit) echo "ARQ_PRESENT 1" ;;
     *) echo "" ;;
   esac
 }
@@ -50,7 +52,7 @@ block_params() {
 # A block laid out unit by unit stands for those of its units that no group
 # names on their own.
 layout_groups="regs rob ingress ctrl enc_in stats dma_rd code_table enc_core enc_table
-  unload_pack unload dec_core dispatch"
+  unload_pack unload dec_core dispatch dispatch_table"
 group_entries() {
   case "$1" in
     regs) echo "crn_regs crn_irq crn_arq_combine" ;;
@@ -67,6 +69,7 @@ group_entries() {
     unload) echo "crn_unload" ;;
     dec_core) echo "crn_dec_core:32" ;;
     dispatch) echo "crn_dispatch" ;;
+    dispatch_table) echo "crn_dispatch/crn_disp_bufs crn_dispatch/crn_disp_copy" ;;
     *) return 1 ;;
   esac
 }
