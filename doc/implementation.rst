@@ -75,7 +75,7 @@ environment.
      - every shared unit, the encoder units and both cores at 32 lanes
      - blocks laid out by ``make pnr``, each as ``module`` or ``module:LANES``
    * - ``PNR_UNITS``
-     - ``crn_ctrl``
+     - ``crn_ctrl crn_dispatch``
      - blocks of ``PNR_BLOCKS`` laid out unit by unit instead of whole
    * - ``PNR_GROUP``
      - none
@@ -127,8 +127,9 @@ A block past 40,000 cells can be laid out unit by unit. ``crn_ctrl`` (53,346
 cells) is, by default: ``make pnr`` lays out ``crn_regs``, ``crn_ring_mgr``,
 ``crn_cq``, ``crn_irq`` and ``crn_fault_log`` in its place, the fault log with
 the 9 sources and 4-bit lost counts that ``crn_top`` gives it. The wiring
-between them in ``crn_ctrl`` holds no logic of its own. Set ``PNR_UNITS=`` to
-lay out ``crn_ctrl`` whole.
+between them in ``crn_ctrl`` holds no logic of its own. ``crn_dispatch``
+(63,615 cells) is laid out as its seven units in the same way (see Layout
+groups). Set ``PNR_UNITS=`` to lay out both whole.
 
 Every run writes ``result.txt`` in its build folder with one ``PASS`` or
 ``FAIL`` line per block. ``make synth`` and ``make gls`` start it afresh.
@@ -1477,8 +1478,15 @@ of these figures is a run time on the whole machine.
      - 49,322
    * - 14
      - ``dispatch``
-     - ``crn_dispatch``
-     - 63,615 at ``ARQ_PRESENT`` 0
+     - ``crn_disp_admit``, ``crn_mem_src``, ``crn_load_bus``,
+       ``crn_disp_cores``, ``crn_disp_records``, or ``crn_dispatch`` whole
+     - 6,134, 5,687, 4,332, 5,526 and 10,199 (31,878), 63,615 whole at
+       ``ARQ_PRESENT`` 0
+   * - 15
+     - ``dispatch_table``
+     - ``crn_disp_bufs``, ``crn_disp_copy`` (once ``crn_dispatch`` is laid out
+       unit by unit)
+     - 28,350 and 4,055 (32,405)
 
 The counts of the ``crn_ctrl`` units are their shares of the ``crn_ctrl``
 netlist (see Shared unit area). ``crn_rob`` and ``crn_dma_rd`` were
@@ -1494,11 +1502,87 @@ and show whether the larger groups fit before those start. The groups grow from 
 ``unload_pack`` and ``unload`` come after the changes that move the encoder
 table's slot RAMs onto macros and give ``crn_unload`` its unit list. Until
 the unit list is in, ``unload`` lays out ``crn_unload`` whole at 72,178
-cells, which does not fit a slot. ``dec_core`` and ``dispatch`` are over
-40,000 cells and come last. The core is already at its smallest ``LANES``.
-The dispatcher has no reduced size or unit list yet (its own level holds the
-buffer table summary, so its units do not cover it), and the rate measured
-in the first slots tells whether it needs one.
+cells, which does not fit a slot. ``dec_core`` is over 40,000 cells and is
+already at the core's smallest ``LANES``, so it runs near the end. The
+dispatcher's units close the list.
+
+``crn_dispatch`` holds only the instances of its seven units and the wiring
+between them, so its units cover all of its logic. Each unit was synthesized
+alone with the parameters that ``crn_top`` gives it, which are the defaults
+except for the admission unit's ``ARQ_PRESENT``, for example::
+
+   DESIGN=crn_disp_admit SYNTH_PARAMS="ARQ_PRESENT 1" FLOW_CORES=2 make synth
+
+Every unit is under 40,000 cells, so none needs a reduced size. The counts are
+from commit ``5f65c7d``, ``crn_disp_admit``, ``crn_mem_src``,
+``crn_disp_copy``, ``crn_load_bus`` and ``crn_disp_records`` on its parent
+``297021b``, where they are the same files. The runs were made one at a time on
+a shared machine (load average 22 to 25 on its 8 cores) and took 34 s to
+3 minutes each. The slack is at the slow corner after ``repair_design`` and is
+the same as synthesized.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - group
+     - cells
+     - area (um2)
+     - worst slack (ps)
+     - worst path
+   * - ``crn_disp_admit``
+     - ``dispatch``
+     - 6,134
+     - 698.0
+     - +80.3
+     - ``mem_ready`` to ``disp_rob_alloc``, 12 levels
+   * - ``crn_mem_src``
+     - ``dispatch``
+     - 5,687
+     - 897.9
+     - +582.3
+     - ``load_mem_ready`` to ``mem_dma_rd_ready``, 2 levels
+   * - ``crn_load_bus``
+     - ``dispatch``
+     - 4,332
+     - 588.3
+     - +437.8
+     - ``ingr_load_valid`` to ``load_mem_ready``, 6 levels
+   * - ``crn_disp_cores``
+     - ``dispatch``
+     - 5,526
+     - 595.6
+     - +160.5
+     - ``buf_job_q`` to ``core_start``, 13 levels
+   * - ``crn_disp_records``
+     - ``dispatch``
+     - 10,199
+     - 1,239.2
+     - +133.7
+     - ``buf_rec_pending_q`` to ``rec_adm_ready``, 9 levels
+   * - ``crn_disp_bufs``
+     - ``dispatch_table``
+     - 28,350
+     - 4,369.1
+     - +405.8
+     - ``ring_aborting`` to ``buf_copy_wait``, 6 levels
+   * - ``crn_disp_copy``
+     - ``dispatch_table``
+     - 4,055
+     - 381.6
+     - +58.8
+     - ``buf_copy_wait`` to ``copy_start``, 12 levels
+
+The units come to 64,283 cells, more than one shared group holds, so they run
+as two groups of about 32,000 cells. ``crn_disp_bufs`` is near the 30,000
+cells of a block that runs alone, and it shares its slot with the smallest
+unit, ``crn_disp_copy``.
+
+Note that several paths between the units are combinational, for example
+``ring_aborting`` through the copy-wait summary of ``crn_disp_bufs`` into the
+copy pick of ``crn_disp_copy``. A unit run gives each of its ports the 30
+percent budget of a block port, so such a path is timed end to end only when
+``crn_dispatch`` or ``crn_top`` is synthesized whole.
 
 ``crn_dma_rd`` is laid out whole. The 43,290 cells once given for it were of
 an earlier RTL, and commit ``40468ca`` synthesizes to 34,382 cells
@@ -1942,9 +2026,10 @@ Open items
   layout groups, one group per slot (see Layout groups).
 - ``crn_unload`` (72,178 cells) is over the 40,000 cells of a whole block.
   It keeps logic and a 4,096-bit flop buffer at its own level, so no unit
-  list covers it yet. ``crn_dispatch`` (63,615 cells) is over 40,000 cells
-  as well and has neither a reduced size nor a unit list in
-  ``syn/run_pnr.sh``.
+  list covers it yet.
+- The dispatcher's units are synthesized (see Layout groups) but not laid
+  out, and the combinational paths between them are not timed by their unit
+  runs.
 - The port clock latency is a single value per block. A block whose tree
   spreads more than the input and output paths can absorb at both corners
   needs hold buffers on its ports.

@@ -283,6 +283,7 @@ Dispatcher
 buffers, three per core (``CHAN_BUFS`` plus the spare ``CHAN_SPARE``). The
 table (``crn_disp_bufs``) holds each buffer's state, job, code snapshot,
 reorder index and retried flag, and every other unit reads it.
+``crn_dispatch`` itself holds no logic, only these units and their wiring.
 
 .. list-table::
    :header-rows: 1
@@ -293,7 +294,8 @@ reorder index and retried flag, and every other unit reads it.
      - line requests and RX_MEM descriptors, code lookup, choice of core and
        buffer (idle cores first, then rotation, never the spare)
    * - ``crn_disp_bufs``
-     - the buffer table and its state machine per buffer
+     - the buffer table, its state machine per buffer, and the free,
+       copy-wait and copy-pending summaries that admission and copies read
    * - ``crn_disp_cores``
      - core starts, kills, watchdogs, fault counts, service state, unload
        kills and fault log events
