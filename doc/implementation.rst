@@ -1513,13 +1513,13 @@ except for the admission unit's ``ARQ_PRESENT``, for example::
 
    DESIGN=crn_disp_admit SYNTH_PARAMS="ARQ_PRESENT 1" FLOW_CORES=2 make synth
 
-Every unit is under 40,000 cells, so none needs a reduced size. The counts are
-from commit ``5f65c7d``, ``crn_disp_admit``, ``crn_mem_src``,
-``crn_disp_copy``, ``crn_load_bus`` and ``crn_disp_records`` on its parent
-``297021b``, where they are the same files. The runs were made one at a time on
-a shared machine (load average 22 to 25 on its 8 cores) and took 34 s to
-3 minutes each. The slack is at the slow corner after ``repair_design`` and is
-the same as synthesized.
+Every unit is under 40,000 cells, so none needs a reduced size.
+``crn_disp_bufs`` and ``crn_disp_cores`` were synthesized on commit
+``5f65c7d``, and the other five units, whose files that commit leaves as they
+were, on its parent ``297021b``. The runs were made one at a time on a shared
+machine (load average 22 to 25 on its 8 cores) and took 34 s to 3 minutes
+each. The slack is at the slow corner after ``repair_design`` and is the same
+as synthesized.
 
 .. list-table::
    :header-rows: 1
