@@ -501,6 +501,37 @@ the same cycle, the fault count and the fault limit to the start hold of
 registers, so these paths are expected to keep more margin there, but this
 was not measured.
 
+The dispatcher was synthesized whole again when its own logic moved into its
+units, on ``297021b`` (before) and ``5f65c7d`` (after), at the default
+``ARQ_PRESENT`` 0 and at the 1 that ``crn_top`` sets, with::
+
+   DESIGN=crn_dispatch SYNTH_PARAMS="ARQ_PRESENT 1" FLOW_CORES=2 make synth
+
+on a shared machine (load average 22 to 25 on its 8 cores). A Yosys
+equivalence check of the flattened RTL of the two commits (``NUM_CORES`` 4,
+``ARQ_PRESENT`` 1, ``equiv_make``, ``equiv_simple -seq 2`` and
+``equiv_induct``) proved all 42,368 compared signals equal. The netlists
+still differ, and the worst path, which lies wholly in ``crn_disp_cores``,
+lost about 55 ps at both settings. The whole dispatcher now misses the port
+budget on that path, while every unit on its own passes (see Layout groups).
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``crn_dispatch``
+     - before
+     - after
+   * - ``ARQ_PRESENT`` 0
+     - 62,037 cells, +53.6 ps
+     - 61,094 cells, -4.2 ps, 1 failing endpoint
+   * - ``ARQ_PRESENT`` 1
+     - 62,929 cells, +19.0 ps
+     - 61,700 cells, -34.9 ps, 1 failing endpoint
+   * - worst path
+     - ``regs_disp_fault_limit`` to ``disp_core_start_valid``, 14 and 15
+       levels
+     - the same, 14 and 15 levels
+
 In the previous run of the full design (see Full design) several paths of the
 shared units had less than +300 ps at the slow corner before placement, through
 20 or more logic levels, and would fail once wires are added. The five below
@@ -1480,8 +1511,7 @@ of these figures is a run time on the whole machine.
      - ``dispatch``
      - ``crn_disp_admit``, ``crn_mem_src``, ``crn_load_bus``,
        ``crn_disp_cores``, ``crn_disp_records``, or ``crn_dispatch`` whole
-     - 6,134, 5,687, 4,332, 5,526 and 10,199 (31,878), 63,615 whole at
-       ``ARQ_PRESENT`` 0
+     - 6,134, 5,687, 4,332, 5,526 and 10,199 (31,878), 61,700 whole
    * - 15
      - ``dispatch_table``
      - ``crn_disp_bufs``, ``crn_disp_copy`` (once ``crn_dispatch`` is laid out
@@ -2029,7 +2059,9 @@ Open items
   list covers it yet.
 - The dispatcher's units are synthesized (see Layout groups) but not laid
   out, and the combinational paths between them are not timed by their unit
-  runs.
+  runs. Synthesized whole, the dispatcher misses its port budget by 4.2 ps
+  (``ARQ_PRESENT`` 0) and 34.9 ps (1) from ``regs_disp_fault_limit`` to
+  ``disp_core_start_valid`` (see Shared unit timing).
 - The port clock latency is a single value per block. A block whose tree
   spreads more than the input and output paths can absorb at both corners
   needs hold buffers on its ports.
