@@ -75,7 +75,7 @@ environment.
      - every shared unit, the encoder units and both cores at 32 lanes
      - blocks laid out by ``make pnr``, each as ``module`` or ``module:LANES``
    * - ``PNR_UNITS``
-     - ``crn_ctrl crn_unload``
+     - ``crn_ctrl crn_unload crn_dispatch``
      - blocks of ``PNR_BLOCKS`` laid out unit by unit instead of whole
    * - ``PNR_GROUP``
      - none
@@ -130,7 +130,9 @@ the 10 sources and 4-bit lost counts that ``crn_top`` gives it. The wiring
 between them in ``crn_ctrl`` holds no logic of its own. ``crn_unload`` is laid
 out as ``crn_unload_ctrl``, ``crn_unload_pack``, ``crn_crc32`` and
 ``crn_unload_queue`` in the same way, and its output queue (``u_out_ram``) is
-a RAM macro. Set ``PNR_UNITS=`` to lay out ``crn_ctrl`` whole.
+a RAM macro. ``crn_dispatch`` (63,615 cells) is laid out as its seven units
+in the same way (see Layout groups). Set ``PNR_UNITS=`` to lay out all three
+whole.
 
 Every run writes ``result.txt`` in its build folder with one ``PASS`` or
 ``FAIL`` line per block. ``make synth`` and ``make gls`` start it afresh.
@@ -503,6 +505,37 @@ the same cycle, the fault count and the fault limit to the start hold of
 (+70.1 ps). In ``crn_top`` ``ring_aborting`` is decoded from ring manager
 registers, so these paths are expected to keep more margin there, but this
 was not measured.
+
+The dispatcher was synthesized whole again when its own logic moved into its
+units, on ``297021b`` (before) and ``5f65c7d`` (after), at the default
+``ARQ_PRESENT`` 0 and at the 1 that ``crn_top`` sets, with::
+
+   DESIGN=crn_dispatch SYNTH_PARAMS="ARQ_PRESENT 1" FLOW_CORES=2 make synth
+
+on a shared machine (load average 22 to 25 on its 8 cores). A Yosys
+equivalence check of the flattened RTL of the two commits (``NUM_CORES`` 4,
+``ARQ_PRESENT`` 1, ``equiv_make``, ``equiv_simple -seq 2`` and
+``equiv_induct``) proved all 42,368 compared signals equal. The netlists
+still differ, and the worst path, which lies wholly in ``crn_disp_cores``,
+lost about 55 ps at both settings. The whole dispatcher now misses the port
+budget on that path, while every unit on its own passes (see Layout groups).
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``crn_dispatch``
+     - before
+     - after
+   * - ``ARQ_PRESENT`` 0
+     - 62,037 cells, +53.6 ps
+     - 61,094 cells, -4.2 ps, 1 failing endpoint
+   * - ``ARQ_PRESENT`` 1
+     - 62,929 cells, +19.0 ps
+     - 61,700 cells, -34.9 ps, 1 failing endpoint
+   * - worst path
+     - ``regs_disp_fault_limit`` to ``disp_core_start_valid``, 14 and 15
+       levels
+     - the same, 14 and 15 levels
 
 In the previous run of the full design (see Full design) several paths of the
 shared units had less than +300 ps at the slow corner before placement, through
@@ -1524,8 +1557,14 @@ of these figures is a run time on the whole machine.
      - 49,322
    * - 14
      - ``dispatch``
-     - ``crn_dispatch``
-     - 63,615 at ``ARQ_PRESENT`` 0
+     - ``crn_disp_admit``, ``crn_mem_src``, ``crn_load_bus``,
+       ``crn_disp_cores``, ``crn_disp_records``, or ``crn_dispatch`` whole
+     - 6,134, 5,687, 4,332, 5,526 and 10,199 (31,878), 61,700 whole
+   * - 15
+     - ``dispatch_table``
+     - ``crn_disp_bufs``, ``crn_disp_copy`` (once ``crn_dispatch`` is laid out
+       unit by unit)
+     - 28,350 and 4,055 (32,405)
 
 The counts of the ``crn_ctrl`` units are their shares of the ``crn_ctrl``
 netlist (see Shared unit area). ``crn_rob`` and ``crn_dma_rd`` were
@@ -1541,11 +1580,87 @@ and show whether the larger groups fit before those start. The groups grow from 
 ``unload_pack`` and ``unload`` come after the changes that move the encoder
 table's slot RAMs onto macros and give ``crn_unload`` its unit list. Until
 the unit list is in, ``unload`` lays out ``crn_unload`` whole at 72,178
-cells, which does not fit a slot. ``dec_core`` and ``dispatch`` are over
-40,000 cells and come last. The core is already at its smallest ``LANES``.
-The dispatcher has no reduced size or unit list yet (its own level holds the
-buffer table summary, so its units do not cover it), and the rate measured
-in the first slots tells whether it needs one.
+cells, which does not fit a slot. ``dec_core`` is over 40,000 cells and is
+already at the core's smallest ``LANES``, so it runs near the end. The
+dispatcher's units close the list.
+
+``crn_dispatch`` holds only the instances of its seven units and the wiring
+between them, so its units cover all of its logic. Each unit was synthesized
+alone with the parameters that ``crn_top`` gives it, which are the defaults
+except for the admission unit's ``ARQ_PRESENT``, for example::
+
+   DESIGN=crn_disp_admit SYNTH_PARAMS="ARQ_PRESENT 1" FLOW_CORES=2 make synth
+
+Every unit is under 40,000 cells, so none needs a reduced size.
+``crn_disp_bufs`` and ``crn_disp_cores`` were synthesized on commit
+``5f65c7d``, and the other five units, whose files that commit leaves as they
+were, on its parent ``297021b``. The runs were made one at a time on a shared
+machine (load average 22 to 25 on its 8 cores) and took 34 s to 3 minutes
+each. The slack is at the slow corner after ``repair_design`` and is the same
+as synthesized.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - group
+     - cells
+     - area (um2)
+     - worst slack (ps)
+     - worst path
+   * - ``crn_disp_admit``
+     - ``dispatch``
+     - 6,134
+     - 698.0
+     - +80.3
+     - ``mem_ready`` to ``disp_rob_alloc``, 12 levels
+   * - ``crn_mem_src``
+     - ``dispatch``
+     - 5,687
+     - 897.9
+     - +582.3
+     - ``load_mem_ready`` to ``mem_dma_rd_ready``, 2 levels
+   * - ``crn_load_bus``
+     - ``dispatch``
+     - 4,332
+     - 588.3
+     - +437.8
+     - ``ingr_load_valid`` to ``load_mem_ready``, 6 levels
+   * - ``crn_disp_cores``
+     - ``dispatch``
+     - 5,526
+     - 595.6
+     - +160.5
+     - ``buf_job_q`` to ``core_start``, 13 levels
+   * - ``crn_disp_records``
+     - ``dispatch``
+     - 10,199
+     - 1,239.2
+     - +133.7
+     - ``buf_rec_pending_q`` to ``rec_adm_ready``, 9 levels
+   * - ``crn_disp_bufs``
+     - ``dispatch_table``
+     - 28,350
+     - 4,369.1
+     - +405.8
+     - ``ring_aborting`` to ``buf_copy_wait``, 6 levels
+   * - ``crn_disp_copy``
+     - ``dispatch_table``
+     - 4,055
+     - 381.6
+     - +58.8
+     - ``buf_copy_wait`` to ``copy_start``, 12 levels
+
+The units come to 64,283 cells, more than one shared group holds, so they run
+as two groups of about 32,000 cells. ``crn_disp_bufs`` is near the 30,000
+cells of a block that runs alone, and it shares its slot with the smallest
+unit, ``crn_disp_copy``.
+
+Note that several paths between the units are combinational, for example
+``ring_aborting`` through the copy-wait summary of ``crn_disp_bufs`` into the
+copy pick of ``crn_disp_copy``. A unit run gives each of its ports the 30
+percent budget of a block port, so such a path is timed end to end only when
+``crn_dispatch`` or ``crn_top`` is synthesized whole.
 
 ``crn_dma_rd`` is laid out whole. The 43,290 cells once given for it were of
 an earlier RTL, and commit ``40468ca`` synthesizes to 34,382 cells
@@ -2025,8 +2140,11 @@ Open items
   the block has not been laid out since. The remaining blocks run in the
   layout groups, one group per slot (see Layout groups).
 - ``crn_unload`` is laid out unit by unit, which was not run yet.
-  ``crn_dispatch`` (63,615 cells) is over 40,000 cells and has neither a
-  reduced size nor a unit list in ``syn/run_pnr.sh``.
+- The dispatcher's units are synthesized (see Layout groups) but not laid
+  out, and the combinational paths between them are not timed by their unit
+  runs. Synthesized whole, the dispatcher misses its port budget by 4.2 ps
+  (``ARQ_PRESENT`` 0) and 34.9 ps (1) from ``regs_disp_fault_limit`` to
+  ``disp_core_start_valid`` (see Shared unit timing).
 - The port clock latency is a single value per block. A block whose tree
   spreads more than the input and output paths can absorb at both corners
   needs hold buffers on its ports.
