@@ -22,7 +22,7 @@ echo "unload: building"
 # shellcheck disable=SC2086
 if ! prebuilt "$build/obj/Vtb_crn_unload" && ! verilator $coverage --binary --timing --assert -Wall -j "${CRN_JOBS:-2}" -MAKEFLAGS OPT_FAST=-O0 \
     --x-assign unique --x-initial unique \
-    --timescale 1ns/1ps --top-module tb_crn_unload --Mdir "$build/obj" \
+    --timescale 1ns/1ps --top-module tb_crn_unload --Mdir "$build/obj" -Idv/dma \
     rtl/lint/waivers.vlt dv/dma/waivers.vlt \
     rtl/crn_pkg.sv rtl/common/crn_secded_enc.sv rtl/common/crn_secded_dec.sv \
     rtl/common/crn_ram_1r1w.sv -f dv/macros/macros.f dv/macros/crn_ram_1r1w_flip.sv \
