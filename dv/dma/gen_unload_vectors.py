@@ -40,8 +40,9 @@ def random_code(rng, index):
         if crc and k < 40:
             continue
         if crc:
-            # Payload length a multiple of 8 and at least 8
-            s = rng.randint(0, k - 48)
+            # Payload length a multiple of 8 and at least 8. Below K = 48 the
+            # draw range would be empty, so shortening starts at 0.
+            s = rng.randint(0, max(0, k - 48))
             s += (k - s - CRC_BITS) % 8
         else:
             s = rng.choice([0, 0, rng.randint(0, k - 1)])
@@ -88,9 +89,17 @@ def main():
 
         crc_ok = txn.crc_matches(code, dec)
         good = not fault and converged and crc_ok is not False
+        output = txn.pack_output(txn.output_bits(code, dec, whole))
+        corrected = txn.corrected_bits(code, dec, hard, erase)
+        erasures = int((transmitted_mask(code) & erase.astype(bool)).sum())
+        saved = b""
+        if not good and save:
+            saved = txn.column_words(hard.reshape(code.nb, z), erase.reshape(code.nb, z), LANES)
+
         # A faulted unload is killed by the dispatcher before its record, so
-        # a record that this bench takes without a kill keeps the other outcomes
-        if wr_error:
+        # a record that this bench takes without a kill keeps the other outcomes.
+        # An empty output without a saved copy makes no write, so no write error.
+        if wr_error and (output or saved):
             status = "DMA_WRITE_ERROR"
         elif not converged:
             status = "DECODE_FAIL"
@@ -98,12 +107,6 @@ def main():
             status = "CRC_ERROR"
         else:
             status = "OK"
-        output = txn.pack_output(txn.output_bits(code, dec, whole))
-        corrected = txn.corrected_bits(code, dec, hard, erase)
-        erasures = int((transmitted_mask(code) & erase.astype(bool)).sum())
-        saved = b""
-        if not good and save:
-            saved = txn.column_words(hard.reshape(code.nb, z), erase.reshape(code.nb, z), LANES)
 
         iterations = rng.randint(1, 255)
         unsat = 0 if converged else rng.randint(1, 5000)
