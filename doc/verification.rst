@@ -1321,6 +1321,27 @@ snapshot halves move only on their pulses, and for a counter that registers
 its event, that the high half steps exactly when the low half wraps. A cycle
 watchdog ends the run after 400,000 cycles.
 
+Unload unit testbench
+---------------------
+
+``dv/dma/run_unload.sh [BUILD] [SEED]`` tests ``crn_unload`` between a model
+of a core's column stream and a model of the DMA write client, which answers
+every write after a random delay and fails the first write of a job drawn
+with a write error. The generator ``dv/dma/gen_unload_vectors.py`` writes 40
+cases from the transaction model. Every third case is killed, at a random
+cycle, in the parity sweep, in the save pass or while the writes are
+answered. The first case of at least 8 output beats without a kill or a
+write error runs twice more, with one and then two bits flipped in a word of
+the output queue. ``+only=CASE`` and ``+kill=POINT`` pick cases. Every wait
+for the unit has a cycle watchdog of 20,000 cycles, and the wait for the
+queue to fill before a flip one of 2,000 cycles.
+
+``make test`` runs seed 1. Seeds 1 to 20 were run by hand with
+``dv/dma/run_unload.sh build SEED`` and all pass. Seeds 6 and 9 failed before
+because of two generator slips, not design faults: a CRC code with K below 48
+gave an empty shortening range, and a job with an empty output and no saved
+copy expected DMA_WRITE_ERROR although it makes no write.
+
 Fault injection
 ---------------
 
