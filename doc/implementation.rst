@@ -786,9 +786,103 @@ For example, you divide the netlist of a ``crn_ctrl`` run with::
        $FLOW_HOME/platforms/asap7/lef
 
 and add the ``models`` folder of the run for a netlist of ``crn_top``, whose
-cores are block instances. The units of the full design were not divided,
-because the run on the present RTL did not reach the top level (see Full
-design).
+cores are block instances. The area is the sum of the LEF footprints of a
+unit's cells and macros, and the cores are left out of it. For the top level
+of the full design below it comes to 90,160 um2, against the 89,630 um2 that
+the synthesis report gives from the Liberty areas.
+
+The top level of the default ``crn_top`` on commit ``40468ca``, divided with
+``syn/unit_cells.py`` from the netlist of ``make synth``
+(``build/synth/default/results/asap7/crn_top_lanes256/base/1_2_yosys.v``),
+is listed below, each unit with its own units. The four decoder cores and the
+encoder core are block instances and counted under Full design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area (um2)
+     - flops
+     - macros
+   * - encoder (``g_encoder.u_encoder``), without its core
+     - 83,968
+     - 12,810
+     - 8,930
+     - 8
+   * - ``u_unload``
+     - 62,478
+     - 9,092
+     - 11,303
+     - 0
+   * - ``u_dispatch``
+     - 49,662
+     - 6,536
+     - 6,937
+     - 0
+   * - ``u_ctrl``
+     - 49,604
+     - 7,256
+     - 9,571
+     - 0
+   * - ``u_code_table``
+     - 35,415
+     - 4,953
+     - 5,969
+     - 0
+   * - statistics (``g_stats.u_stats``)
+     - 31,273
+     - 5,142
+     - 7,161
+     - 0
+   * - ``u_dma_rd``
+     - 28,769
+     - 10,940
+     - 5,736
+     - 25
+   * - ``u_code_store``
+     - 21,943
+     - 19,645
+     - 2,911
+     - 6
+   * - ``u_dma_wr``
+     - 20,313
+     - 4,927
+     - 2,462
+     - 10
+   * - ``u_ingress``
+     - 19,889
+     - 2,520
+     - 2,276
+     - 0
+   * - ``u_rob``
+     - 9,526
+     - 4,135
+     - 1,377
+     - 10
+   * - combiner (``g_arq.u_arq_combine``)
+     - 8,735
+     - 1,250
+     - 1,690
+     - 0
+   * - core log queues (``g_core_log[*].u_log_hold``)
+     - 4,244
+     - 587
+     - 748
+     - 0
+   * - top level itself and the reset synchronizer
+     - 3,720
+     - 366
+     - 4
+     - 0
+   * - total
+     - 429,539
+     - 90,160
+     - 67,075
+     - 59
+
+The table below is from the unit runs of an earlier commit, each unit
+synthesized alone.
 
 .. list-table::
    :header-rows: 1
@@ -1208,11 +1302,15 @@ What is larger than its job needs:
 Full design
 -----------
 
-``make synth`` of the default ``crn_top`` at 256 lanes was run on commit
-``ba9719f`` (``nice -n 5 make synth``, given a higher priority once the
-machine's other work filled it). The decoder core block took 4,550 s, the
-encoder core block 1,140 s and the default top level 2,223 s, each before its
-timing run.
+``make synth`` of the default ``crn_top`` at 256 lanes passes on commit
+``40468ca``: no negative slack at the slow corner, as synthesized and after
+``repair_design``. The run took 2,598 s on the 8-core machine
+(``FLOW_CORES=8``), beside unit builds and unit synthesis runs of other work at
+a lower priority (load average 6 to 25). The decoder core and encoder core
+blocks and the Yosys step of every build ran side by side: the decoder core
+block took 2,134 s before its timing run, the encoder core block 1,766 s, the
+Yosys step of each build of ``crn_top`` 2,227 to 2,481 s, and the default
+build's timing run about 2 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -1220,46 +1318,99 @@ timing run.
    * - figure
      - value
    * - cells
-     - 2,111,595: 428,347 in the top level, 4 x 335,932 in the decoder
-       cores, 339,525 in the encoder core
+     - 2,113,123: 429,539 in the top level, 4 x 335,932 in the decoder
+       cores, 339,861 in the encoder core
    * - area
-     - 493,995 um2
+     - 494,602 um2
    * - worst slack as synthesized
-     - -2,792.5 ps (1,428 failing endpoints, TNS -1,568,534 ps)
+     - +59.6 ps, 0 failing endpoints
    * - worst slack after ``repair_design``
-     - -774.4 ps (358 failing endpoints, TNS -211,927 ps)
+     - +59.6 ps, 0 failing endpoints
    * - decoder core block
      - -386.4 ps as synthesized (``upd_iter_change_iter`` to
        ``entries_ready_q``, 15 levels), +480.8 ps after ``repair_design``
    * - encoder core block
-     - +139.7 ps as synthesized and after ``repair_design``
-   * - build without the encoder
-     - 1,681,366 cells, 436,945 um2 (337,642 in the top level)
+     - +78.6 ps as synthesized and after ``repair_design``
    * - verdict
-     - ``FAIL synth crn_top LANES=256``
+     - ``PASS synth crn_top LANES=256: timing met at WC``
 
-As synthesized, every unit but the encoder table ends at +75.0 ps or better
-(``u_ctrl.u_ring_mgr`` ring state to the cores' ``unld_core_ready`` input, 24
-levels). The encoder table fails from its bank register to the fill counts of
-every column (-2,792.5 ps, 7 levels) and to the write masks of its slot RAMs
-(-1,819.6 ps), because the bank register selects among the four banks' fill
-counts and so drives thousands of flop inputs. The worst paths after
-``repair_design`` are the same (-774.4 ps). The summary of that run lists no
-paths after ``repair_design``, so the other failing endpoints after repair are
-not named. A small run with a block as a timing model (``DESIGN=crn_ingress
-HIER_BLOCKS=crn_derate make synth``) lists its paths after repair, so the
-full design's case was not reproduced. The scripts did not guard against it.
-The summary was written through a buffered file that was flushed only when it
-was closed, and the run script accepted any summary that was not empty and
-judged the last slack line in it, so a summary cut short after the repaired
-slack, or a section without paths, went unnoticed. Each
-section is now flushed as it ends, an empty path list stops the timing run,
-and ``make synth`` fails unless the summary holds both sections, each with its
-worst paths, and its closing line. The table build was then split into two
-stages and its bank register replaced by registered per-bank enables (see
-Encoder table timing), but the full design was not synthesized again. The
-builds without the combiner and without the statistics had not been counted
-when these figures were written.
+The summary names its worst paths in both sections. The shared units below
+keep less than the +300 ps that layout needs, as synthesized and equally after
+``repair_design``. Every other unit of the top level keeps +314.9 ps or more
+(``u_ctrl.u_ring_mgr``, from its selected ring to a read request).
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - slack (ps)
+     - levels
+     - worst path
+   * - ``crn_stats``
+     - +59.6
+     - 24
+     - a ring's completed counter, from its low half's step to its snapshot
+       high half (every counter of the unit at +59.6 to +148.1)
+   * - ``crn_dma_rd``
+     - +80.3
+     - 24
+     - the burst split, from the bytes left to the planned address
+   * - decoder core input ``unld_core_ready``
+     - +144.4
+     - 23
+     - from the ring state of ``crn_ring_mgr`` through the unload
+   * - ``crn_dma_wr``
+     - +153.3
+     - 24
+     - the burst split, from the bytes left to the planned address
+   * - ``crn_enc_pack``
+     - +154.0
+     - 25
+     - from the job cut flag to the lane mask (+156.1 ps to the encoder
+       core's geometry input)
+   * - ``crn_disp_bufs``
+     - +168.7
+     - 29
+     - from the ring state of ``crn_ring_mgr`` to the buffer table's job
+   * - ``crn_enc_table``
+     - +174.7
+     - 28
+     - from the build's response read pointer to a fill count
+   * - output ``rx_tready``
+     - +178.3
+     - 21
+     - from the lane count of ``crn_derate``
+   * - ``crn_rob``
+     - +235.7
+     - 26
+     - from the record RAM's read select through the SECDED check to the
+       completion record
+   * - ``crn_disp_copy``
+     - +266.3
+     - 26
+     - from the ring state of ``crn_ring_mgr`` to the source rotation
+   * - ``crn_arq_combine``
+     - +286.3
+     - 27
+     - from the lane count of ``crn_derate`` to the discard count
+
+Since that commit the unload's output queue moved into a RAM with its
+control in a unit of its own, the dispatcher's own logic moved into its units,
+the register decode and the decoder core's output side became units of their
+own, and the encoder table picks its bank field before the turn. None of these
+was synthesized in the full design. The cells of the other builds are under
+Builds.
+
+Earlier runs failed. On commit ``ba9719f`` the encoder table's bank register
+drove the fill counts of every column (-2,792.5 ps as synthesized, -774.4 ps
+after ``repair_design``), and that summary listed no paths after
+``repair_design``, because it was written through a buffered file that was
+flushed only when closed and the run script accepted any summary that was not
+empty. Each section is now flushed as it ends, an empty path list stops the
+timing run, and ``make synth`` fails unless the summary holds both sections,
+each with its worst paths, and its closing line. The table build was then
+split into two stages with registered per-bank enables (see Encoder table
+timing).
 
 The figures below are those of an earlier run, on commit ``5bbe4e3``.
 
@@ -2115,23 +2266,32 @@ Builds
      - area (um2)
      - target
    * - ``default``
-     - 2,215,202
-     - 509,207
+     - 2,113,123
+     - 494,602
      - ``make synth``
-   * - ``no_encoder``, ``no_arq``, ``no_stats``
-     - not measured
-     - not measured
-     - ``make synth``, not reached by the run on commit ``7124bb3``
+   * - ``no_encoder``
+     - 1,680,133
+     - 437,058
+     - ``make synth``
+   * - ``no_arq``
+     - 2,098,371
+     - 491,006
+     - ``make synth``
+   * - ``no_stats``
+     - 2,075,527
+     - 488,780
+     - ``make synth``
+
+All four are from the run on commit ``40468ca`` (see Full design), each with
+the four decoder cores and, but for ``no_encoder``, the encoder core.
 
 Open items
 ----------
 
-- The last complete ``make synth`` of the full design failed on the 8 reset
-  data paths of the dispatcher's buffer table, which are now removed. The run
-  on the present RTL did not finish (see Full design), so the full design and
-  the builds without the encoder, the combiner or the statistics are not
-  measured, and the margins of the shared units were measured on each unit
-  alone (see Shared unit timing).
+- ``make synth`` of the full design passes on commit ``40468ca`` with
+  +59.6 ps, but eleven paths of shared units keep less than the +300 ps that
+  layout needs (see Full design), and the RTL changed since has not been
+  synthesized in the full design.
 - ``make pnr`` passes one block of its default list, ``crn_irq`` (see
   Layout results). ``crn_arq_combine`` and ``crn_rob`` were stopped in
   detailed routing at the end of their time box, and the other blocks were

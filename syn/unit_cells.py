@@ -20,9 +20,10 @@ def fail(message):
     sys.exit(1)
 
 
-# Read the pin directions of every cell and macro
-def read_directions(folders):
+# Read the pin directions and the size of every cell and macro
+def read_lefs(folders):
     direction = {}
+    area = {}
     for folder in folders:
         paths = sorted(pathlib.Path(folder).glob("*.lef"))
         if not paths:
@@ -35,12 +36,14 @@ def read_directions(folders):
                     continue
                 if words[0] == "MACRO":
                     macro = words[1]
+                elif words[0] == "SIZE" and macro and len(words) >= 4:
+                    area[macro] = float(words[1]) * float(words[3])
                 elif words[0] == "PIN" and macro:
                     pin = words[1]
                 elif words[0] == "DIRECTION" and macro and pin:
                     direction[(macro, pin)] = words[1].rstrip(";")
                     direction[(macro, re.sub(r"\[[0-9]+\]$", "", pin))] = words[1].rstrip(";")
-    return direction
+    return direction, area
 
 
 # Name the unit of an instance by its leading chain of u_ instances
@@ -91,7 +94,7 @@ def main():
     args = parser.parse_args()
 
     print("unit_cells: reading pin directions", file=sys.stderr)
-    direction = read_directions(args.lefs)
+    direction, area = read_lefs(args.lefs)
     print(f"unit_cells: reading {args.netlist}", file=sys.stderr)
     cells, top_outputs = read_netlist(args.netlist, direction)
     if not cells:
@@ -134,14 +137,23 @@ def main():
                     votes["top level"] += 1
             owner[index] = votes.most_common(1)[0][0] if votes else "top level"
 
+    # Add the area of the cells and macros of each unit, blocks left out
+    unit_area = collections.Counter()
+    for index, (cell_type, _, _, _) in enumerate(cells):
+        if kind[index] == "block":
+            continue
+        if cell_type not in area:
+            fail(f"no size for cell {cell_type}")
+        unit_area[owner[index]] += area[cell_type]
+
     # Write one line a unit, largest first
     totals = collections.Counter(owner)
     counts = collections.Counter(zip(owner, kind))
-    print(f"{'unit':48s} {'cells':>9s} {'flops':>8s} {'macros':>7s} {'blocks':>7s}")
+    print(f"{'unit':48s} {'cells':>9s} {'area_um2':>10s} {'flops':>8s} {'macros':>7s} {'blocks':>7s}")
     for unit, total in totals.most_common():
-        print(f"{unit:48s} {total:9d} {counts[(unit, 'flop')]:8d} "
+        print(f"{unit:48s} {total:9d} {unit_area[unit]:10.1f} {counts[(unit, 'flop')]:8d} "
               f"{counts[(unit, 'macro')]:7d} {counts[(unit, 'block')]:7d}")
-    print(f"{'total':48s} {len(cells):9d} {kind.count('flop'):8d} "
+    print(f"{'total':48s} {len(cells):9d} {sum(unit_area.values()):10.1f} {kind.count('flop'):8d} "
           f"{kind.count('macro'):7d} {kind.count('block'):7d}")
     return 0
 
