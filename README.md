@@ -159,13 +159,13 @@ layout figures are in `doc/implementation.rst`.
 | DMA bursts in flight | 32 reads, 16 writes | 32 reads, 16 writes | `make test`, DMA suite |
 | unload of 128 columns at Z = 256 | about 135 cycles | 136 cycles | `make test`, unload suite |
 | decoder core at 256 lanes, slow corner, ideal clock | no negative slack after `repair_design` | 335,932 cells, 90,320 µm², -386.4 ps as synthesized, +480.8 ps after `repair_design` | `make synth` (its decoder core block) |
-| full default `crn_top`, cores as timing models, slow corner, ideal clock | no negative slack | fails: 2,111,595 cells, 493,995 µm² (top level 428,347 cells, four decoder cores, one encoder core), -2,792.5 ps as synthesized and -774.4 ps after `repair_design` on 358 endpoints. The worst paths are the encoder table's build, from its bank register to the fill counts and the slot RAM write masks. Every other unit is at +75.0 ps or better as synthesized. Measured on the RTL before the table build was split into two stages and its bank register was replaced by registered per-bank enables, after which its unit run has +406.3 ps as synthesized and after `repair_design` | `make synth` |
-| cells of the builds without the encoder, the combiner or the statistics | counted | without the encoder 1,681,366 cells, 436,945 µm²; the builds without the combiner and without the statistics were not counted when these figures were written | `make synth` |
+| full default `crn_top`, cores as timing models, slow corner, ideal clock | no negative slack | passes on commit `40468ca`: 2,113,123 cells, 494,602 µm² (top level 429,539 cells, four decoder cores, one encoder core), +59.6 ps as synthesized and after `repair_design`, 2,598 s of wall time with the blocks and builds side by side. Eleven paths of shared units keep less than the +300 ps that layout needs (see Known issues), and the RTL changed after that commit was not synthesized in the full design | `make synth` |
+| cells of the builds without the encoder, the combiner or the statistics | counted | without the encoder 1,680,133 cells, 437,058 µm²; without the combiner 2,098,371 cells, 491,006 µm²; without the statistics 2,075,527 cells, 488,780 µm² (commit `40468ca`) | `make synth` |
 | shared units on their own, slow corner, after `repair_design` | no negative slack | `crn_enc_table` 39,484 cells +406.3 ps, also as synthesized (39,235 cells, +398.8 ps and -755.0 ps as synthesized before its bank register became registered per-bank enables, +2.4 ps over 29 levels before its build was split into two stages), `crn_dma_rd` 34,599 cells +386.1 ps, `crn_dma_wr` 15,490 cells +550.7 ps, `crn_ctrl` 52,173 cells +338.3 ps (+229.9 ps before its completion queue and register decode were restructured), `crn_code_table` 37,199 cells +390.1 ps (+220.2 ps before), `crn_dispatch` 63,615 cells +0.9 ps, also as synthesized (61,495 cells and -70.8 ps before its core job was chosen from registers only and its admission waited behind every waiting copy; measured with `FLOW_CORES=2 DESIGN=crn_dispatch make synth` on a shared machine at a load average of 3 to 16 on 8 cores) | `DESIGN=<unit> make synth` |
 | layout of each block at both corners with extracted parasitics | every net routed, no DRC violation, no negative setup or hold slack | `crn_irq` passes (3,928 cells, setup +548.0 ps at WC and +833.8 ps at BC, hold +28.7 and +11.5 ps, 0 DRC violations). `crn_arq_combine` and `crn_rob` were stopped in detailed routing for time, and the other blocks were not run | `make pnr` (one block per run, see `doc/implementation.rst`) |
 | gate-level runs from X with only the reset applied | every control output known after reset, one decode and one top-level test pass | 17 of 17 on commit `a3f66d3`: `crn_ctrl` 5 of 5, the 32-lane decoder core 4 of 4 (reset, decode, unload) and the subsystem test `tb_gls_top` 8 of 8 on a 499,077-cell netlist of `crn_top` at one core and 32 lanes with its hierarchy kept (every output, data included, known from the release of the reset, a code load, a TX job and a line frame decoded and completed, 964 cycles). 25 minutes of wall time with the three syntheses side by side (`crn_top` 1,202 s) on a shared machine | `make gls` |
 | statistics unit (`crn_stats`), slow corner, ideal clock | no negative slack | 32,334 cells, +374.4 ps after `repair_design` (31,938 cells and +292.8 ps before every single-event counter registered its event) | `DESIGN=crn_stats make synth` |
-| encoder core (`crn_enc_core`) at 256 lanes, slow corner, ideal clock | no negative slack | 339,525 cells, 43,645 µm², +139.7 ps as synthesized and after `repair_design` | `make synth` (its encoder core block) |
+| encoder core (`crn_enc_core`) at 256 lanes, slow corner, ideal clock | no negative slack | 339,861 cells, 43,693 µm², +78.6 ps as synthesized and after `repair_design` (commit `40468ca`) | `make synth` (its encoder core block) |
 | mutants | 30 or more, every survivor killed, proved equivalent or one of at most two waivers | 211 rows, each with a targeted command, 161 of them run on one schemata build per test script and selected at run time; five leave the table because their lines were rewritten (M149, M151, M158 to M160) and five because they do not build (M82, M90, M92, M125, M163); every other row is killed or proved equivalent (M58, M85, M95, M134, M161, M171 to M173), except the two waivers M27 and M39 | `make mutants-ci` (in `make ci`) |
 | RTL coverage | at least 90% of lines and of branches in every unit, every cover point hit | unit and top-level suites together: every unit at 90% or more of lines and branches (lowest `crn_dma_rd` 92% of lines, `crn_enc_pack` 92% of branches); 181 of 183 cover points hit, the other 2 listed with their reasons as known misses | `make test`, then `make coverage` (both in `make ci`) |
 | `bash .ci/run` | at most 150 CPU-minutes, at most 100 minutes wall on 2 cores, about 30 minutes wall on 8 cores | passes all three. Commit `c049c87` in a fresh clone with an empty HOME, confined to two cores (`taskset -c 0,1`) on an otherwise idle machine: 2,113 s (35.2 minutes) of wall time and 4,207 CPU-seconds (70 CPU-minutes), `1227 passed, 0 failed` (`arq_shared_reads` reported KNOWN). CPU-seconds per step: `make test` 2,385, mutants 1,605, elaboration 124, lint 70, formal 19, coverage 4. Commit `a3f66d3` on 8 cores, beside a gate-level run, took 1,102 s of wall time and 4,289 CPU-seconds. The release before took 249 CPU-minutes on an idle 8-core machine; the figures before and after are in Top-level verification, CPU time | `bash .ci/run` |
@@ -243,34 +243,23 @@ as KNOWN by `make test`.
   cycles later by admission) and M39 (equivalent by reading, and a Yosys
   equivalence run proved every output and register bit but the mutated net)
   are the two waivers (`doc/mutants.rst`).
-- `make synth` fails on the default build at -774.4 ps after
-  `repair_design`, on the encoder table's build (see Measured results). The
-  table build is now split into two stages with registered per-bank enables,
-  and its unit run has +406.3 ps as synthesized and after `repair_design`,
-  but the full design was not synthesized again after that change. The cells
-  of the builds without the combiner and without the statistics were not
-  measured, because the run had not reached them when these figures were
-  written.
-  The timing summary of that run lists no paths after `repair_design`, so
-  its other failing endpoints after repair are not named. The cause was not
-  reproduced on a small run. `make synth` now fails when a summary lacks
-  either section, its worst paths or its closing line.
-- `u_ctrl.u_regs` (+258.6 ps), `u_ctrl.u_cq` (+293.9 ps) and
-  `g_stats.u_stats` (+205.5 ps) kept less than +300 ps in an earlier full
-  run. Their units now have +338.3 ps (`crn_ctrl`) and +374.4 ps
-  (`crn_stats`) in their own runs, but the full design was not synthesized
-  after the change. In the full design the sum counters of the statistics
-  take a register of the reorder buffer that a unit run gives 500 ps, and
-  `cq_rob_ready` is a combinational handshake, so both may keep less than
-  +300 ps there. The held descriptors of the ring manager (4,096 flops)
-  stay in flops, because the ring manager offers every ring's oldest
-  descriptor at once to up to four readers and the register-file macros
-  have one read port. `DESIGN=crn_dispatch make synth` passes with only
-  +0.9 ps on its own port paths, where each side is given 30 percent of the
-  period. The worst runs from `ring_aborting` through the abort kill, the
-  fault count and the fault limit to `disp_core_start_valid` (17 levels).
+- `make synth` passes on commit `40468ca` with +59.6 ps, but these paths of
+  shared units keep less than +300 ps in the full design, as synthesized and
+  after `repair_design`: the statistics counters' snapshot high halves
+  (+59.6 ps, 24 levels), the burst split of `crn_dma_rd` (+80.3 ps) and of
+  `crn_dma_wr` (+153.3 ps), the ring state through the unload to the cores'
+  `unld_core_ready` (+144.4 ps), the encoder pack's job cut to its lane mask
+  (+154.0 ps) and to the encoder core's geometry (+156.1 ps), the ring state
+  to the dispatcher's buffer table (+168.7 ps) and copy rotation
+  (+266.3 ps), the encoder table's build read pointer to its fill counts
+  (+174.7 ps), `crn_derate`'s lane count to the `rx_tready` output
+  (+178.3 ps) and to the combiner's discard count (+286.3 ps), and the
+  reorder buffer's record RAM read through its SECDED check (+235.7 ps).
+  The held descriptors of the ring manager (4,096 flops) stay in flops,
+  because the ring manager offers every ring's oldest descriptor at once to
+  up to four readers and the register-file macros have one read port.
 - One decoder core is 335,932 cells against the architecture's estimate of
-  110,000 to 150,000. The encoder core has +139.7 ps at the slow corner,
+  110,000 to 150,000. The encoder core has +78.6 ps at the slow corner,
   which leaves little for layout.
 - `make pnr` passes `crn_irq` only. `crn_arq_combine` was stopped in
   detailed routing with 446 violations left (1,835 after the first
