@@ -26,6 +26,7 @@ function automatic logic [63:0] default_cycle_limit(input string name);
     "first_copy_flips", "tx_payload_flips", "write_error_bytes", "desc_fetch_consumer":
       return errors_cycle_limit(name);
     "commit_under_traffic", "tx_abort_discard": return bounds_cycle_limit(name);
+    "unload_queue_flips", "unload_backpressure": return unload_queue_cycle_limit(name);
     default: return tx_cycle_limit(name);
   endcase
 endfunction
@@ -490,6 +491,7 @@ task automatic run_test(input string name);
       if (!found) run_test_faults2(name, found);
       if (!found) run_test_errors(name, found);
       if (!found) run_test_bounds(name, found);
+      if (!found) run_test_unload_queue(name, found);
       if (!found) fail($sformatf("unknown test %s", name));
     end
   endcase

@@ -459,6 +459,7 @@ def main():
     from gen_faults2_vectors import FAULTS2_BUILDERS
     from gen_errors_vectors import ERRORS_BUILDERS
     from gen_bounds_vectors import BOUNDS_BUILDERS
+    from gen_unload_queue_vectors import UNLOAD_QUEUE_BUILDERS
     BUILDERS.update(REVIEW_BUILDERS)
     BUILDERS.update(RX_BUILDERS)
     BUILDERS.update(TX_BUILDERS)
@@ -469,6 +470,7 @@ def main():
     BUILDERS.update(FAULTS2_BUILDERS)
     BUILDERS.update(ERRORS_BUILDERS)
     BUILDERS.update(BOUNDS_BUILDERS)
+    BUILDERS.update(UNLOAD_QUEUE_BUILDERS)
     if len(sys.argv) != 4 or sys.argv[1] not in BUILDERS:
         print(__doc__)
         print("tests: " + " ".join(BUILDERS))
