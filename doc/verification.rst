@@ -887,6 +887,61 @@ each phase gives up after 150 words.
        is printed, and the test fails when the waiting job was not read on
        its own ahead of the failed one.
 
+Output queue faults and write back-pressure
+-------------------------------------------
+
+These tests live in ``dv/top/crn_tb_tests_unload_queue.svh`` with their
+vectors in ``dv/top/gen_unload_queue_vectors.py``. Both watch every write
+burst at the AXI port. Each burst must fall inside one job's output or saved
+copy area, or inside a completion queue, and must not run past the end of its
+area. A job that completes normally must write each beat of its areas exactly
+once, and every burst of a job must have its B response before the job's
+completion entry.
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - stimulus and checks
+   * - ``unload_queue_flips``
+     - three groups of ``z64_crc`` jobs on a line ring and an RX_MEM ring,
+       eight of each in the first two groups and two of each in the third.
+       During the first group, one bit of a random word of the output queue
+       (``u_unload.u_out_ram``, 16 words of 288 bits, each 64-bit slice
+       followed by its 8 check bits) is flipped while ``axi_wready`` is high
+       3% of the time, one word at a time as in the return buffer tests
+       above, with a 600-cycle wait for the word's next access. Exactly one
+       record must be logged, with kind 7, memory or source 6, the address of
+       a word that was read while corrupted, and the ring and descriptor
+       index of a job of the group. Every job must match the model. During the
+       second group, two data bits of one slice are flipped in the same way.
+       Exactly one record of kind 8 and source 6 must be logged, the job it
+       names must complete ECC_ERROR with the model's decode fields and bytes
+       written, and every other job must match the model. The third group
+       must match the model with no record. The test fails while the design
+       has no output queue RAM at that path, which
+       ``dv/top/known_failures.txt`` lists.
+   * - ``unload_backpressure``
+     - a line ring and an RX_MEM ring with every B response 80 to 400 cycles
+       late, a due response withheld in half of the cycles, and ``axi_awready``
+       and ``axi_wready`` both low for stretches of 100 to 600 cycles between
+       stretches of 20 to 150 cycles high. The first group, four ``z64_crc``
+       jobs then four ``z64_e512`` jobs, all at four iterations, is posted
+       with ``axi_wready`` held low until every core has ended a decode, and
+       three or more cores must wait for or run their unload at once. In the
+       second group two failing ``z64_e512`` line jobs also write a 256-beat
+       saved copy. ``axi_wready`` is held low with ``axi_awready`` high, and
+       opened for 8 cycles whenever no unload has taken a column for 24
+       cycles, until an unload of the line ring stops for 24 cycles. The line
+       ring is aborted there. It must reach STOPPED without STATUS[4], with
+       no job in flight and no write burst of its jobs waiting for its B
+       response. Every consumed descriptor must complete exactly once, the
+       job in the stalled unload with ABORTED and every decode field 0, and
+       every byte that an aborted job left in its areas must be the model's
+       or zero. The RX_MEM jobs beside it, and two jobs of each ring after the
+       line ring is enabled again, must complete in ring order and match the
+       model.
+
 Throughput tests
 ----------------
 
