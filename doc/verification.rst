@@ -904,23 +904,26 @@ completion entry.
    * - test
      - stimulus and checks
    * - ``unload_queue_flips``
-     - three groups of ``z64_crc`` jobs on a line ring and an RX_MEM ring,
-       eight of each in the first two groups and two of each in the third.
-       During the first group, one bit of a random word of the output queue
+     - a line ring and an RX_MEM ring. In each of the first two groups, one
+       failing ``z64_e512`` job of each ring writes a 256-beat saved copy,
+       beside two ``z64_crc`` jobs of each ring. ``axi_wready`` is held low
+       with ``axi_awready`` high, so that an unload stops taking columns
+       with the output queue full. One bit of a random word of the queue
        (``u_unload.u_out_ram``, 16 words of 288 bits, each 64-bit slice
-       followed by its 8 check bits) is flipped while ``axi_wready`` is high
-       3% of the time, one word at a time as in the return buffer tests
-       above, with a 600-cycle wait for the word's next access. Exactly one
-       record must be logged, with kind 7, memory or source 6, the address of
-       a word that was read while corrupted, and the ring and descriptor
-       index of a job of the group. Every job must match the model. During the
-       second group, two data bits of one slice are flipped in the same way.
-       Exactly one record of kind 8 and source 6 must be logged, the job it
-       names must complete ECC_ERROR with the model's decode fields and bytes
-       written, and every other job must match the model. The third group
-       must match the model with no record. The test fails while the design
-       has no output queue RAM at that path, which
-       ``dv/top/known_failures.txt`` lists.
+       followed by its 8 check bits) is then flipped, and ``axi_wready``
+       opens until the word's next access. A word that nothing reaches
+       within 200 cycles is flipped back, and the next word is flipped at
+       the next stall until a record appears. Exactly one record must be
+       logged, with kind 7, memory or source 6, the address of a word that
+       was read while corrupted, and the ring and descriptor index of a job
+       of the group. Every job must match the model, saved copies included.
+       In the second group two data bits of one slice are flipped in the
+       same way. Exactly one record of kind 8 and source 6 must be logged,
+       the job it names must complete ECC_ERROR with the model's decode
+       fields and bytes written, and every other job must match the model. A
+       third group of two ``z64_crc`` jobs of each ring must match the model
+       with no record. The test fails while the design has no output queue
+       RAM at that path, which ``dv/top/known_failures.txt`` lists.
    * - ``unload_backpressure``
      - a line ring and an RX_MEM ring with every B response 80 to 400 cycles
        late, a due response withheld in half of the cycles, and ``axi_awready``

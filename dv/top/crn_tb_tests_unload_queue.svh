@@ -12,10 +12,9 @@ localparam int QUEUE_SLICES = 4;
 localparam int QUEUE_SLICE_BITS = 72;
 localparam int QUEUE_DATA_BITS = 64;
 localparam int QUEUE_SOURCE = 6;
-localparam int QUEUE_FLIP_TRIES = 150;
-localparam int QUEUE_FATE_WAIT = 600;
+localparam int QUEUE_FLIP_TRIES = 40;
+localparam int QUEUE_FATE_WAIT = 200;
 localparam int QUEUE_LOG_WAIT = 200;
-localparam int QUEUE_FLIP_READY_PCT = 3;
 localparam int QUEUE_LOW_MIN = 100;
 localparam int QUEUE_LOW_MAX = 600;
 localparam int QUEUE_HIGH_MIN = 20;
@@ -42,6 +41,7 @@ bit          queue_hold = 1'b0;
 int unsigned queue_low_stretches = 0;
 int unsigned queue_low_total = 0;
 int unsigned queue_most_waiting = 0;
+int unsigned queue_openings = 0;
 logic [63:0] queue_decode_ends[$];
 
 // Note every write burst and its B response
@@ -277,9 +277,9 @@ endfunction
 // Flip one word of the output queue at a time, one bit or two data bits of
 // one 72-bit slice (64 data bits, then 8 check bits), until the fault log
 // holds a new record of the kind that the flip makes, or the jobs have all
-// completed. A word that no access reaches is flipped back, and a word that
-// was overwritten is flipped once more at once, because its new beat is
-// usually still waiting to be read.
+// completed. Each word is flipped while the held write data keeps the queue
+// full, then the data opens until the word's next access. A word that no
+// access reaches is flipped back.
 task automatic queue_flip_ram(input int wrapper, input bit double_flip, input tb_job job_list[$],
                               output bit found, output int read_words[$]);
   logic [3:0] kind = double_flip ? FK_RAM_UNCORR : FK_RAM_CORRECTED;
@@ -287,18 +287,23 @@ task automatic queue_flip_ram(input int wrapper, input bit double_flip, input tb
   int attempt;
   int restored = 0;
   int overwritten = 0;
-  int again = -1;
   found = 1'b0;
   read_words.delete();
   drain_fault_log();
   records_before = f2_records(kind, -1, -1);
+  queue_hold_data();
   for (attempt = 0; attempt < QUEUE_FLIP_TRIES && !found && !err_all_done(job_list); attempt++)
       begin
-    int address = again >= 0 ? again : $urandom_range(QUEUE_DEPTH - 1);
+    int address = $urandom_range(QUEUE_DEPTH - 1);
     int base = $urandom_range(QUEUE_SLICES - 1) * QUEUE_SLICE_BITS;
     int bits[$];
     flip_record_t records[$];
     int waited = 0;
+    int core;
+
+    // Flip a word of the full queue
+    queue_wait_stall(-1, QUEUE_PHASE_WAIT, job_list, core);
+    if (core < 0) break;
     bits.push_back(base + $urandom_range(QUEUE_DATA_BITS - 1));
     if (double_flip) begin
       bits.push_back(base + (bits[0] - base + 1 + $urandom_range(QUEUE_DATA_BITS - 2))
@@ -312,11 +317,13 @@ task automatic queue_flip_ram(input int wrapper, input bit double_flip, input tb
     end
     if (records[0].watch < 0) break;
 
-    // Wait for the word's next access
+    // Open the data until the word's next access
+    u_mem.w_ready_pct = 100;
     while (err_untouched(records) && waited < QUEUE_FATE_WAIT) begin
       wait_cycles(1);
       waited++;
     end
+    u_mem.w_ready_pct = 0;
 
     // Put back the bits of a word nothing reached
     if (err_untouched(records)) begin
@@ -329,24 +336,24 @@ task automatic queue_flip_ram(input int wrapper, input bit double_flip, input tb
         if (undo.watch >= 0) crn_macro_pkg::end_watch(undo.watch, FATE_DISCARDED);
       end
       restored++;
-      again = -1;
       continue;
     end
     if (crn_macro_pkg::watches[records[0].watch].state == FATE_OVERWRITTEN) begin
       overwritten++;
-      again = again < 0 ? address : -1;
       continue;
     end
 
     // Read while corrupted
-    again = -1;
     read_words.push_back(address);
-    $display("[%0d] %s: word %0d read with bit%s %0d%s flipped", cycle, test_name, address,
-             double_flip ? "s" : "", bits[0], double_flip ? $sformatf(" and %0d", bits[1]) : "");
+    $display("[%0d] %s: word %0d read with bit%s %0d%s flipped, core %0d stalled", cycle,
+             test_name, address, double_flip ? "s" : "", bits[0],
+             double_flip ? $sformatf(" and %0d", bits[1]) : "", core);
     wait_cycles(QUEUE_LOG_WAIT);
     drain_fault_log();
     found = f2_records(kind, -1, -1) > records_before;
   end
+  queue_hold = 1'b0;
+  u_mem.w_ready_pct = 100;
   $display("[%0d] %s: %s flips of the output queue: %0d words, %0d flipped back unread, %0d overwritten, %0d read, %s record %0s",
            cycle, test_name, double_flip ? "double" : "single", attempt, restored, overwritten,
            read_words.size(), double_flip ? "uncorrectable" : "corrected",
@@ -446,14 +453,11 @@ task automatic test_unload_queue_flips();
     drain_fault_log();
     first = log_records.size();
 
-    // A slow write channel keeps the queue full while the words are flipped
-    u_mem.w_ready_pct = group < 2 ? QUEUE_FLIP_READY_PCT : 100;
     post_jobs(job_list);
     fork
       send_frames(frame_list);
     join_none
     if (group < 2) queue_flip_ram(wrapper, group == 1, job_list, found, read_words);
-    u_mem.w_ready_pct = 100;
     finish_group(job_list);
     drain_fault_log();
     for (int i = first; i < log_records.size(); i++) begin
@@ -536,21 +540,21 @@ function automatic void queue_check_aborted_job(input tb_job job);
   end
 endfunction
 
-// Hold the write channel until an unload of one of a ring's jobs stops taking
-// columns, and abort the ring there. While the unloads of other jobs are the
-// ones held up, the channel opens for a few cycles at a time to let them on.
-task automatic queue_abort_in_unload(input int ring, input tb_job job_list[$],
-                                     output tb_job target);
+// Wait with the write data held until an unload of a ring (-1 for any) has
+// taken columns and then none for QUEUE_STALL_CYCLES, which means the output
+// queue is full. Whenever no unload moves otherwise, the data opens for a few
+// cycles to let the held-up one on. Gives -1 when the limit is reached or the
+// listed jobs have all completed.
+task automatic queue_wait_stall(input int ring, input int limit, input tb_job job_list[$],
+                                output int core);
   int taken[4] = '{0, 0, 0, 0};
   int passes[4] = '{0, 0, 0, 0};
   int still[4] = '{0, 0, 0, 0};
   int idle = 0;
   int waited = 0;
-  int pulses = 0;
-  int core = -1;
-  target = null;
-  queue_hold_data();
-  while (core < 0 && waited < QUEUE_PHASE_WAIT) begin
+  core = -1;
+  u_mem.w_ready_pct = 0;
+  while (core < 0 && waited < limit && !err_all_done(job_list)) begin
     wait_cycles(1);
     waited++;
     idle++;
@@ -566,7 +570,8 @@ task automatic queue_abort_in_unload(input int ring, input tb_job job_list[$],
       end
       taken[c] = crn_tb_probe_pkg::columns_taken[c];
       passes[c] = crn_tb_probe_pkg::unload_starts[c];
-      if (active && still[c] >= QUEUE_STALL_CYCLES && crn_tb_probe_pkg::core_ring[c] == ring)
+      if (active && still[c] >= QUEUE_STALL_CYCLES
+          && (ring < 0 || crn_tb_probe_pkg::core_ring[c] == ring))
         core = c;
     end
 
@@ -577,12 +582,22 @@ task automatic queue_abort_in_unload(input int ring, input tb_job job_list[$],
       u_mem.w_ready_pct = 0;
       waited += QUEUE_PULSE_CYCLES;
       idle = 0;
-      pulses++;
+      queue_openings++;
     end
   end
+endtask
+
+// Hold the write data until an unload of one of a ring's jobs stalls, and
+// abort the ring there
+task automatic queue_abort_in_unload(input int ring, input tb_job job_list[$],
+                                     output tb_job target);
+  int core;
+  target = null;
+  queue_hold_data();
+  queue_wait_stall(ring, QUEUE_PHASE_WAIT, job_list, core);
   if (core < 0) begin
     queue_hold = 1'b0;
-    fail($sformatf("no stalled unload of ring %0d to abort after %0d cycles", ring, waited));
+    fail($sformatf("no stalled unload of ring %0d to abort", ring));
     return;
   end
   foreach (job_list[i]) begin
@@ -599,7 +614,8 @@ task automatic queue_abort_in_unload(input int ring, input tb_job job_list[$],
   // Abort while the unload stays stalled
   reg_write(ring_reg(ring, RING_CONTROL), 32'h2);
   $display("[%0d] %s: ring %0d aborted while core %0d unloads job %0d (index %0d), stalled after %0d columns, %0d openings before",
-           cycle, test_name, ring, core, target.id, target.desc_index, taken[core], pulses);
+           cycle, test_name, ring, core, target.id, target.desc_index,
+           crn_tb_probe_pkg::columns_taken[core], queue_openings);
   if (crn_tb_probe_pkg::unload_starts[core] <= crn_tb_probe_pkg::unload_done_count[core]) begin
     fail("the stalled unload ended before the abort was written");
   end
@@ -743,7 +759,7 @@ endtask
 // Cycle limits of this group
 function automatic logic [63:0] unload_queue_cycle_limit(input string name);
   case (name)
-    "unload_queue_flips": return 64'd400000;
+    "unload_queue_flips", "unload_backpressure": return 64'd200000;
     default: return 64'd300000;
   endcase
 endfunction

@@ -20,8 +20,8 @@ MEM_RING = 1
 CODE = "z64_crc"
 LONG_CODE = "z64_e512"
 
-# Jobs of each flip phase, which stops flipping at its first record
-FLIP_JOBS = 16
+# Job pairs of each flip phase, which stops flipping at its first record
+FLIP_PAIRS = 2
 LATER_JOBS = 2
 
 # Back-pressure groups: long outputs with a fixed iteration count, so that
@@ -42,20 +42,28 @@ def pair(vec, group, index, name=CODE, **options):
 
 
 def build_unload_queue_flips(vec):
-    # Group 0 takes single flips, group 1 double flips, group 2 runs after them
+    # Group 0 takes single flips, group 1 double flips, group 2 runs after
+    # them. The failing jobs' saved copies fill the queue while the write data
+    # is held.
     vec.code(CODE)
+    vec.code(LONG_CODE)
     for group in (0, 1):
-        for index in range(FLIP_JOBS // 2):
+        for index in range(FLIP_PAIRS):
+            failed_save_job(vec, group)
+            failed_save_job(vec, group, memory=True)
             pair(vec, group, index, flip=0.01)
     for index in range(LATER_JOBS):
         pair(vec, 2, index, flip=0.01)
 
 
-def failed_save_job(vec, group):
-    """Line job of the long code that fails and saves its channel copy (256 beats)."""
-    job = vec.line_job(LONG_CODE, LINE_RING, group=group, flip=SAVE_FLIP,
-                       max_iter=SAVE_ITERATIONS, et=False, whole=True, save=True,
-                       allow_abort=True)
+def failed_save_job(vec, group, memory=False, allow_abort=False):
+    """Job of the long code that fails and saves its channel copy (256 beats)."""
+    options = dict(group=group, flip=SAVE_FLIP, max_iter=SAVE_ITERATIONS, et=False, whole=True,
+                   save=True, allow_abort=allow_abort)
+    if memory:
+        job = vec.mem_job(LONG_CODE, MEM_RING, **options)
+    else:
+        job = vec.line_job(LONG_CODE, LINE_RING, **options)
     expect = next(line for line in reversed(vec.lines) if line.startswith("x "))
     assert int(expect.split()[1][-2:], 16) != top.ST_OK, f"job {job}: the frame decodes"
     return job
@@ -73,7 +81,7 @@ def build_unload_backpressure(vec):
     for index in range(WAVE_PAIRS):
         pair(vec, 0, index, LONG_CODE, flip=0.001, max_iter=WAVE_ITERATIONS, et=False)
     for _ in range(ABORT_JOBS):
-        failed_save_job(vec, 1)
+        failed_save_job(vec, 1, allow_abort=True)
     for index in range(ABORT_MEM_JOBS):
         vec.mem_job(CODE, MEM_RING, group=1, flip=0.01, whole=index % 2 == 0)
     for index in range(LATER_JOBS):
