@@ -890,13 +890,15 @@ each phase gives up after 150 words.
 Output queue faults and write back-pressure
 -------------------------------------------
 
-These tests live in ``dv/top/crn_tb_tests_unload_queue.svh`` with their
-vectors in ``dv/top/gen_unload_queue_vectors.py``. Both watch every write
-burst at the AXI port. Each burst must fall inside one job's output or saved
-copy area, or inside a completion queue, and must not run past the end of its
-area. A job that completes normally must write each beat of its areas exactly
-once, and every burst of a job must have its B response before the job's
-completion entry.
+These tests live in ``dv/top/crn_tb_tests_unload_queue.svh``, with their
+write burst monitor and write channel holds in
+``dv/top/crn_tb_unload_queue_bus.svh`` and their vectors in
+``dv/top/gen_unload_queue_vectors.py``. Both watch every write burst at the
+AXI port. Each burst must fall inside one job's output or saved copy area, or
+inside a completion queue, and must not run past the end of its area. A job
+that completes normally must write each beat of its areas exactly once, and
+every burst of a job must have its B response before the job's completion
+entry.
 
 .. list-table::
    :header-rows: 1

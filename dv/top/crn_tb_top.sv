@@ -342,6 +342,7 @@ module crn_tb_top
     `include "crn_tb_tests_faults2.svh"
     `include "crn_tb_tests_errors.svh"
     `include "crn_tb_tests_bounds.svh"
+    `include "crn_tb_unload_queue_bus.svh"
     `include "crn_tb_tests_unload_queue.svh"
   endclass
 
