@@ -145,8 +145,15 @@ function automatic tb_job queue_check_record(input int first, input bit double_f
                    record.address));
   end
   foreach (job_list[i]) begin
-    if (job_list[i].ring == record.ring && job_list[i].desc_index == record.index)
-      return job_list[i];
+    tb_job job = job_list[i];
+    if (job.ring != record.ring || job.desc_index != record.index) continue;
+
+    // The word was read before the job's last write, so before its completion
+    if (job.done && longint'(job.done_cycle) <= record.cycle) begin
+      fail($sformatf("record names job %0d, which completed at cycle %0d, before the record",
+                     job.id, job.done_cycle));
+    end
+    return job;
   end
   fail($sformatf("record names ring %0d index %0d, no job of the group", record.ring,
                  record.index));
