@@ -102,21 +102,21 @@ task automatic queue_flip_ram(input int wrapper, input bit double_flip, input tb
 
     // Read while corrupted
     read_words.push_back(address);
-    $display("[%0d] %s: word %0d read with bit%s %0d%s flipped, core %0d stalled", cycle,
-             test_name, address, double_flip ? "s" : "", bits[0],
-             double_flip ? $sformatf(" and %0d", bits[1]) : "", core);
+    $display("[%0d] %s: word %0d read with %0s flipped, core %0d stalled", cycle, test_name,
+             address, double_flip ? $sformatf("bits %0d and %0d", bits[0], bits[1])
+             : $sformatf("bit %0d", bits[0]), core);
     wait_cycles(QUEUE_LOG_WAIT);
     drain_fault_log();
     found = f2_records(kind, -1, -1) > records_before;
   end
   queue_hold = 1'b0;
   u_mem.w_ready_pct = 100;
-  $display("[%0d] %s: %s flips of the output queue: %0d words, %0d flipped back unread, %0d overwritten, %0d read, %s record %0s",
+  $display("[%0d] %s: %0s flips of the output queue: %0d words, %0d flipped back unread, %0d overwritten, %0d read, %0s record %0s",
            cycle, test_name, double_flip ? "double" : "single", attempt, restored, overwritten,
            read_words.size(), double_flip ? "uncorrectable" : "corrected",
            found ? "made" : "never made");
   if (!found) begin
-    fail($sformatf("no %s record of the output queue after %0d flipped words",
+    fail($sformatf("no %0s record of the output queue after %0d flipped words",
                    double_flip ? "uncorrectable" : "corrected", attempt));
   end
 endtask
@@ -130,7 +130,7 @@ function automatic tb_job queue_check_record(input int first, input bit double_f
   log_record_t record;
   bit word_read = 1'b0;
   if (log_records.size() - first != 1) begin
-    fail($sformatf("%0d fault log records in the %s flip phase, expected 1",
+    fail($sformatf("%0d fault log records in the %0s flip phase, expected 1",
                    log_records.size() - first, double_flip ? "double" : "single"));
   end
   if (log_records.size() <= first) return null;
@@ -450,7 +450,7 @@ task automatic test_unload_backpressure();
            QUEUE_LINE_RING, consumed - first_index, line_jobs.size());
   foreach (line_jobs[i]) queue_check_aborted_job(line_jobs[i]);
   if (target != null && (!target.done || target.status_seen != int'(ST_ABORTED))) begin
-    fail($sformatf("job %0d, aborted in its unload, completed %s, expected ABORTED", target.id,
+    fail($sformatf("job %0d, aborted in its unload, completed %0s, expected ABORTED", target.id,
                    target.done ? status_name(8'(target.status_seen)) : "never"));
   end
   enable_ring(QUEUE_LINE_RING);
