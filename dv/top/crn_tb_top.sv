@@ -345,6 +345,8 @@ module crn_tb_top
     `include "crn_tb_tests_bounds.svh"
     `include "crn_tb_tests_txcodes.svh"
     `include "crn_tb_tests_discard.svh"
+    `include "crn_tb_unload_queue_bus.svh"
+    `include "crn_tb_tests_unload_queue.svh"
   endclass
 
   crn_tb_program bench = new();
