@@ -981,7 +981,11 @@ that steps a counter in its own cycle runs through the carry chain of the low
 half. It counts the event one cycle later, steps its high half in the same
 cycle as the low half when the low half is all ones, and copies both halves
 one cycle after the pulse, so its snapshot also holds exactly the events up
-to the pulse cycle. The selected snapshot is registered before it reaches the
+to the pulse cycle. The all-ones test is a flag register (``low_full_q``)
+that is set when the low half steps from 2^24 - 2 and cleared on its next
+step. The high half and its snapshot then wait on that flag and the pending
+event, both registers, instead of on a 24-bit compare ahead of the high
+half's incrementer. The selected snapshot is registered before it reaches the
 register read multiplexer, and every counter's snapshot is complete two
 cycles after the pulse.
 

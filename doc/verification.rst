@@ -1318,7 +1318,9 @@ off for that edge) and takes a snapshot at each of eight cycles around the
 wrap with events every cycle. The bound checker of every counter asserts that
 its settled value grows by exactly the addend of each event, that the
 snapshot halves move only on their pulses, and for a counter that registers
-its event, that the high half steps exactly when the low half wraps. A cycle
+its event, that the high half steps exactly when the low half wraps and that
+its all-ones flag equals the compare of the low half. The forced low halves
+are not all ones, so the flag is still correct after the forced edge. A cycle
 watchdog ends the run after 400,000 cycles.
 
 Unload unit testbench

@@ -13,6 +13,7 @@ module crn_stats_counter_chk #(
     input logic                snap_high,
     input logic [  HALF_W-1:0] low_q,
     input logic [  HALF_W-1:0] high_q,
+    input logic                low_full_q,
     input logic                late_event,
     input logic                pend_valid_q,
     input logic                pend_carry_q,
@@ -63,6 +64,11 @@ module crn_stats_counter_chk #(
   ) && $past(
       low_q
   ) == '1));
+
+  // With a registered event the all-ones flag is exactly the low half's
+  // compare, which it replaces in front of the high half
+  low_full_matches :
+  assert property (@(posedge clk) disable iff (!rst_n) late_event |-> low_full_q == (low_q == '1));
 
   // The snapshot halves move only on their own pulses
   snap_low_on_pulse :

@@ -26,6 +26,7 @@ module crn_stats_counter #(
   logic [   HALF_W:0] low_sum;
   logic [ HALF_W-1:0] low_next;
   logic [ HALF_W-1:0] high_next;
+  logic               low_full_q;
   logic               low_step;
   logic               high_step;
   logic               pend_valid_q;
@@ -46,12 +47,20 @@ module crn_stats_counter #(
     // ones, so the halves agree and one snapshot pulse takes both.
     assign low_step = pend_valid_q;
     assign low_sum = {1'b0, low_q} + (HALF_W + 1)'(1);
-    assign high_step = pend_valid_q && (low_q == '1);
+    assign high_step = pend_valid_q && low_full_q;
     assign high_next = high_step ? high_q + 1'b1 : high_q;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) pend_valid_q <= 1'b0;
       else pend_valid_q <= event_valid;
+    end
+
+    // Flag the all-ones low half one step ahead. The compare across the low
+    // half would otherwise sit in front of the high half's incrementer and
+    // both snapshot enables.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) low_full_q <= 1'b0;
+      else if (low_step) low_full_q <= low_q == {{(HALF_W - 1) {1'b1}}, 1'b0};
     end
 
     assign pend_carry_q  = 1'b0;
@@ -64,7 +73,8 @@ module crn_stats_counter #(
     assign low_sum = {1'b0, low_q} + {1'b0, addend[HALF_W-1:0]};
     assign high_step = pend_valid_q;
     assign high_next = pend_valid_q ? high_q + pend_addend_q + HALF_W'(pend_carry_q) : high_q;
-    assign unused = late_event;
+    assign low_full_q = 1'b0;
+    assign unused = ^{late_event, low_full_q};
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
