@@ -45,8 +45,8 @@ module crn_stats_counter #(
     // The event waits a cycle in the pending register and then steps the
     // count. The high half steps in the same cycle when the low half is all
     // ones, so the halves agree and one snapshot pulse takes both.
-    assign low_step = pend_valid_q;
-    assign low_sum = {1'b0, low_q} + (HALF_W + 1)'(1);
+    assign low_step  = pend_valid_q;
+    assign low_sum   = {1'b0, low_q} + (HALF_W + 1)'(1);
     assign high_step = pend_valid_q && low_full_q;
     assign high_next = high_step ? high_q + 1'b1 : high_q;
 
@@ -56,14 +56,14 @@ module crn_stats_counter #(
     end
 
     // Flag the all-ones low half one step ahead. The compare across the low
-    // half would otherwise sit in front of the high half's incrementer and
-    // both snapshot enables.
+    // half would otherwise sit in front of the high half's step and its
+    // snapshot.
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) low_full_q <= 1'b0;
       else if (low_step) low_full_q <= low_q == {{(HALF_W - 1) {1'b1}}, 1'b0};
     end
 
-    assign pend_carry_q  = 1'b0;
+    assign pend_carry_q = 1'b0;
     assign pend_addend_q = '0;
     assign unused = ^{addend, low_sum[HALF_W], pend_carry_q, pend_addend_q, late_event};
   end else begin : g_split
