@@ -674,6 +674,43 @@ The unit figures were taken on the following RTL and runs.
      - +386.1
      - ``log_dma_ready`` to ``dma_log_lost``, 7 levels
 
+A later run of the full design (``make synth``, 2,113,123 cells, met at the
+slow corner) gave the single-event statistics counters the least slack of the
+whole design (+59.6 ps to +148 ps, 22 to 24 levels), from the low half through
+its all-ones compare into the high half and its snapshot. A flag register
+(``low_full_q``) now holds that compare. It is set when the low half steps
+into all ones, so the high half and its snapshot wait only on two registers.
+No cycle was added, and the snapshot still holds exactly the events up to the
+STATS_SNAP pulse. Both runs were made with ``DESIGN=crn_stats FLOW_CORES=2
+make synth`` on a shared machine with a load average of 12 to 21 on its 8
+cores, before on commit ``42da157`` and after on ``9eb7ed0``. The slack is the
+same as synthesized and after ``repair_design``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``crn_stats``
+     - before
+     - after
+   * - cells
+     - 32,334
+     - 32,769
+   * - worst slack
+     - +374.4 ps, ``rob_stats_rec`` to the low snapshot of the iteration sum,
+       15 levels
+     - +364.6 ps, the same group of paths
+   * - single-event counter into its high snapshot
+     - +437.3 ps, 17 levels
+     - +726.3 ps, 14 levels
+
+The summary groups the core counters with the top level of the unit, whose
+worst path after the change is ``regs_stats_sel`` to ``stats_regs_value``
+(+560.9 ps), so the core counters have at least that slack. The worst path of
+the unit is an input path of the sum counters, which the unit run charges 500
+ps and which had +455.2 ps in the full design. The full design was not
+synthesized again, so the counters' slack in ``crn_top`` after the change was
+not measured.
+
 Encoder table timing
 --------------------
 
