@@ -974,6 +974,14 @@ are killed, M134 is still proved equivalent and M82 still does not build.
      - an invalidate shifts without the previous generation drained
      - code suite, ``drain_refusals``
 
+The single-event statistics counters later took their high half step from a
+registered all-ones flag instead of the compare of the low half. M274 now
+drops that flag, which is the same change of behaviour, and M83 moved with
+its line. The seven statistics rows (M80 to M83, M142, M273 and M274) were
+run again with ``MUTANT_IDS`` and ``scripts/mutants.sh --ci``, seed 1. All
+are killed, M274 by the counter checker's ``high_steps_on_wrap`` and M273 by
+the readback, and M82 still does not build.
+
 Rows M278 to M280 were added by hand on the egress drop of a frame cut
 before any of its beats was offered (``crn_enc_out.sv``) and on the CONTROL
 write completion of ``crn_regs.sv``, with the first operator that fits each
