@@ -24,8 +24,22 @@ module crn_enc_pack_chk
     input logic      [  JOB_PTR_W:0] job_form_q,
     input logic      [  JOB_PTR_W:0] job_cut_q,
     input logic                      form_valid,
-    input logic                      cut_valid
+    input logic                      cut_valid,
+    input enc_pack_t [(1 << JOB_PTR_W)-1:0] job_fifo_q,
+    input enc_geom_t                 cut_geom_q,
+    input logic      [ ENC_BANK_W-1:0] cut_bank_q,
+    input logic      [      COL_W-1:0] cut_last_col_q,
+    input logic      [    LANES-1:0] lane_mask_q
 );
+
+  enc_pack_t cut_job;
+  logic [LANES-1:0] cut_mask;
+
+  assign cut_job = job_fifo_q[job_cut_q[JOB_PTR_W-1:0]];
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_cut_mask
+    assign cut_mask[lane] = Z_W'(lane) < cut_job.geom.z;
+  end
 
   // Columns hold until taken
   a_column_stable :
@@ -60,6 +74,12 @@ module crn_enc_pack_chk
   a_ecc_is_error :
   assert property (@(posedge clk) disable iff (!rst_n)
       pack_core_valid && pack_core_ecc |-> pack_core_error);
+
+  // The cutter's registered job is the queue's job at the cut pointer
+  a_cut_job_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cut_valid |-> cut_geom_q == cut_job.geom && cut_bank_q == cut_job.bank &&
+      cut_last_col_q == cut_job.geom.k_b - 1'b1 && lane_mask_q == cut_mask);
 
   a_beats_need_job :
   assert property (@(posedge clk) disable iff (!rst_n) fifo_count_q != '0 |-> cut_valid);

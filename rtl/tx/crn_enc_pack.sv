@@ -63,9 +63,13 @@ module crn_enc_pack
   logic                          form_valid;
   enc_pack_t                     form_job;
   logic                          cut_valid;
-  enc_pack_t                     cut_job;
-  logic       [         Z_W-1:0] cut_z_next;
-  logic       [     JOB_PTR_W:0] job_cut_next;
+  logic                          cut_step;
+  logic       [     JOB_PTR_W:0] job_after_cut;
+  logic                          after_cut_queued;
+  enc_pack_t                     after_cut_job;
+  enc_geom_t                     cut_geom_q;
+  logic       [  ENC_BANK_W-1:0] cut_bank_q;
+  logic       [       COL_W-1:0] cut_last_col_q;
 
   // Beat former
   logic       [ENC_BEAT_IDX_W-1:0] beat_index_q;
@@ -120,9 +124,7 @@ module crn_enc_pack
   assign form_valid = job_form_q != job_wr_q;
   assign form_job = job_fifo_q[job_form_q[JOB_PTR_W-1:0]];
   assign cut_valid = job_cut_q != job_wr_q;
-  assign cut_job = job_fifo_q[job_cut_q[JOB_PTR_W-1:0]];
-  assign job_cut_next = job_cut_q + (JOB_PTR_W + 1)'(col_take && col_last);
-  assign cut_z_next = job_fifo_q[job_cut_next[JOB_PTR_W-1:0]].geom.z;
+  assign cut_step = col_take && col_last;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -132,12 +134,32 @@ module crn_enc_pack
     end else begin
       if (job_push) job_wr_q <= job_wr_q + 1'b1;
       if (beat_push && beat_final) job_form_q <= job_form_q + 1'b1;
-      job_cut_q <= job_cut_next;
+      if (cut_step) job_cut_q <= job_after_cut;
     end
   end
 
   always_ff @(posedge clk) begin
     if (job_push) job_fifo_q[job_wr_q[JOB_PTR_W-1:0]] <= in_pack_job;
+  end
+
+  // Find the job after the cutter's, which may arrive in this cycle
+  assign job_after_cut = job_cut_q + 1'b1;
+  assign after_cut_queued = job_after_cut != job_wr_q;
+  assign after_cut_job = after_cut_queued ? job_fifo_q[job_after_cut[JOB_PTR_W-1:0]] : in_pack_job;
+
+  // Hold the cutter's job in registers. Its last column only picks between
+  // two prepared jobs, because that column waits on the core's ready and the
+  // geometry and lane mask fan out to every lane.
+  always_ff @(posedge clk) begin
+    if (cut_step) begin
+      cut_geom_q     <= after_cut_job.geom;
+      cut_bank_q     <= after_cut_job.bank;
+      cut_last_col_q <= after_cut_job.geom.k_b - 1'b1;
+    end else if (!cut_valid) begin
+      cut_geom_q     <= in_pack_job.geom;
+      cut_bank_q     <= in_pack_job.bank;
+      cut_last_col_q <= in_pack_job.geom.k_b - 1'b1;
+    end
   end
 
   // Form information beats: payload, then the CRC, then shortened zeros
@@ -284,18 +306,19 @@ module crn_enc_pack
   assign window_hi = fifo_q[fifo_rd_q+1'b1];
 
   // Cut Z-bit columns from a two-beat window
-  assign col_end = (OFFSET_W + 1)'(col_offset_q) + (OFFSET_W + 1)'(cut_job.geom.z);
+  assign col_end = (OFFSET_W + 1)'(col_offset_q) + (OFFSET_W + 1)'(cut_geom_q.z);
   assign col_spans = col_end > (OFFSET_W + 1)'(BEAT_W);
   assign col_ready = cut_valid && fifo_count_q != '0 &&
       (!col_spans || fifo_count_q > FIFO_COUNT_W'(1));
-  assign col_last = col_count_q == cut_job.geom.k_b - 1'b1;
+  assign col_last = col_count_q == cut_last_col_q;
   assign col_take = col_ready && core_pack_ready;
 
   assign window = {window_hi.data, window_lo.data};
   assign window_shifted = LANES'(window >> col_offset_q);
-  assign unused_fields = ^{dma_pack_rd_data.last, cut_job.mem_beats, cut_job.info_beats,
-                           cut_job.crc_beat, cut_job.crc_offset, cut_job.tail_bytes, cut_job.crc_en,
-                           form_job.bank, form_job.geom};
+  assign unused_fields = ^{dma_pack_rd_data.last, after_cut_job.mem_beats,
+                           after_cut_job.info_beats, after_cut_job.crc_beat,
+                           after_cut_job.crc_offset, after_cut_job.tail_bytes,
+                           after_cut_job.crc_en, form_job.bank, form_job.geom};
 
   // The last column leaves no beat behind, so the next job starts clean
   always_comb begin
@@ -316,10 +339,11 @@ module crn_enc_pack
     end
   end
 
-  // Lanes of the cutter's job, ready before its first beat can be queued
+  // Lanes of the cutter's job, loaded with its geometry
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_mask
     always_ff @(posedge clk) begin
-      lane_mask_q[lane] <= Z_W'(lane) < cut_z_next;
+      if (cut_step) lane_mask_q[lane] <= Z_W'(lane) < after_cut_job.geom.z;
+      else if (!cut_valid) lane_mask_q[lane] <= Z_W'(lane) < in_pack_job.geom.z;
     end
   end
 
@@ -328,11 +352,11 @@ module crn_enc_pack
   assign pack_core_error = window_lo.error || (col_spans && window_hi.error);
   assign pack_core_ecc = pack_core_error &&
       !(window_lo.bus_error || (col_spans && window_hi.bus_error));
-  assign pack_core_geom = cut_job.geom;
-  assign pack_tbl_rd_bank = cut_job.bank;
+  assign pack_core_geom = cut_geom_q;
+  assign pack_tbl_rd_bank = cut_bank_q;
 
   // Release the bank with the job's last column
-  assign pack_in_release_valid = col_take && col_last;
-  assign pack_in_release_bank = cut_job.bank;
+  assign pack_in_release_valid = cut_step;
+  assign pack_in_release_bank = cut_bank_q;
 
 endmodule
