@@ -21,7 +21,10 @@ module crn_enc_table_chk
     input logic                        place_last_q,
     input logic                        place_pop,
     input logic                        place_done,
-    input logic [ENTRIES_PER_WORD-1:0] entry_grant
+    input logic [ENTRIES_PER_WORD-1:0] entry_grant,
+    input code_rsp_t [               3:0] rsp_q,
+    input logic [                 1:0] rsp_rd_q,
+    input code_rsp_t                   head_q
 );
 
   // Builds start only while idle, and the core never reads the bank being built
@@ -62,6 +65,14 @@ module crn_enc_table_chk
   a_word_moves :
   assert property (@(posedge clk) disable iff (!rst_n)
       word_valid && (!place_valid_q || place_pop) |-> rsp_pop);
+
+  // The registered head word is the queue's head, and zero while the queue is empty
+  a_head_copy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      head_q == (rsp_count_q != 3'd0 ? rsp_q[rsp_rd_q] : '0));
+
+  a_idle_queue_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) !busy_q |-> rsp_count_q == 3'd0);
 
   // Both stages hold words of the build in progress only, and the build ends
   // with no word queued or requested

@@ -58,6 +58,9 @@ module crn_enc_table
   logic      [       RSP_PTR_W-1:0]                              rsp_rd_q;
   logic      [     RSP_COUNT_W-1:0]                              rsp_count_q;
   logic                                                          rsp_pop;
+  code_rsp_t                                                     head_q;
+  code_rsp_t                                                     head_stay;
+  code_rsp_t                                                     head_step;
 
   // Entries of the head word, resolved in the first stage
   code_rsp_t                                                     word;
@@ -65,7 +68,7 @@ module crn_enc_table
   logic                                                          word_last;
   logic      [ENTRIES_PER_WORD-1:0]                              entry_real;
   logic      [ENTRIES_PER_WORD-1:0]                              entry_place;
-  logic      [ENTRIES_PER_WORD-1:0][     FILL_W-1:0]             entry_fill;
+  logic      [ENTRIES_PER_WORD-1:0][ENTRIES_PER_WORD-1:0]       entry_ahead;
   logic      [ENTRIES_PER_WORD-1:0][     SLOT_W-1:0]             entry_ram;
   logic      [ENTRIES_PER_WORD-1:0][    LAYER_W-1:0]             entry_layer;
   logic                                                          word_bad;
@@ -87,6 +90,7 @@ module crn_enc_table
   // Fill counts: one set under construction, one per bank for the core
   logic      [         COL_MAX-1:0][     FILL_W-1:0]             build_fill_q;
   logic      [         COL_MAX-1:0][     FILL_W-1:0]             build_fill_next;
+  logic      [         COL_MAX-1:0][ENTRIES_PER_WORD-1:0]       column_hits;
   logic      [       ENC_BANKS-1:0][    COL_MAX-1:0][FILL_W-1:0] fill_q;
   logic      [       ENC_BANKS-1:0]                              fill_copy_q;
 
@@ -103,6 +107,16 @@ module crn_enc_table
   logic      [       ENC_SLOTS-1:0]                              slot_valid_s1;
 
   logic                                                          unused_fields;
+
+  // Count the set bits of a word's entry flags as a tree of adds
+  function automatic logic [FILL_W-1:0] count_hits(input logic [ENTRIES_PER_WORD-1:0] hits);
+    logic [FILL_W-1:0] sum[ENTRIES_PER_WORD];
+    for (int i = 0; i < ENTRIES_PER_WORD; i++) sum[i] = FILL_W'(hits[i]);
+    for (int span = 1; span < ENTRIES_PER_WORD; span = 2 * span) begin
+      for (int i = 0; i + span < ENTRIES_PER_WORD; i = i + 2 * span) sum[i] = sum[i] + sum[i+span];
+    end
+    return sum[0];
+  endfunction
 
   // Start a build
   assign build_start = in_tbl_build_valid && !busy_q;
@@ -180,17 +194,30 @@ module crn_enc_table
     if (code_enc_rsp_valid) rsp_q[rsp_wr_q] <= code_enc_rsp;
   end
 
+  // Hold the head word in a register, zero while the queue is empty. An
+  // empty queue's slot may never have been written, and the synthesized fill
+  // count update does not mask an unknown word behind the build start the
+  // way the RTL does.
+  always_comb begin
+    head_stay = head_q;
+    if (rsp_count_q == '0) head_stay = code_enc_rsp_valid ? code_enc_rsp : '0;
+    head_step = '0;
+    if (rsp_count_q > RSP_COUNT_W'(1)) head_step = rsp_q[rsp_rd_q+1'b1];
+    else if (code_enc_rsp_valid) head_step = code_enc_rsp;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) head_q <= '0;
+    else head_q <= rsp_pop ? head_step : head_stay;
+  end
+
   // First stage: work out slot, layer and target RAM of every entry of the
   // head word. Slot f of column j lives in RAM (f + j) mod 8, so that the
   // first circulants of neighbouring columns land in different RAMs. The
   // fill counts move on as the word leaves this stage, so the next word is
   // resolved while this one waits for its RAMs in the second stage.
   assign word_valid = busy_q && rsp_count_q != '0;
-
-  // Zero the head word while the queue is empty. Its slot may never have
-  // been written, and the synthesized fill count update does not mask an
-  // unknown word behind the build start the way the RTL does.
-  assign word = code_rsp_t'(rsp_q[rsp_rd_q] & {$bits(code_rsp_t) {word_valid}});
+  assign word = head_q;
   assign word_last = entries_left_q <= ENTRY_CNT_W'(ENTRIES_PER_WORD);
 
   always_comb begin
@@ -200,18 +227,17 @@ module crn_enc_table
     entry_real  = '0;
     entry_place = '0;
     for (int j = 0; j < ENTRIES_PER_WORD; j++) begin
-      logic [FILL_W-1:0] fill;
       entry_real[j]  = word_last ? ENTRY_CNT_W'(j) < entries_left_q : 1'b1;
       entry_place[j] = entry_real[j] && !word.uncorrectable[j] && word.entry[j].col < k_b_q;
       if (entry_real[j] && word.uncorrectable[j]) word_bad = 1'b1;
       entry_layer[j] = layer;
       if (entry_real[j] && word.entry[j].eol) layer = layer + 1'b1;
-      fill = build_fill_q[word.entry[j].col];
+      entry_ahead[j] = '0;
       for (int i = 0; i < j; i++) begin
-        if (entry_place[i] && word.entry[i].col == word.entry[j].col) fill = fill + 1'b1;
+        entry_ahead[j][i] = entry_place[i] && word.entry[i].col == word.entry[j].col;
       end
-      entry_fill[j] = fill;
-      entry_ram[j]  = SLOT_W'(fill) + SLOT_W'(word.entry[j].col);
+      entry_ram[j] = SLOT_W'(build_fill_q[word.entry[j].col]) + SLOT_W'(count_hits(entry_ahead[j])) +
+          SLOT_W'(word.entry[j].col);
     end
     word_layers = layer - layer_q;
   end
@@ -285,11 +311,15 @@ module crn_enc_table
     end
   end
 
-  // Count the circulants of each column as its word leaves the first stage
+  // Count the circulants of each column as its word leaves the first stage.
+  // Every column adds its own hits, so that no count waits on another
+  // entry's read of the counts.
   always_comb begin
-    build_fill_next = build_fill_q;
-    for (int j = 0; j < ENTRIES_PER_WORD; j++) begin
-      if (entry_place[j]) build_fill_next[word.entry[j].col] = entry_fill[j] + 1'b1;
+    for (int c = 0; c < COL_MAX; c++) begin
+      for (int j = 0; j < ENTRIES_PER_WORD; j++) begin
+        column_hits[c][j] = entry_place[j] && word.entry[j].col == COL_W'(c);
+      end
+      build_fill_next[c] = build_fill_q[c] + count_hits(column_hits[c]);
     end
   end
 
