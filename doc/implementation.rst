@@ -674,6 +674,53 @@ The unit figures were taken on the following RTL and runs.
      - +386.1
      - ``log_dma_ready`` to ``dma_log_lost``, 7 levels
 
+In the full design the encoder's packer reached its lane mask with +154.0 ps
+(25 levels) and the core's geometry input with +156.1 ps, both from the cut
+pointer ``job_cut_q``, and the table build reached its fill counts from the
+response read pointer with +174.7 ps (28 levels). The packer now holds the
+cutter's job and lane mask in registers (see Encoder in the
+Microarchitecture), and the table build holds its head word in a register and
+adds each column's hits as a tree. Neither change moves a cycle at the
+encoder's ports. Both units were synthesized on their own with
+``DESIGN=crn_enc_pack FLOW_CORES=2 make synth`` and ``DESIGN=crn_enc_table
+FLOW_CORES=2 make synth``, before on ``42da157`` and after on ``4cc08d3``, on a
+shared machine with a load average of 11 to 19 on its 8 cores. Slack is equal
+as synthesized and after ``repair_design``. ``crn_encoder`` was not
+synthesized, because its core alone takes about 30 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - before
+     - after
+   * - ``crn_enc_pack`` cells
+     - 27,188
+     - 28,267
+   * - ``crn_enc_pack`` worst slack
+     - +347.7 ps, ``job_form_q`` to ``pack_dma_rd_ready``, 15 levels
+     - +390.6 ps, ``core_pack_ready`` to ``pack_in_release_valid``, 6 levels
+   * - into the lane mask
+     - +607.3 ps from ``core_pack_ready``, 14 levels
+     - +740.5 ps from ``in_pack_job``, 10 levels
+   * - to ``pack_core_geom``
+     - +527.7 ps from ``job_cut_q``, 12 levels
+     - a register output
+   * - ``crn_enc_table`` cells
+     - 37,929
+     - 35,912
+   * - ``crn_enc_table`` worst slack
+     - +394.4 ps, ``core_tbl_rd_col`` to ``slot_valid_s1``, 16 levels
+     - +387.4 ps, the same path
+   * - into the build fill counts
+     - +442.0 ps from ``rsp_rd_q``, 23 levels
+     - +729.4 ps from ``k_b_q``, 17 levels
+
+The slot valid path of the table did not change and moved with the usual
+spread between runs. Its input is a register of ``crn_enc_core``, which the
+unit run charges 500 ps. The packer's worst path now ends at an output in 6
+levels from the core's ready.
+
 Encoder table timing
 --------------------
 

@@ -1171,7 +1171,10 @@ entries before it, and slot f of column j is the bank's field of word j in
 slot RAM (f + j) mod 8. This turn spreads the first circulants of neighbouring
 columns over different RAMs. The build has two stages. The first works out
 the layer, slot and RAM of every entry of the head word and moves the fill
-counts on as the word leaves it. The second holds the resolved word and
+counts on as the word leaves it. The head word is held in a register, which
+is zero while the response queue is empty, and each column adds the number of
+the word's entries that fall in it, so no count waits on another entry's
+lookup. The second holds the resolved word and
 writes its entries, and an entry waits for the next cycle only when an
 earlier entry of the same word claims its RAM. The first stage resolves the
 next word while the second places the current one, so the fill count lookup
@@ -1201,6 +1204,12 @@ waits for the CRC result, about ten cycles after the last payload beat, and
 the shortened zeros follow. Columns are cut from a window of two queued beats
 with a bit offset that advances by Z per column. The last column of a job
 takes every beat of the job, so the next job starts at offset 0.
+
+The cutter holds its job's geometry, bank, last column index and lane mask in
+registers, which feed the core directly. They are loaded in the cycle the last
+column is taken, from the next queued job or from the job entering the queue
+in that cycle, and from the entering job while the queue is empty. The next
+job's first column can therefore be cut in the following cycle, as before.
 
 The egress stage packs the kept lanes of each column into a buffer behind the
 bits it holds and sends a 64-bit beat whenever 64 bits are ready or the job's
