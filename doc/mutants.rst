@@ -209,7 +209,7 @@ row with its verdict (selectable or not, and why) and its generated line.
 Rows on the same line chain their selections. A port connected to an
 expression (M169) or a literal (M80) is an input, so its expression becomes
 the operand. A change that does not fit one of these forms keeps its own
-build. Of the 203 rows with a simulation command, 161 run on the schemata
+build. Of the 203 rows with a simulation command, 162 run on the schemata
 builds. These keep their own:
 
 .. list-table::
@@ -218,8 +218,8 @@ builds. These keep their own:
    * - rows
      - reason
    * - M24, M28, M30, M37, M40, M48, M49, M67, M70, M88, M91, M107, M122,
-       M130, M136, M139, M147, M148, M165, M167, M201, M202, M213, M224,
-       M225, M226, M228, M240
+       M130, M136, M139, M147, M148, M165, M167, M201, M202, M224, M225,
+       M226, M228, M240
      - the changed operator joins operands on other lines of a multi-line
        expression, or the change is not one whole operand
    * - M170, M273
@@ -920,6 +920,14 @@ numbers were updated. All ten rows (M71 to M74, M210 to M214 and M267) were
 run again with ``MUTANT_IDS="..." scripts/mutants.sh --ci`` against their
 targeted commands, whose baselines passed, and all are killed. M71 is killed
 by the cycle watchdog as before, and M267 by ``a_word_moves``.
+
+The table build now counts each column's entries as a sum, which removed the
+lines of M213 and M214. M213 subtracts the column's count instead of adding
+it, and M214 counts the earlier entries of other columns as those of the
+entry's own column, as before. M213 now runs on the schemata build. Both rows,
+M69, M70, M73, M74, M210 to M212 and M267 were run with ``MUTANT_IDS="..."
+scripts/mutants.sh --ci``, and all are killed. M213 and M214 trip
+``a_last_row`` in the encoder core checker.
 
 The completion queue, register file, statistics and code table were
 restructured for timing, which removed the lines of M108, M113 and M135.
