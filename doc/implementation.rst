@@ -681,7 +681,8 @@ response read pointer with +174.7 ps (28 levels). The packer now holds the
 cutter's job and lane mask in registers (see Encoder in the
 Microarchitecture), and the table build holds its head word in a register and
 adds each column's hits as a tree. Neither change moves a cycle at the
-encoder's ports. Both units were synthesized on their own with
+encoder's ports, and the top-level test ``tx_uc1_cycles`` (``lanes256``)
+printed the same log on both commits. Both units were synthesized on their own with
 ``DESIGN=crn_enc_pack FLOW_CORES=2 make synth`` and ``DESIGN=crn_enc_table
 FLOW_CORES=2 make synth``, before on ``42da157`` and after on ``4cc08d3``, on a
 shared machine with a load average of 11 to 19 on its 8 cores. Slack is equal
@@ -719,7 +720,10 @@ synthesized, because its core alone takes about 30 minutes.
 The slot valid path of the table did not change and moved with the usual
 spread between runs. Its input is a register of ``crn_enc_core``, which the
 unit run charges 500 ps. The packer's worst path now ends at an output in 6
-levels from the core's ready.
+levels from the core's ready. The full design was not synthesized again, so
+the slack of these paths in ``crn_top`` is not known. The build path lost
+6 levels in the unit run and the packer's paths no longer pass through the
+job queue read, which is expected to take them past +300 ps there.
 
 Encoder table timing
 --------------------
