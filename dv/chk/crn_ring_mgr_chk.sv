@@ -9,6 +9,7 @@ module crn_ring_mgr_chk
     input logic                                                    clk,
     input logic                                                    rst_n,
     input ring_state_e [            NUM_RINGS-1:0]                 state_q,
+    input logic        [            NUM_RINGS-1:0]                 abort_q,
     input logic        [            NUM_RINGS-1:0][RING_IDX_W-1:0] consumer_q,
     input logic        [            NUM_RINGS-1:0][RING_IDX_W-1:0] fetch_q,
     input logic        [            NUM_RINGS-1:0][           1:0] held_q,
@@ -64,6 +65,11 @@ module crn_ring_mgr_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       ring_aborting[r] |-> state_q[r] == RING_STOPPING);
 
+    // The registered aborting flag is the decode of the state and the abort flag
+    aborting_decode :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ring_aborting[r] == (state_q[r] == RING_STOPPING && abort_q[r]));
+
     // The consumer index moves only by a pop or a software write
     consumer_moves :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -100,6 +106,7 @@ bind crn_ring_mgr crn_ring_mgr_chk u_ring_mgr_chk (
     .clk(clk),
     .rst_n(rst_n),
     .state_q(state_q),
+    .abort_q(abort_q),
     .consumer_q(consumer_q),
     .fetch_q(fetch_q),
     .held_q(held_q),

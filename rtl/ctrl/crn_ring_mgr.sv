@@ -65,6 +65,7 @@ module crn_ring_mgr
   // Per ring state
   ring_state_e  [    NUM_RINGS-1:0]                 state_q;
   logic         [    NUM_RINGS-1:0]                 abort_q;
+  logic         [    NUM_RINGS-1:0]                 aborting_q;
   logic         [    NUM_RINGS-1:0]                 error_seen_q;
   logic         [    NUM_RINGS-1:0]                 error_pulse_q;
   logic         [    NUM_RINGS-1:0][RING_IDX_W-1:0] producer_q;
@@ -140,6 +141,7 @@ module crn_ring_mgr
     logic                            disable_cmd;
     logic                            abort_cmd;
     logic                            quiet;
+    logic                            abort_next;
     logic        [       HOLD_W-1:0] sel_count;
     logic        [       HOLD_W-1:0] held_next;
     logic        [       HOLD_W-1:0] reserved_next;
@@ -196,10 +198,18 @@ module crn_ring_mgr
       end
     end
 
+    // Abort flag of the next cycle, so that the aborting output leaves a register
+    always_comb begin
+      abort_next = abort_q[r];
+      if (state_next == RING_RUNNING && state_q[r] != RING_RUNNING) abort_next = 1'b0;
+      else if (abort_cmd && (running[r] || state_q[r] == RING_STOPPING)) abort_next = 1'b1;
+    end
+
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         state_q[r] <= RING_DISABLED;
         abort_q[r] <= 1'b0;
+        aborting_q[r] <= 1'b0;
         error_seen_q[r] <= 1'b0;
         error_pulse_q[r] <= 1'b0;
         producer_q[r] <= '0;
@@ -215,8 +225,8 @@ module crn_ring_mgr
         state_q[r] <= state_next;
         error_pulse_q[r] <= (state_next == RING_ERROR) && (state_q[r] != RING_ERROR);
 
-        if (state_next == RING_RUNNING && state_q[r] != RING_RUNNING) abort_q[r] <= 1'b0;
-        else if (abort_cmd && (running[r] || state_q[r] == RING_STOPPING)) abort_q[r] <= 1'b1;
+        abort_q[r] <= abort_next;
+        aborting_q[r] <= (state_next == RING_STOPPING) && abort_next;
 
         if (state_next == RING_RUNNING && state_q[r] != RING_RUNNING) error_seen_q[r] <= 1'b0;
         else if (beat_error || cq_ring_wr_error[r]) error_seen_q[r] <= 1'b1;
@@ -259,7 +269,7 @@ module crn_ring_mgr
     end
 
     assign ring_desc_valid[r] = running[r] && (held_q[r] != '0);
-    assign ring_aborting[r] = (state_q[r] == RING_STOPPING) && abort_q[r];
+    assign ring_aborting[r] = aborting_q[r];
 
     // Posted means PRODUCER is ahead of CONSUMER, whether or not the fetch has returned
     assign ring_desc_posted[r] = running[r] && (producer_q[r] != consumer_q[r]);
