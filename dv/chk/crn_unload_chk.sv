@@ -128,8 +128,9 @@ module crn_unload_chk
   no_record_after_kill :
   assert property (@(posedge clk) disable iff (!rst_n) kill_open_q |-> !unld_rob_valid);
 
+  // The unit acts on a kill in the cycle after the offer
   no_column_on_kill :
-  assert property (@(posedge clk) disable iff (!rst_n) kill_hit |-> unld_core_ready == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) kill_hit |=> unld_core_ready == '0);
 
   // Columns arrive in order after each start, and a core is released only with no column offered
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core

@@ -16,7 +16,10 @@ module crn_unload_ctrl_chk
     input logic                  flush_pending_q,
     input logic                  erase_pending_q,
     input logic                  out_push,
-    input logic                  unld_rob_valid
+    input logic                  unld_rob_valid,
+    input logic                  disp_unld_kill,
+    input logic                  kill_take,
+    input logic                  job_open
 );
 
   // The output queue has a place for every beat still owed to it: the beats in the queue, one per
@@ -40,6 +43,17 @@ module crn_unload_ctrl_chk
   beats_complete :
   assert property (@(posedge clk) disable iff (!rst_n) unld_rob_valid |-> beats_due_q == '0);
 
+
+  // A registered kill follows an offer and finds its job still open
+  kill_after_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_take |-> $past(disp_unld_kill));
+
+  kill_job_open :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_take |-> job_open);
+
+  no_record_on_kill :
+  assert property (@(posedge clk) disable iff (!rst_n) kill_take |-> !unld_rob_valid);
+
 endmodule
 
 bind crn_unload_ctrl crn_unload_ctrl_chk #(
@@ -55,5 +69,8 @@ bind crn_unload_ctrl crn_unload_ctrl_chk #(
     .flush_pending_q(flush_pending_q),
     .erase_pending_q(erase_pending_q),
     .out_push       (out_push),
-    .unld_rob_valid (unld_rob_valid)
+    .unld_rob_valid (unld_rob_valid),
+    .disp_unld_kill (disp_unld_kill),
+    .kill_take      (kill_take),
+    .job_open       ((state_q != UL_IDLE) && (state_q != UL_KILL))
 );

@@ -160,6 +160,7 @@ module crn_unload_ctrl
   logic                          crc_match;
   logic          [    CRC_W-1:0] crc_value_q;
   logic          [    CRC_W-1:0] crc_field_q;
+  logic                          kill_hit;
   logic                          kill_take;
   logic                          kill_drain;
   logic                          kill_pad;
@@ -210,9 +211,16 @@ module crn_unload_ctrl
   // Take every kill, and end the job it names if the job has not yet handed over its record.
   // A kill of an earlier job arrives while its buffer waits for the reorder buffer.
   assign unld_disp_kill_ready = running_q;
-  assign kill_take = disp_unld_kill && (state_q != UL_IDLE) && (state_q != UL_KILL) &&
+  assign kill_hit = disp_unld_kill && (state_q != UL_IDLE) && (state_q != UL_KILL) && !kill_take &&
       !((state_q == UL_RECORD) && rob_unld_ready) && (disp_unld_kill_core == job_q.core) &&
       (disp_unld_kill_buffer == job_q.buffer);
+
+  // Act on the kill one cycle after it is offered, so that the ring abort behind it stays off
+  // the core ready. The record waits in that cycle, and the kill still wins over it.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) kill_take <= 1'b0;
+    else kill_take <= kill_hit;
+  end
 
   // Control
   assign cols_done = col_count_q == job_q.code.n_b;
@@ -279,8 +287,7 @@ module crn_unload_ctrl
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     assign unld_core_start[c] = ((state_q == UL_START) || (state_q == UL_SAVE_START)) &&
         (core_sel == CORE_W'(c));
-    assign unld_core_release[c] = (((state_q == UL_RECORD) && rob_unld_ready) || kill_finish) &&
-        (core_sel == CORE_W'(c));
+    assign unld_core_release[c] = (unld_disp_done || kill_finish) && (core_sel == CORE_W'(c));
   end
 
   // Track each pass of the core from its start to its done pulse
@@ -676,9 +683,9 @@ module crn_unload_ctrl
     unld_rob_rec.bytes_out   = 32'(len_q.out_beats) * BEAT_BYTES;
   end
 
-  assign unld_rob_valid = state_q == UL_RECORD;
+  assign unld_rob_valid = (state_q == UL_RECORD) && !kill_take;
   assign unld_rob_index = job_q.rob_index;
-  assign unld_disp_done = (state_q == UL_RECORD) && rob_unld_ready;
+  assign unld_disp_done = unld_rob_valid && rob_unld_ready;
   assign unld_disp_core = job_q.core;
 
 endmodule
