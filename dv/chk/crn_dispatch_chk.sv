@@ -18,6 +18,7 @@ module crn_dispatch_chk
     input logic         [   CORE_W-1:0]                              copy_src_core,
     input logic         [   CORE_W-1:0]                              copy_dst_core,
     input logic                                                      copy_pending,
+    input logic         [NUM_CORES-1:0][SLOTS-1:0]                   buf_copy_wait,
     input logic                                                      adm_place,
     input logic         [CHAN_SEL_W-1:0]                             adm_place_buffer,
     input logic         [ NUM_RINGS-1:0]                             ring_desc_valid,
@@ -51,6 +52,19 @@ module crn_dispatch_chk
   // Descriptors consumed only when posted and with a reorder entry
   assert property (@(posedge clk) disable iff (!rst_n) disp_rob_alloc == disp_ring_pop)
   else $error("descriptor consumed without its reorder entry");
+
+  // A waiting buffer is offered to the copy unless its ring was aborting one cycle earlier
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_copy_core
+    for (genvar s = 0; s < SLOTS; s++) begin : g_copy_slot
+      logic abort_seen_q;
+
+      always_ff @(posedge clk) abort_seen_q <= ring_aborting[buf_job_q[c][s].ring];
+
+      assert property (@(posedge clk) disable iff (!rst_n)
+          buf_copy_wait[c][s] == (buf_state_q[c][s] == BUF_COPY_WAIT && !abort_seen_q))
+      else $error("core %0d buffer %0d offered to the copy against its ring abort", c, s);
+    end
+  end
 
   for (genvar r = 0; r < NUM_RINGS; r++) begin : g_ring
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -185,6 +199,7 @@ bind crn_dispatch crn_dispatch_chk #(
     .copy_src_core        (copy_src_core),
     .copy_dst_core        (copy_dst_core),
     .copy_pending         (copy_pending),
+    .buf_copy_wait        (buf_copy_wait),
     .adm_place            (adm_place),
     .adm_place_buffer     (adm_place_buffer),
     .ring_desc_valid      (ring_desc_valid),

@@ -98,6 +98,7 @@ module crn_disp_bufs
   logic         [ NUM_CORES-1:0][SLOTS-1:0] buf_copy_fault_q;
   logic         [ NUM_CORES-1:0][SLOTS-1:0] buf_loaded_now;
   logic         [ NUM_CORES-1:0][SLOTS-1:0] buf_copy_held;
+  logic         [ NUM_CORES-1:0][SLOTS-1:0] buf_abort_q;
   job_t                                     src_job;
   code_params_t                             src_code;
   logic         [ROB_ADDR_W-1:0]            src_rob_index;
@@ -214,7 +215,14 @@ module crn_disp_bufs
       // Summarize the buffer for admission, copies and the fault log
       assign buf_free[c][s] = buf_state_q[c][s] == BUF_FREE;
       assign buf_copy_held[c][s] = buf_state_q[c][s] == BUF_COPY_WAIT;
-      assign buf_copy_wait[c][s] = buf_copy_held[c][s] && !aborting;
+      assign buf_copy_wait[c][s] = buf_copy_held[c][s] && !buf_abort_q[c][s];
+
+      // Register the abort of the buffer's ring for the copy pick only. A copy can therefore start
+      // in the first cycle of the abort, and its job then completes ABORTED when the copy ends.
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) buf_abort_q[c][s] <= 1'b0;
+        else buf_abort_q[c][s] <= aborting;
+      end
       assign buf_n_b[c][s] = buf_code_q[c][s].n_b;
       assign buf_ring[c][s] = buf_job_q[c][s].ring;
       assign buf_desc_index[c][s] = buf_job_q[c][s].desc_index;
