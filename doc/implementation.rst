@@ -674,6 +674,76 @@ The unit figures were taken on the following RTL and runs.
      - +386.1
      - ``log_dma_ready`` to ``dma_log_lost``, 7 levels
 
+The ring state reached the unload, the buffer table and the copy unit
+through the decode of the aborting flag and 23 to 29 logic levels (+144.4 ps
+to ``unld_core_ready``, +168.7 ps to ``u_dispatch.u_bufs`` and +266.3 ps to
+``u_dispatch.u_copy`` in the last full design run). The ring manager now
+loads ``ring_aborting`` into a register from the next ring state, so the flag
+changes in the same cycle as before. The unload acts on a kill one cycle
+after its offer, so ``unld_core_ready`` is formed from registers only. The
+copy pick reads each buffer's ring abort through a register, one cycle late
+(see Dispatcher and Unload in the Microarchitecture). No cycle is added to a
+job that is neither killed nor aborted, so the README figures are not
+expected to move. They were not measured again.
+
+Each unit was synthesized on its own before (``42da157``) and after
+(``56dc6c7``) with::
+
+   DESIGN=crn_unload FLOW_CORES=2 make synth
+   DESIGN=crn_ctrl FLOW_CORES=2 make synth
+   DESIGN=crn_dispatch SYNTH_PARAMS="ARQ_PRESENT 1" FLOW_CORES=2 make synth
+
+on a shared machine with a load average of about 20 on its 8 cores. The
+paths into named registers were reported from the same netlists with
+OpenROAD's ``find_timing_paths``. The slack is the same as synthesized and
+after ``repair_design``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - before
+     - after
+   * - ``crn_unload`` cells, worst slack
+     - 56,016, +421.8 ps
+     - 56,389, +516.6 ps
+   * - ``crn_unload`` worst path into ``unld_core_ready``
+     - ``rob_unld_ready`` through the kill take, +421.8 ps, 7 levels
+     - ``u_ctrl.job_q``, +580.6 ps, 11 levels
+   * - ``crn_unload`` worst path into ``u_pack.col_base_q``
+     - ``disp_unld_kill_buffer``, +574.4 ps, 12 levels
+     - ``core_unld_valid``, +636.7 ps, 11 levels
+   * - ``crn_ctrl`` cells, worst slack
+     - 51,979, +372.2 ps
+     - 51,825, +356.7 ps
+   * - ``crn_ctrl`` worst path into ``ring_aborting``
+     - ``u_ring_mgr.ring_state``, +900.3 ps, 4 levels
+     - ``u_ring_mgr.ring_aborting``, +1,061.9 ps, 1 level
+   * - ``crn_dispatch`` cells, worst slack
+     - 61,700, -34.9 ps
+     - 58,829, +57.0 ps
+   * - ``crn_dispatch`` worst path from ``ring_aborting`` into ``u_bufs``
+     - +114.2 ps, 22 levels, through the copy pick
+     - +348.5 ps, 17 levels, through the abort kill of ``u_cores``
+   * - ``crn_dispatch`` worst path from ``ring_aborting`` into ``u_copy``
+     - +152.5 ps, 21 levels
+     - none
+
+The worst path of ``crn_ctrl`` (``rob_cq_ring`` to ``cq_rob_ready``) and of
+``crn_dispatch`` (``regs_disp_fault_limit`` to ``disp_core_start_valid`` in
+``crn_disp_cores``) were not changed, and their figures moved with the run.
+A path that crosses units is judged by its parts. The unit run charges 500 ps
+to each input, while in ``crn_top`` ``ring_aborting`` now leaves a ring
+manager register with no logic behind it, so a path from the flag is
+expected to keep up to about 450 ps more in ``crn_top`` than its dispatcher
+figure above. The unload
+takes ``disp_unld_kill`` into its kill register through 4 levels (+962.0 ps
+alone), so the ring state no longer reaches ``unld_core_ready`` or
+``u_pack.col_base_q``. The dispatcher's own part of the kill, ``ring_aborting``
+to ``disp_unld_kill`` in ``crn_disp_cores``, runs through 14 levels (+100.3 ps
+alone, +56.1 ps before). The full design was not synthesized again, so the
+``crn_top`` slack of these paths was not measured.
+
 Encoder table timing
 --------------------
 

@@ -374,6 +374,14 @@ that cycle, which leaves ``BUF_COPY_WAIT`` in the next cycle, so that
 ``ring_aborting`` stays off the paths to ``disp_ring_pop``,
 ``disp_rob_alloc`` and ``disp_code_job_start``.
 
+The copy pick sees the abort of each buffer's ring through a register
+(``buf_abort_q``), one cycle after ``ring_aborting``, so that the abort stays
+off the pick and the copy start. A copy can therefore start in the first cycle
+of an abort. That job is then being copied, and it completes ABORTED when its
+copy ends, like every job whose copy runs when the abort reaches it. A waiting
+buffer that the copy does not take is in ``BUF_DONE`` with ABORTED one cycle
+after the abort reaches it, as before.
+
 An unload that reports a parity fault, or whose ring aborts, is ended with a
 kill. Each core has its own kill entry (``KILL_IDLE``, ``KILL_ASK``,
 ``KILL_SENT``), which records the buffer and whether the kill is for a fault.
@@ -657,9 +665,14 @@ its core. A kill ends the current job only if it names that core and buffer,
 from the cycle the job is accepted until the cycle before its record is taken.
 Any other kill is taken and dropped, and so is a kill in the cycle the record
 is taken or while the unit is idle, and the job ends with ``unld_disp_done``
-as usual. In the cycle of a kill that ends the job ``unld_core_ready`` is low,
-and no further column enters the packing pipeline. Columns already in the
-pipeline drain into the output queue.
+as usual. The unit registers a kill that ends the job and acts on it in the
+next cycle, so that ``unld_core_ready`` leaves registers only and the ring
+abort behind the kill does not reach the cores. A column taken in the cycle
+of the offer enters the packing pipeline as usual. In the cycle that the
+unit acts, ``unld_core_ready`` is low, no further column enters the pipeline,
+and ``unld_rob_valid`` is low, so a kill offered in the cycle before the record
+would be taken still ends the job. Columns already in the pipeline drain into
+the output queue.
 The core holds an offered column until it is taken and ends its pass only
 after its last column, so from the next cycle the unit takes the rest of the
 pass and drops it, and waits for the core's done pulse.
@@ -682,8 +695,11 @@ per ring. It offers the oldest as ``ring_desc_valid[r]`` with
 ``ring_desc_job[r]`` (a ``job_t`` whose ``slot`` is not yet filled) and pops it
 on ``desc_ring_pop[r]``. Popping consumes the descriptor and moves the
 consumer index. It also drives ``ring_type[r]``, ``ring_accepting[r]`` (running
-and not aborting) and ``ring_aborting[r]``. ``ring_desc_posted[r]`` is high
-while the ring runs and PRODUCER differs from CONSUMER. A line frame that
+and not aborting) and ``ring_aborting[r]``. The aborting flag is a register
+loaded from the next ring state and abort flag, so it changes in the same
+cycle as the ring state and every consumer sees a flop.
+``ring_desc_posted[r]`` is high while the ring runs and PRODUCER differs from
+CONSUMER. A line frame that
 finds ``ring_desc_posted`` high and ``ring_desc_valid`` low waits in the
 ingress state ``IN_FETCH`` with ``rx_tready`` low, and is judged again once
 the descriptor arrives or the ring stops accepting.

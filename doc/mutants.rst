@@ -858,6 +858,19 @@ and all seven rows were killed: M19 and M31 by a wrong case 0 and case 3,
 M45 and M224 by assertion ``no_record_after_kill``, M225 by assertion
 ``no_column_on_kill``, and M46 and M47 by case 20, killed in the save pass.
 
+The unload now acts on a kill one cycle after its offer, and the ring
+manager loads ``ring_aborting`` into a register. M45 moved onto the kill
+match (``kill_hit``), whose compare it negates as before, and M224 and M225
+stay on the same compares of that match. M121 moved with the abort latch of
+the ring manager into the abort flag of the next cycle (``abort_next``), and
+the other rows of the ring manager, the unload control and the buffer table
+moved with their lines. Assertion ``no_column_on_kill`` of the unload checker
+now expects ``unld_core_ready`` low in the cycle after a kill that ends the
+job. The changed rows were run with ``MUTANT_IDS="M121 M45 M224 M225"
+scripts/mutants.sh --ci``. Both baselines passed and all four rows were
+killed: M45, M224 and M225 by assertion ``no_column_on_kill`` and M121 by
+``abort_stopping``.
+
 Rows M264 to M266 were added by hand on the first-copy priority of
 ``crn_dma_rd.sv``, with the first operator that fits each line. They run the
 read phases of the DMA suite (``dv/dma/run.sh BUILD SEED +phases=67``), whose
