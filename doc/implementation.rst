@@ -683,8 +683,10 @@ changes in the same cycle as before. The unload acts on a kill one cycle
 after its offer, so ``unld_core_ready`` is formed from registers only. The
 copy pick reads each buffer's ring abort through a register, one cycle late
 (see Dispatcher and Unload in the Microarchitecture). No cycle is added to a
-job that is neither killed nor aborted, so the README figures are not
-expected to move. They were not measured again.
+job that is neither killed nor aborted. The ``lanes256`` top-level tests
+``uc1_throughput`` (15,025 cycles), ``uc1_mem_throughput`` (15,029 cycles),
+``uc2_latency`` (4,989 cycles) and ``tx_uc1_cycles`` (759 cycles) on seed 1
+give the same figures before and after the change.
 
 Each unit was synthesized on its own before (``42da157``) and after
 (``56dc6c7``) with::
