@@ -11,7 +11,12 @@ module crn_derate_chk
     input load_beat_t       derate_load_beat,
     input logic       [8:0] lane_q,
     input logic       [8:0] col_len_q,
-    input logic       [2:0] state_q
+    input logic       [2:0] state_q,
+    input logic             beat_valid_q,
+    input logic             skid_valid_q,
+    input logic             frame_end,
+    input logic             ingr_derate_valid,
+    input logic             derate_ingr_ready
 );
 
   localparam logic [2:0] GB_RUN = 3'd5;
@@ -27,6 +32,14 @@ module crn_derate_chk
   // The lane pointer never passes the stream part of the column
   assert property (@(posedge clk) disable iff (!rst_n) state_q == GB_RUN |-> lane_q <= col_len_q)
   else $error("gearbox lane pointer past the column");
+
+  // The skid register fills only behind a held beat and is empty at the frame end
+  assert property (@(posedge clk) disable iff (!rst_n) skid_valid_q |-> beat_valid_q)
+  else $error("gearbox skid register holds a beat with the beat register empty");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_end |-> !skid_valid_q && !(ingr_derate_valid && derate_ingr_ready))
+  else $error("gearbox frame ended with a line beat left");
 
   // Lanes at or above Z stay zero is checked by the model comparison, so only
   // the column range is checked here
@@ -46,5 +59,10 @@ bind crn_derate crn_derate_chk u_derate_chk (
     .derate_load_beat (derate_load_beat),
     .lane_q           (lane_q),
     .col_len_q        (col_len_q),
-    .state_q          (state_q)
+    .state_q          (state_q),
+    .beat_valid_q     (beat_valid_q),
+    .skid_valid_q     (skid_valid_q),
+    .frame_end        (frame_end),
+    .ingr_derate_valid(ingr_derate_valid),
+    .derate_ingr_ready(derate_ingr_ready)
 );

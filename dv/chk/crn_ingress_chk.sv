@@ -10,6 +10,11 @@ module crn_ingress_chk
     input logic                       rx_tlast,
     input logic       [   RING_W-1:0] ring_q,
     input logic       [          3:0] state_q,
+    input logic       [NUM_RINGS-1:0] ring_aborting,
+    input logic                       abort_q,
+    input logic                       flush_q,
+    input logic                       length_bad,
+    input logic                       abort_now,
     input logic       [NUM_RINGS-1:0] ring_desc_valid,
     input logic       [NUM_RINGS-1:0] ring_accepting,
     input logic       [NUM_RINGS-1:0] rob_free,
@@ -29,6 +34,7 @@ module crn_ingress_chk
   localparam logic [3:0] IN_IDLE = 4'd0;
   localparam logic [3:0] IN_CHECK = 4'd1;
   localparam logic [3:0] IN_ADMIT = 4'd3;
+  localparam logic [3:0] IN_STREAM = 4'd5;
   localparam logic [3:0] IN_FETCH = 4'd9;
 
   // A new frame waits with TREADY low until it is judged
@@ -36,6 +42,18 @@ module crn_ingress_chk
       state_q == IN_IDLE || state_q == IN_CHECK || state_q == IN_ADMIT || state_q == IN_FETCH
       |-> !rx_tready)
   else $error("beat taken before the frame was judged");
+
+  // Registered copies of the ring's abort and of the flush
+  logic ring_abort;
+  assign ring_abort = ring_aborting[ring_q];
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> abort_q == $past(ring_abort))
+  else $error("registered abort differs from the ring's abort");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> flush_q == $past(length_bad || (state_q == IN_STREAM && abort_now)))
+  else $error("gearbox flush differs from the length error or abort it follows");
 
   // Each frame is either accepted or dropped, once
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
@@ -108,6 +126,11 @@ bind crn_ingress crn_ingress_chk u_ingress_chk (
     .rx_tlast            (rx_tlast),
     .ring_q              (ring_q),
     .state_q             (state_q),
+    .ring_aborting       (ring_aborting),
+    .abort_q             (abort_q),
+    .flush_q             (flush_q),
+    .length_bad          (length_bad),
+    .abort_now           (abort_now),
     .ring_desc_valid     (ring_desc_valid),
     .ring_accepting      (ring_accepting),
     .rob_free            (rob_free),

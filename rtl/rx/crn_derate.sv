@@ -85,6 +85,11 @@ module crn_derate
   logic                       frame_end;
   logic                       beat_used;
   logic                       beat_take;
+  logic                       beat_free;
+  logic                       beat_load;
+  logic                       skid_valid_q;
+  logic       [ STREAM_W-1:0] skid_hard_q;
+  logic       [ STREAM_W-1:0] skid_erase_q;
 
   // Stage 2, chunk aligned to bit 0
   logic                       s2_valid_q;
@@ -189,25 +194,37 @@ module crn_derate
   assign frame_end = col_end && col_q == COL_W'(n_b_q - 1'b1);
   assign beat_used  = chunk_go && lanes_left != '0 && (CHUNK_W'(offset_q) + chunk_len == CHUNK_W'(STREAM_W));
   assign beat_take = ingr_derate_valid && derate_ingr_ready;
-  assign derate_ingr_ready = state_q == GB_RUN && (!beat_valid_q || beat_used);
+  assign beat_free = !beat_valid_q || beat_used;
+  assign beat_load = beat_free && (skid_valid_q || beat_take);
+
+  // Take a beat whenever the skid register is empty, so that the ready is a flop
+  // decode and the column walk only decides where the beat goes
+  assign derate_ingr_ready = state_q == GB_RUN && !skid_valid_q;
 
   // Walk columns and beats
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_valid_q <= 1'b0;
+      skid_valid_q <= 1'b0;
       offset_q     <= '0;
       lane_q       <= '0;
       col_q        <= '0;
     end else if (ingr_derate_flush || state_q != GB_RUN) begin
       beat_valid_q <= 1'b0;
+      skid_valid_q <= 1'b0;
       offset_q     <= '0;
       lane_q       <= '0;
       col_q        <= '0;
     end else begin
-      if (beat_take) begin
+      if (beat_load) begin
         beat_valid_q <= 1'b1;
       end else if (beat_used || frame_end) begin
         beat_valid_q <= 1'b0;
+      end
+      if (beat_take && !beat_free) begin
+        skid_valid_q <= 1'b1;
+      end else if (beat_free) begin
+        skid_valid_q <= 1'b0;
       end
       if (chunk_go && lanes_left != '0) offset_q <= offset_q + OFFSET_W'(chunk_len);
       if (frame_end) offset_q <= '0;
@@ -220,10 +237,15 @@ module crn_derate
     end
   end
 
+  // Load the beat register from the skid register first
   always_ff @(posedge clk) begin
-    if (beat_take) begin
-      beat_hard_q  <= ingr_derate_hard;
-      beat_erase_q <= ingr_derate_erase;
+    if (beat_load) begin
+      beat_hard_q  <= skid_valid_q ? skid_hard_q : ingr_derate_hard;
+      beat_erase_q <= skid_valid_q ? skid_erase_q : ingr_derate_erase;
+    end
+    if (beat_take && !beat_free) begin
+      skid_hard_q  <= ingr_derate_hard;
+      skid_erase_q <= ingr_derate_erase;
     end
   end
 

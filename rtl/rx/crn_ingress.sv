@@ -86,7 +86,10 @@ module crn_ingress
   logic                    beat_take;
   logic                    beat_final;
   logic                    length_bad;
+  logic                    stream_valid;
+  logic                    abort_q;
   logic                    abort_now;
+  logic                    flush_q;
 
   // Gearbox
   logic                    derate_start;
@@ -106,6 +109,10 @@ module crn_ingress
   assign fetch_wait = eligible && ring_desc_posted[ring_q] && !ring_desc_valid[ring_q];
 
   // Frame sequence
+  //
+  // TREADY is decoded from flops only, and the gearbox keeps a skid register so
+  // that its own ready does not depend on the column walk. The ring's abort is
+  // registered for the same reason and so takes effect one cycle later.
   always_comb begin
     case (state_q)
       IN_DROP, IN_DRAIN: rx_tready = 1'b1;
@@ -117,7 +124,9 @@ module crn_ingress
   assign beat_take  = rx_tvalid && rx_tready;
   assign beat_final = beat_count_q + 1'b1 == derate_beats;
   assign length_bad = state_q == IN_STREAM && beat_take && (rx_tlast != beat_final);
-  assign abort_now  = ring_aborting[ring_q] && !last_seen_q;
+  assign stream_valid = state_q == IN_STREAM && rx_tvalid && !abort_now && !last_seen_q &&
+      (rx_tlast == beat_final);
+  assign abort_now  = abort_q && !last_seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -172,6 +181,17 @@ module crn_ingress
     else if (state_q == IN_IDLE) ring_q <= rx_tdest;
   end
 
+  // Register the abort of the frame's ring and the flush
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+      flush_q <= 1'b0;
+    end else begin
+      abort_q <= ring_aborting[ring_q];
+      flush_q <= length_bad || (state_q == IN_STREAM && abort_now);
+    end
+  end
+
   // Frame job
   always_ff @(posedge clk) begin
     if (state_q == IN_CHECK && accept) begin
@@ -204,7 +224,7 @@ module crn_ingress
 
   // Stream into the gearbox
   assign derate_start = state_q == IN_ADMIT && disp_ingr_rsp_valid && disp_ingr_rsp_status == ST_OK;
-  assign derate_flush = length_bad || (state_q == IN_STREAM && abort_now);
+  assign derate_flush = flush_q;
 
   crn_derate u_derate (
       .clk                   (clk),
@@ -217,7 +237,7 @@ module crn_ingress
       .derate_ingr_setup_done(derate_setup_done),
       .derate_ingr_beats     (derate_beats),
       .derate_ingr_idle      (derate_idle),
-      .ingr_derate_valid     (state_q == IN_STREAM && rx_tvalid && !abort_now && !last_seen_q),
+      .ingr_derate_valid     (stream_valid),
       .derate_ingr_ready     (derate_ready),
       .ingr_derate_hard      (rx_tdata),
       .ingr_derate_erase     (rx_tuser),
@@ -234,7 +254,7 @@ module crn_ingress
 
   // The frame is loaded once its last column has left the gearbox and the combiner
   assign path_idle = derate_idle && arq_ingr_idle;
-  assign ingr_disp_loaded = state_q == IN_STREAM && last_seen_q && path_idle && !length_bad;
+  assign ingr_disp_loaded = state_q == IN_STREAM && last_seen_q && path_idle;
   assign ingr_disp_loaded_error = ingr_disp_loaded && arq_ingr_error;
   assign ingr_disp_loaded_ecc = ingr_disp_loaded && arq_ingr_ecc;
 
