@@ -9,6 +9,7 @@ module crn_ingress_chk
     input logic                       rx_tready,
     input logic                       rx_tlast,
     input logic       [   RING_W-1:0] ring_q,
+    input logic       [NUM_RINGS-1:0] ring_sel_q,
     input logic       [          3:0] state_q,
     input logic       [NUM_RINGS-1:0] ring_aborting,
     input logic                       abort_q,
@@ -42,6 +43,10 @@ module crn_ingress_chk
       state_q == IN_IDLE || state_q == IN_CHECK || state_q == IN_ADMIT || state_q == IN_FETCH
       |-> !rx_tready)
   else $error("beat taken before the frame was judged");
+
+  // One-hot copy of the frame's ring
+  assert property (@(posedge clk) disable iff (!rst_n) ring_sel_q == NUM_RINGS'(1) << ring_q)
+  else $error("one-hot ring of the frame differs from its ring number");
 
   // Registered copies of the ring's abort and of the flush
   logic ring_abort;
@@ -125,6 +130,7 @@ bind crn_ingress crn_ingress_chk u_ingress_chk (
     .rx_tready           (rx_tready),
     .rx_tlast            (rx_tlast),
     .ring_q              (ring_q),
+    .ring_sel_q          (ring_sel_q),
     .state_q             (state_q),
     .ring_aborting       (ring_aborting),
     .abort_q             (abort_q),

@@ -80,7 +80,10 @@ module crn_ingress
   logic      [  GEN_W-1:0] generation_q;
   logic      [BEATS_W-1:0] beat_count_q;
   logic                    last_seen_q;
-  logic                    eligible;
+  logic      [NUM_RINGS-1:0] ring_sel_q;
+  logic      [NUM_RINGS-1:0] ring_eligible;
+  logic      [NUM_RINGS-1:0] ring_accept;
+  logic      [NUM_RINGS-1:0] ring_wait;
   logic                    accept;
   logic                    fetch_wait;
   logic                    beat_take;
@@ -101,12 +104,22 @@ module crn_ingress
   logic                    path_idle;
 
   // Acceptance of a new frame, on the registered ring of its first beat
-  assign eligible = ring_type[ring_q] == RING_RX_LINE && ring_accepting[ring_q] &&
-      rob_free[ring_q] && disp_ingr_in_service;
-  assign accept = eligible && ring_desc_valid[ring_q];
+  //
+  // Every ring is judged on its own and the one-hot ring of the frame picks the
+  // result, so that the descriptor pop does not wait on a ring multiplexer.
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      ring_eligible[r] = ring_type[r] == RING_RX_LINE && ring_accepting[r] &&
+          rob_free[r] && disp_ingr_in_service;
+    end
+  end
+
+  assign ring_accept = ring_sel_q & ring_eligible & ring_desc_valid;
+  assign accept = ring_accept != '0;
 
   // A posted descriptor still in fetch holds the frame instead of dropping it
-  assign fetch_wait = eligible && ring_desc_posted[ring_q] && !ring_desc_valid[ring_q];
+  assign ring_wait = ring_sel_q & ring_eligible & ring_desc_posted & ~ring_desc_valid;
+  assign fetch_wait = ring_wait != '0;
 
   // Frame sequence
   //
@@ -177,8 +190,13 @@ module crn_ingress
 
   // Ring of the frame, from its first beat
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ring_q <= '0;
-    else if (state_q == IN_IDLE) ring_q <= rx_tdest;
+    if (!rst_n) begin
+      ring_q     <= '0;
+      ring_sel_q <= NUM_RINGS'(1);
+    end else if (state_q == IN_IDLE) begin
+      ring_q     <= rx_tdest;
+      ring_sel_q <= NUM_RINGS'(1) << rx_tdest;
+    end
   end
 
   // Register the abort of the frame's ring and the flush
@@ -207,14 +225,8 @@ module crn_ingress
   end
 
   // Consume the descriptor and take the reorder entry on acceptance
-  always_comb begin
-    ingr_ring_pop  = '0;
-    ingr_regs_drop = '0;
-    if (state_q == IN_CHECK) begin
-      ingr_ring_pop[ring_q]  = accept;
-      ingr_regs_drop[ring_q] = !accept && !fetch_wait;
-    end
-  end
+  assign ingr_ring_pop  = (state_q == IN_CHECK) ? ring_accept : '0;
+  assign ingr_regs_drop = (state_q == IN_CHECK && !accept && !fetch_wait) ? ring_sel_q : '0;
 
   assign ingr_rob_alloc = ingr_ring_pop;
 
