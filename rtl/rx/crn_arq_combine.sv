@@ -160,8 +160,10 @@ module crn_arq_combine
   // Count the beats of a flushed frame that are still to come
   //
   // The beats of a request taken before or in the flush cycle are added at once,
-  // and those of a request still waiting are added when the engine takes it.
-  assign flush_taken = ingr_arq_flush && !own_req_waiting;
+  // and those of a request still waiting are added when the engine takes it. A
+  // frame without combine has no beats of its own, so its flush must not hide an
+  // earlier frame's flushed request that the engine takes in the same cycle.
+  assign flush_taken = ingr_arq_flush && combine_q && !own_req_waiting;
 
   always_comb begin
     discard_add = '0;
