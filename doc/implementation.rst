@@ -460,6 +460,43 @@ and takes its snapshot one cycle after the snapshot pulse, which keeps the
 snapshot rule of the specification. The code table decides each code's shift
 from its own state and picks precomputed job sums with an AND-OR.
 
+The line ingress and the ARQ combiner were changed for the line ready and the
+combiner's discard count. Each was synthesized on its own before (``42da157``)
+and after with ``DESIGN=crn_ingress FLOW_CORES=2 make synth`` and
+``DESIGN=crn_arq_combine FLOW_CORES=2 make synth``, on a shared machine with a
+load average of about 17 on its 8 cores. The slack is the same as synthesized
+and after ``repair_design``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - before
+     - after
+     - worst path after
+   * - ``crn_ingress``
+     - 15,945 cells, +206.2 ps (``ring_type`` to ``ingr_rob_alloc``,
+       12 levels)
+     - 19,708 cells, +345.0 ps (``ec2df07``)
+     - ``ring_type`` to ``ingr_regs_drop``, 7 levels
+   * - ``crn_arq_combine``
+     - 8,935 cells, +556.9 ps (``dma_arq_rd_valid`` to the discard count,
+       11 levels)
+     - 8,997 cells, +567.1 ps (``e907570``)
+     - ``dma_arq_rd_valid`` to the discard count, 12 levels
+
+In the full design both paths started at the gearbox's lane pointer and ran
+through the column walk to ``rx_tready`` (+178.3 ps) and on through the length
+check and the flush to the discard count (+286.3 ps). ``rx_tready`` is now
+decoded from flops (see Receive path in the Microarchitecture). Read from the
+netlists of the same runs, it has +872.9 ps against the 500 ps output budget,
+up from +345.7 ps, and starts at the ingress state. ``ingr_arq_flush`` leaves
+a flop, with +985.4 ps at the port (+224.3 ps before). Inside the combiner the
+flush reaches the discard count with +574.7 ps after the 500 ps input charge.
+The full design was not synthesized again, so both paths are judged by these
+parts. The ingress grew by about 3,200 cells when its rings were judged one
+by one (16,541 cells with the skid register alone), which was not looked into.
+
 The dispatcher failed its own port budget and was changed on its start path.
 It was synthesized on its own with ``FLOW_CORES=2 DESIGN=crn_dispatch make
 synth``, before on commit ``630e37a`` and after on ``c26a09f``, on a shared

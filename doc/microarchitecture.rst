@@ -817,6 +817,22 @@ and the chosen core and buffer. The ingress then loads the frame through its
 own load bus source and pulses ``ingr_disp_loaded`` at the end. The dispatcher
 reports ``disp_ingr_in_service`` for the acceptance check.
 
+A new frame is judged on every ring at once, and a one-hot copy of its ring
+picks the pop, the reorder entry and the drop pulse. ``rx_tready`` is decoded
+from flops only: the ingress state, the flag of the last beat taken, the
+registered abort of the frame's ring and the gearbox's skid register. The
+gearbox takes a beat whenever its skid register is empty. The beat goes
+straight into the beat register when that register is free in the same
+cycle, and into the skid register otherwise. No cycle is added, and a stall
+of the column walk reaches ``rx_tready`` one cycle later.
+
+Two choices follow from the registered inputs. The frame sees
+``ring_aborting`` one cycle after it rises, so one more beat can be taken
+into the gearbox before the frame is drained. The gearbox and the combiner
+are flushed in the cycle after the length error or the abort is seen, while
+the ingress state moves at once. A flushed frame cannot finish its last
+column in that cycle, because its last beat never reaches the gearbox.
+
 Jobs are created through per-creator, per-ring ``creator_rob_alloc`` pulses
 (0 ingress, 1 dispatcher), and the reorder buffer returns ``rob_tail_slot``
 and ``rob_free`` for every ring. Records are filled through an arbitrated
@@ -939,7 +955,10 @@ one client's data in order, so discarded beats always come before the next
 frame's. A request that the engine has not taken yet is still held and
 issued, and its beats are added to the count when it is taken. A second
 request can wait behind it. If that one is flushed too it is overwritten by
-the next frame's request, because it was never offered.
+the next frame's request, because it was never offered. A frame without
+combine has no request of its own, so its flush adds nothing, and an earlier
+frame's flushed request that the engine takes in the same cycle is counted
+as usual.
 
 The combiner reads ahead into the return buffer of ``RD_ARQ`` in the read
 engine, which holds 256 beats. With Z = 256 the line delivers 64 bits a cycle,

@@ -1646,6 +1646,12 @@ out of service. ``rx_path`` now ends by removing both cores and sending one
 more line frame, which the specification's admission rule drops, and it fails
 on M88.
 
+When the ingress began to judge every ring on its own, M87 moved to the wait
+mask (``~ring_desc_valid`` turned into ``ring_desc_valid``) and M88 to the
+per-ring eligible term, with the same changes as before. Both were killed
+again by ``rx_path``, as was M89, with ``MUTANT_IDS="M87 M88 M89"
+scripts/mutants.sh --ci build/mutants``.
+
 M58 turns ``page_room < burst_beats`` into ``<=`` in the burst length
 choice. When the two are equal both arms give the same length, so the mutant
 is equivalent by reading, and it is proved equivalent with Yosys:
