@@ -1287,6 +1287,13 @@ cycle watchdog of 50,000 cycles.
        fourth round the address channel is held for 300 cycles from the
        start, because the return buffer otherwise takes a whole first copy at
        once and no request would wait
+   * - ``arq_race``
+     - two combined frames flushed with the address channel held, so that
+       the second one's request waits, then a frame without combine flushed
+       in the cycle that the engine takes that request. Its beats must be
+       discarded and the next combined frame must match the model. The
+       combiner before this check kept those beats and failed the kept-beat
+       assertion
    * - ``arq_error``
      - SLVERR and DECERR on a hard or an erasure beat of the first copy: every
        column still delivered and the error flag set, then a clean frame

@@ -2,7 +2,7 @@
 # Build and run the ARQ combiner testbench
 #
 # Usage: dv/rx/run_arq.sh [BUILD] [SEED] [TEST...]
-# Tests are merge, rate, abort, error and ecc, all by default or from ARQ_TESTS.
+# Tests are merge, rate, abort, race, error and ecc, all by default or from ARQ_TESTS.
 set -u
 # Reuse the mutant runner's build with CRN_PREBUILT=1
 prebuilt() { [ "${CRN_PREBUILT:-0}" = 1 ] && [ -x "$1" ]; }
@@ -12,7 +12,7 @@ mkdir -p "${1:-build/arq}"
 build=$(cd "${1:-build/arq}" && pwd)
 seed=${2:-1}
 shift 2 2>/dev/null || shift $#
-tests=${*:-${ARQ_TESTS:-merge rate abort error ecc}}
+tests=${*:-${ARQ_TESTS:-merge rate abort race error ecc}}
 time_limit=${CRN_RX_TIME_LIMIT:-600}
 jobs=${CRN_JOBS:-2}
 cd "$root"

@@ -540,6 +540,7 @@ module tb_crn_arq;
       "merge": test_merge();
       "rate": test_rate();
       "abort": test_abort();
+      "race": test_race();
       "error": test_error();
       "ecc": test_ecc();
       default: error("unknown test");

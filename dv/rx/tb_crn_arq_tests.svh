@@ -116,6 +116,71 @@ task automatic test_abort();
   if (queued_cycles == 0) error("no request ever waited behind a flushed one");
 endtask
 
+// Flush a frame without combine in the cycle that the engine takes an earlier
+// frame's flushed request, whose beats must still be discarded
+task automatic test_race();
+  int long_index;
+  int plain_index;
+  int short_index;
+  int wait_cycles;
+  arq_case_t c;
+  line_gap_percent   = 0;
+  load_stall_percent = 0;
+  long_index  = find_case(256, 128, 1'b1);
+  short_index = find_case(20, 8, 1'b1);
+  plain_index = -1;
+  foreach (cases[i]) if (!cases[i].combine && plain_index < 0) plain_index = i;
+  if (long_index < 0 || short_index < 0 || plain_index < 0) begin
+    error("race cases missing from the vectors");
+    return;
+  end
+
+  // Flush two combined frames while the address channel is held, so that the
+  // second one's request waits behind the first one's split
+  u_mem.ready_percent = 0;
+  for (int frame = 0; frame < 2; frame++) begin
+    c = cases[frame == 0 ? long_index : short_index];
+    place_copy(c, COPY_BASE + AXI_ADDR_W'(frame) * COPY_STRIDE);
+    start_frame(c, 1'b1, COPY_BASE + AXI_ADDR_W'(frame) * COPY_STRIDE);
+    tb_flush = 1'b1;
+    drive_edge();
+    tb_flush = 1'b0;
+    repeat (4) drive_edge();
+  end
+  checks++;
+  if (!(u_arq.offer_q.valid && u_arq.offer_q.flushed)) begin
+    error("flushed request was taken before the race");
+    return;
+  end
+
+  // Start a frame without combine and flush it as the engine takes the request
+  c = cases[plain_index];
+  start_frame(c, 1'b0, '0);
+  send_beats(c, 1);
+  u_mem.ready_percent = 100;
+  wait_cycles = 0;
+  @(negedge clk);
+  while (!(u_arq.arq_dma_rd_req_valid && u_arq.dma_arq_rd_req_ready) && wait_cycles < 1000) begin
+    drive_edge();
+    @(negedge clk);
+    wait_cycles++;
+  end
+  checks++;
+  if (wait_cycles >= 1000) begin
+    error("engine never took the flushed request");
+    return;
+  end
+  tb_flush = 1'b1;
+  drive_edge();
+  tb_flush = 1'b0;
+  repeat (3) drive_edge();
+  $display("%s: frame without combine flushed as the request was taken, after %0d cycles",
+           test_name, wait_cycles);
+
+  // The next combined frame must see only its own first copy
+  run_frame(short_index, COPY_BASE + 2 * COPY_STRIDE, 1'b1, 1'b0);
+endtask
+
 // A read error on the first copy is reported and the frame still completes
 task automatic test_error();
   int index;
