@@ -497,6 +497,12 @@ The full design was not synthesized again, so both paths are judged by these
 parts. The ingress grew by about 3,200 cells when its rings were judged one
 by one (16,541 cells with the skid register alone), which was not looked into.
 
+The change costs no cycle at the top level. In the ``lanes256`` build on
+seed 1, ``uc1_throughput`` (15,025 cycles, 12.76 Gb/s) and ``uc2_latency``
+(4,989 cycles) gave the same figures on ``42da157`` and after, and
+``arq_rate`` of ``dv/rx/run_arq.sh`` still holds ``rx_tready`` low for L + 12
+cycles at the start and for none later.
+
 The dispatcher failed its own port budget and was changed on its start path.
 It was synthesized on its own with ``FLOW_CORES=2 DESIGN=crn_dispatch make
 synth``, before on commit ``630e37a`` and after on ``c26a09f``, on a shared

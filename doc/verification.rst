@@ -1291,9 +1291,9 @@ cycle watchdog of 50,000 cycles.
      - two combined frames flushed with the address channel held, so that
        the second one's request waits, then a frame without combine flushed
        in the cycle that the engine takes that request. Its beats must be
-       discarded and the next combined frame must match the model. The
-       combiner before this check kept those beats and failed the kept-beat
-       assertion
+       discarded and the next combined frame must match the model. Without
+       the combine term of the flush's discard branch the combiner keeps
+       those beats and fails the kept-beat assertion
    * - ``arq_error``
      - SLVERR and DECERR on a hard or an erasure beat of the first copy: every
        column still delivered and the error flag set, then a clean frame
