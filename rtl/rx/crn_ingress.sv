@@ -73,35 +73,35 @@ module crn_ingress
     IN_FETCH
   } in_state_e;
 
-  in_state_e               state_q;
-  logic      [ RING_W-1:0] ring_q;
-  job_t                    job_q;
-  status_e                 status_q;
-  logic      [  GEN_W-1:0] generation_q;
-  logic      [BEATS_W-1:0] beat_count_q;
-  logic                    last_seen_q;
+  in_state_e                 state_q;
+  logic      [   RING_W-1:0] ring_q;
+  job_t                      job_q;
+  status_e                   status_q;
+  logic      [    GEN_W-1:0] generation_q;
+  logic      [  BEATS_W-1:0] beat_count_q;
+  logic                      last_seen_q;
   logic      [NUM_RINGS-1:0] ring_sel_q;
   logic      [NUM_RINGS-1:0] ring_eligible;
   logic      [NUM_RINGS-1:0] ring_accept;
   logic      [NUM_RINGS-1:0] ring_wait;
-  logic                    accept;
-  logic                    fetch_wait;
-  logic                    beat_take;
-  logic                    beat_final;
-  logic                    length_bad;
-  logic                    stream_valid;
-  logic                    abort_q;
-  logic                    abort_now;
-  logic                    flush_q;
+  logic                      accept;
+  logic                      fetch_wait;
+  logic                      beat_take;
+  logic                      beat_final;
+  logic                      length_bad;
+  logic                      stream_valid;
+  logic                      abort_q;
+  logic                      abort_now;
+  logic                      flush_q;
 
   // Gearbox
-  logic                    derate_start;
-  logic                    derate_flush;
-  logic                    derate_setup_done;
-  logic      [BEATS_W-1:0] derate_beats;
-  logic                    derate_idle;
-  logic                    derate_ready;
-  logic                    path_idle;
+  logic                      derate_start;
+  logic                      derate_flush;
+  logic                      derate_setup_done;
+  logic      [  BEATS_W-1:0] derate_beats;
+  logic                      derate_idle;
+  logic                      derate_ready;
+  logic                      path_idle;
 
   // Acceptance of a new frame, on the registered ring of its first beat
   //
@@ -134,12 +134,12 @@ module crn_ingress
     endcase
   end
 
-  assign beat_take  = rx_tvalid && rx_tready;
+  assign beat_take = rx_tvalid && rx_tready;
   assign beat_final = beat_count_q + 1'b1 == derate_beats;
   assign length_bad = state_q == IN_STREAM && beat_take && (rx_tlast != beat_final);
   assign stream_valid = state_q == IN_STREAM && rx_tvalid && !abort_now && !last_seen_q &&
       (rx_tlast == beat_final);
-  assign abort_now  = abort_q && !last_seen_q;
+  assign abort_now = abort_q && !last_seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -225,7 +225,7 @@ module crn_ingress
   end
 
   // Consume the descriptor and take the reorder entry on acceptance
-  assign ingr_ring_pop  = (state_q == IN_CHECK) ? ring_accept : '0;
+  assign ingr_ring_pop = (state_q == IN_CHECK) ? ring_accept : '0;
   assign ingr_regs_drop = (state_q == IN_CHECK && !accept && !fetch_wait) ? ring_sel_q : '0;
 
   assign ingr_rob_alloc = ingr_ring_pop;
