@@ -73,39 +73,59 @@ module crn_ingress
     IN_FETCH
   } in_state_e;
 
-  in_state_e               state_q;
-  logic      [ RING_W-1:0] ring_q;
-  job_t                    job_q;
-  status_e                 status_q;
-  logic      [  GEN_W-1:0] generation_q;
-  logic      [BEATS_W-1:0] beat_count_q;
-  logic                    last_seen_q;
-  logic                    eligible;
-  logic                    accept;
-  logic                    fetch_wait;
-  logic                    beat_take;
-  logic                    beat_final;
-  logic                    length_bad;
-  logic                    abort_now;
+  in_state_e                 state_q;
+  logic      [   RING_W-1:0] ring_q;
+  job_t                      job_q;
+  status_e                   status_q;
+  logic      [    GEN_W-1:0] generation_q;
+  logic      [  BEATS_W-1:0] beat_count_q;
+  logic                      last_seen_q;
+  logic      [NUM_RINGS-1:0] ring_sel_q;
+  logic      [NUM_RINGS-1:0] ring_eligible;
+  logic      [NUM_RINGS-1:0] ring_accept;
+  logic      [NUM_RINGS-1:0] ring_wait;
+  logic                      accept;
+  logic                      fetch_wait;
+  logic                      beat_take;
+  logic                      beat_final;
+  logic                      length_bad;
+  logic                      stream_valid;
+  logic                      abort_q;
+  logic                      abort_now;
+  logic                      flush_q;
 
   // Gearbox
-  logic                    derate_start;
-  logic                    derate_flush;
-  logic                    derate_setup_done;
-  logic      [BEATS_W-1:0] derate_beats;
-  logic                    derate_idle;
-  logic                    derate_ready;
-  logic                    path_idle;
+  logic                      derate_start;
+  logic                      derate_flush;
+  logic                      derate_setup_done;
+  logic      [  BEATS_W-1:0] derate_beats;
+  logic                      derate_idle;
+  logic                      derate_ready;
+  logic                      path_idle;
 
   // Acceptance of a new frame, on the registered ring of its first beat
-  assign eligible = ring_type[ring_q] == RING_RX_LINE && ring_accepting[ring_q] &&
-      rob_free[ring_q] && disp_ingr_in_service;
-  assign accept = eligible && ring_desc_valid[ring_q];
+  //
+  // Every ring is judged on its own and the one-hot ring of the frame picks the
+  // result, so that the descriptor pop does not wait on a ring multiplexer.
+  always_comb begin
+    for (int r = 0; r < NUM_RINGS; r++) begin
+      ring_eligible[r] = ring_type[r] == RING_RX_LINE && ring_accepting[r] &&
+          rob_free[r] && disp_ingr_in_service;
+    end
+  end
+
+  assign ring_accept = ring_sel_q & ring_eligible & ring_desc_valid;
+  assign accept = ring_accept != '0;
 
   // A posted descriptor still in fetch holds the frame instead of dropping it
-  assign fetch_wait = eligible && ring_desc_posted[ring_q] && !ring_desc_valid[ring_q];
+  assign ring_wait = ring_sel_q & ring_eligible & ring_desc_posted & ~ring_desc_valid;
+  assign fetch_wait = ring_wait != '0;
 
   // Frame sequence
+  //
+  // TREADY is decoded from flops only, and the gearbox keeps a skid register so
+  // that its own ready does not depend on the column walk. The ring's abort is
+  // registered for the same reason and so takes effect one cycle later.
   always_comb begin
     case (state_q)
       IN_DROP, IN_DRAIN: rx_tready = 1'b1;
@@ -114,10 +134,12 @@ module crn_ingress
     endcase
   end
 
-  assign beat_take  = rx_tvalid && rx_tready;
+  assign beat_take = rx_tvalid && rx_tready;
   assign beat_final = beat_count_q + 1'b1 == derate_beats;
   assign length_bad = state_q == IN_STREAM && beat_take && (rx_tlast != beat_final);
-  assign abort_now  = ring_aborting[ring_q] && !last_seen_q;
+  assign stream_valid = state_q == IN_STREAM && rx_tvalid && !abort_now && !last_seen_q &&
+      (rx_tlast == beat_final);
+  assign abort_now = abort_q && !last_seen_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -168,8 +190,24 @@ module crn_ingress
 
   // Ring of the frame, from its first beat
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ring_q <= '0;
-    else if (state_q == IN_IDLE) ring_q <= rx_tdest;
+    if (!rst_n) begin
+      ring_q     <= '0;
+      ring_sel_q <= NUM_RINGS'(1);
+    end else if (state_q == IN_IDLE) begin
+      ring_q     <= rx_tdest;
+      ring_sel_q <= NUM_RINGS'(1) << rx_tdest;
+    end
+  end
+
+  // Register the abort of the frame's ring and the flush
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_q <= 1'b0;
+      flush_q <= 1'b0;
+    end else begin
+      abort_q <= ring_aborting[ring_q];
+      flush_q <= length_bad || (state_q == IN_STREAM && abort_now);
+    end
   end
 
   // Frame job
@@ -187,14 +225,8 @@ module crn_ingress
   end
 
   // Consume the descriptor and take the reorder entry on acceptance
-  always_comb begin
-    ingr_ring_pop  = '0;
-    ingr_regs_drop = '0;
-    if (state_q == IN_CHECK) begin
-      ingr_ring_pop[ring_q]  = accept;
-      ingr_regs_drop[ring_q] = !accept && !fetch_wait;
-    end
-  end
+  assign ingr_ring_pop = (state_q == IN_CHECK) ? ring_accept : '0;
+  assign ingr_regs_drop = (state_q == IN_CHECK && !accept && !fetch_wait) ? ring_sel_q : '0;
 
   assign ingr_rob_alloc = ingr_ring_pop;
 
@@ -204,7 +236,7 @@ module crn_ingress
 
   // Stream into the gearbox
   assign derate_start = state_q == IN_ADMIT && disp_ingr_rsp_valid && disp_ingr_rsp_status == ST_OK;
-  assign derate_flush = length_bad || (state_q == IN_STREAM && abort_now);
+  assign derate_flush = flush_q;
 
   crn_derate u_derate (
       .clk                   (clk),
@@ -217,7 +249,7 @@ module crn_ingress
       .derate_ingr_setup_done(derate_setup_done),
       .derate_ingr_beats     (derate_beats),
       .derate_ingr_idle      (derate_idle),
-      .ingr_derate_valid     (state_q == IN_STREAM && rx_tvalid && !abort_now && !last_seen_q),
+      .ingr_derate_valid     (stream_valid),
       .derate_ingr_ready     (derate_ready),
       .ingr_derate_hard      (rx_tdata),
       .ingr_derate_erase     (rx_tuser),
@@ -234,7 +266,7 @@ module crn_ingress
 
   // The frame is loaded once its last column has left the gearbox and the combiner
   assign path_idle = derate_idle && arq_ingr_idle;
-  assign ingr_disp_loaded = state_q == IN_STREAM && last_seen_q && path_idle && !length_bad;
+  assign ingr_disp_loaded = state_q == IN_STREAM && last_seen_q && path_idle;
   assign ingr_disp_loaded_error = ingr_disp_loaded && arq_ingr_error;
   assign ingr_disp_loaded_ecc = ingr_disp_loaded && arq_ingr_ecc;
 
