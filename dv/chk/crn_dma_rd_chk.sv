@@ -11,7 +11,9 @@ module crn_dma_rd_chk
     parameter int FRAME_CAP = 8,
     parameter int FRAME_CAP_PRIO = 1,
     localparam int OUT_W = $clog2(OUTSTANDING + 1),
-    localparam int BURST_BEATS_W = $clog2(AXI_BURST_MAX + 1)
+    localparam int BURST_BEATS_W = $clog2(AXI_BURST_MAX + 1),
+    localparam int PAGE_LSB = 12,
+    localparam int PAGE_W = AXI_ADDR_W - PAGE_LSB
 ) (
     input logic                          clk,
     input logic                          rst_n,
@@ -39,6 +41,8 @@ module crn_dma_rd_chk
     input logic         [   CLIENTS-1:0][BURST_BEATS_W-1:0] split_burst_beats,
     input logic         [   CLIENTS-1:0][     CREDIT_W-1:0] buf_credit,
     input logic         [   CLIENTS-1:0]                    split_busy,
+    input logic         [   CLIENTS-1:0][   AXI_ADDR_W-1:0] split_addr,
+    input logic         [   CLIENTS-1:0][       PAGE_W-1:0] split_page_up,
     input logic         [   CLIENTS-1:0]                    split_eligible,
     input logic         [   CLIENTS-1:0]                    burst_fifo_full,
     input logic                                             ar_free,
@@ -115,6 +119,11 @@ module crn_dma_rd_chk
     data_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
       data_hold_q |-> dma_cl_rd_valid[c] && dma_cl_rd_data[c] == data_q);
+
+    // The next page number is kept beside the split address
+    page_up_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      split_page_up[c] == split_addr[c][AXI_ADDR_W-1:PAGE_LSB] + 1'b1);
 
     // A return buffer error is always an error of the beat
     ecc_is_error :

@@ -5,7 +5,9 @@ module crn_dma_wr_chk
 #(
     parameter int CLIENTS = WR_CLIENTS,
     parameter int OUTSTANDING = AXI_WR_OUTSTANDING,
-    localparam int OUT_W = $clog2(OUTSTANDING + 1)
+    localparam int OUT_W = $clog2(OUTSTANDING + 1),
+    localparam int PAGE_LSB = 12,
+    localparam int PAGE_W = AXI_ADDR_W - PAGE_LSB
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
@@ -31,7 +33,9 @@ module crn_dma_wr_chk
     input logic                                          dma_log_valid,
     input fault_event_t                                  dma_log_event,
     input logic                                          log_dma_ready,
-    input logic         [     OUT_W-1:0]                 wr_outstanding
+    input logic         [     OUT_W-1:0]                 wr_outstanding,
+    input logic         [   CLIENTS-1:0][AXI_ADDR_W-1:0] split_addr,
+    input logic         [   CLIENTS-1:0][    PAGE_W-1:0] split_page_up
 );
 
   localparam int PAGE_BYTES = 4096;
@@ -147,6 +151,11 @@ module crn_dma_wr_chk
     data_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
       data_hold_q |-> cl_dma_wr_valid[c] && cl_dma_wr_data[c] == data_q);
+
+    // The next page number is kept beside the split address
+    page_up_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      split_page_up[c] == split_addr[c][AXI_ADDR_W-1:PAGE_LSB] + 1'b1);
   end
 
   log_stable :

@@ -84,6 +84,7 @@ module crn_dma_rd
   localparam int PAGE_LSB = 12;
   localparam int BEAT_LSB = 5;
   localparam int OFFSET_W = PAGE_LSB - BEAT_LSB;
+  localparam int PAGE_W = AXI_ADDR_W - PAGE_LSB;
   localparam int SLICE_W = 64;
   localparam int SLICES = AXI_DATA_W / SLICE_W;
   localparam int CHECK_W = 8;
@@ -103,6 +104,7 @@ module crn_dma_rd
   // Burst candidates, one per client
   logic [CLIENTS-1:0]                    split_busy;
   logic [CLIENTS-1:0][   AXI_ADDR_W-1:0] split_addr;
+  logic [CLIENTS-1:0][       PAGE_W-1:0] split_page_up;
   logic [CLIENTS-1:0][BURST_BEATS_W-1:0] split_burst_beats;
   logic [CLIENTS-1:0]                    split_burst_last;
   logic [CLIENTS-1:0]                    split_eligible;
@@ -185,20 +187,28 @@ module crn_dma_rd
   for (genvar c = 0; c < CLIENTS; c++) begin : g_split
     localparam int DEPTH = client_buf_beats(c);
 
-    logic [            BEATS_W-1:0] split_left;
-    logic [           OFFSET_W-1:0] page_offset;
-    logic [             OFFSET_W:0] page_room;
-    logic [      BURST_BEATS_W-1:0] burst_beats;
-    logic [             OFFSET_W:0] offset_next;
-    logic [         AXI_ADDR_W-1:0] addr_next;
-    logic [AXI_ADDR_W-PAGE_LSB-1:0] page_next;
+    logic [      BEATS_W-1:0] split_left;
+    logic [     OFFSET_W-1:0] page_offset;
+    logic [       OFFSET_W:0] page_room;
+    logic [BURST_BEATS_W-1:0] burst_beats;
+    logic [     OFFSET_W-1:0] offset_next;
+    logic [   AXI_ADDR_W-1:0] addr_next;
+    logic [       PAGE_W-1:0] page;
+    logic [       PAGE_W-1:0] page_skip;
+    logic [       PAGE_W-1:0] page_up_next;
+    logic [BURST_BEATS_W-1:0] left_low;
+    logic [BURST_BEATS_W-1:0] room_low;
+    logic                     left_fits;
+    logic                     room_near;
+    logic                     page_cross;
 
     // Next burst of the split, registered from the split state
-    logic                           plan_valid_q;
-    logic [      BURST_BEATS_W-1:0] plan_beats_q;
-    logic                           plan_last_q;
-    logic [         AXI_ADDR_W-1:0] plan_addr_q;
-    logic [            BEATS_W-1:0] plan_left_q;
+    logic                     plan_valid_q;
+    logic [BURST_BEATS_W-1:0] plan_beats_q;
+    logic                     plan_last_q;
+    logic [   AXI_ADDR_W-1:0] plan_addr_q;
+    logic [      BEATS_W-1:0] plan_left_q;
+    logic [       PAGE_W-1:0] plan_page_up_q;
 
     assign page_offset = split_addr[c][PAGE_LSB-1:BEAT_LSB];
     assign page_room   = (OFFSET_W + 1)'(PAGE_BEATS) - {1'b0, page_offset};
@@ -210,15 +220,25 @@ module crn_dma_rd
       if (page_room < (OFFSET_W + 1)'(burst_beats)) burst_beats = BURST_BEATS_W'(page_room);
     end
 
+    // Find whether the burst ends on the page end
+    // The page room is then the shortest limit, so only the low bits of the
+    // room and of the beats left are compared.
+    assign left_low = BURST_BEATS_W'(split_left);
+    assign room_low = BURST_BEATS_W'(page_room);
+    assign left_fits = split_left <= BEATS_W'(AXI_BURST_MAX);
+    assign room_near = page_room <= (OFFSET_W + 1)'(AXI_BURST_MAX);
+    assign page_cross = room_near && (!left_fits || room_low <= left_low);
+
     // Address after the burst
-    // The page number is incremented beside the burst length and only selected
-    // by the page carry, to keep the 36-bit add off the length's path.
-    assign offset_next = {1'b0, page_offset} + (OFFSET_W + 1)'(burst_beats);
-    assign page_next = split_addr[c][AXI_ADDR_W-1:PAGE_LSB] + 1'b1;
+    // The next page number is kept in a register and only selected here.
+    // Synthesis folds a select between the page and its increment into an
+    // add with the page carry at the foot of the 36-bit carry chain.
+    assign page = split_addr[c][AXI_ADDR_W-1:PAGE_LSB];
+    assign page_skip = page + PAGE_W'(2);
+    assign page_up_next = page_cross ? page_skip : split_page_up[c];
+    assign offset_next = page_offset + OFFSET_W'(burst_beats);
     assign addr_next = {
-      offset_next[OFFSET_W] ? page_next : split_addr[c][AXI_ADDR_W-1:PAGE_LSB],
-      offset_next[OFFSET_W-1:0],
-      split_addr[c][BEAT_LSB-1:0]
+      page_cross ? split_page_up[c] : page, offset_next, split_addr[c][BEAT_LSB-1:0]
     };
 
     // Plan the next burst a cycle ahead
@@ -231,9 +251,10 @@ module crn_dma_rd
 
     always_ff @(posedge clk) begin
       plan_beats_q <= burst_beats;
-      plan_last_q  <= split_left == BEATS_W'(burst_beats);
-      plan_addr_q  <= addr_next;
-      plan_left_q  <= split_left - BEATS_W'(burst_beats);
+      plan_last_q <= split_left == BEATS_W'(burst_beats);
+      plan_addr_q <= addr_next;
+      plan_left_q <= split_left - BEATS_W'(burst_beats);
+      plan_page_up_q <= page_up_next;
     end
 
     assign split_burst_beats[c] = plan_beats_q;
@@ -246,14 +267,17 @@ module crn_dma_rd
       if (!rst_n) begin
         split_busy[c] <= 1'b0;
         split_addr[c] <= '0;
+        split_page_up[c] <= PAGE_W'(1);
         split_left    <= '0;
       end else if (cl_dma_rd_req_valid[c] && dma_cl_rd_req_ready[c]) begin
         split_busy[c] <= 1'b1;
         split_addr[c] <= cl_dma_rd_req[c].addr;
+        split_page_up[c] <= cl_dma_rd_req[c].addr[AXI_ADDR_W-1:PAGE_LSB] + 1'b1;
         split_left    <= cl_dma_rd_req[c].beats;
       end else if (arb_grant[c]) begin
         split_busy[c] <= !plan_last_q;
         split_addr[c] <= plan_addr_q;
+        split_page_up[c] <= plan_page_up_q;
         split_left    <= plan_left_q;
       end
     end
