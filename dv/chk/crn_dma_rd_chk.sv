@@ -120,10 +120,10 @@ module crn_dma_rd_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       data_hold_q |-> dma_cl_rd_valid[c] && dma_cl_rd_data[c] == data_q);
 
-    // The next page number is kept beside the split address
-    page_up_kept :
+    // The copy of the page plus one is current wherever a burst can be granted
+    page_up_current :
     assert property (@(posedge clk) disable iff (!rst_n)
-      split_page_up[c] == split_addr[c][AXI_ADDR_W-1:PAGE_LSB] + 1'b1);
+      split_eligible[c] |-> split_page_up[c] == split_addr[c][AXI_ADDR_W-1:PAGE_LSB] + 1'b1);
 
     // A return buffer error is always an error of the beat
     ecc_is_error :

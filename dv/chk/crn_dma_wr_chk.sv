@@ -34,6 +34,7 @@ module crn_dma_wr_chk
     input fault_event_t                                  dma_log_event,
     input logic                                          log_dma_ready,
     input logic         [     OUT_W-1:0]                 wr_outstanding,
+    input logic         [   CLIENTS-1:0]                 split_eligible,
     input logic         [   CLIENTS-1:0][AXI_ADDR_W-1:0] split_addr,
     input logic         [   CLIENTS-1:0][    PAGE_W-1:0] split_page_up
 );
@@ -152,10 +153,10 @@ module crn_dma_wr_chk
     assert property (@(posedge clk) disable iff (!rst_n)
       data_hold_q |-> cl_dma_wr_valid[c] && cl_dma_wr_data[c] == data_q);
 
-    // The next page number is kept beside the split address
-    page_up_kept :
+    // The copy of the page plus one is current wherever a burst can be granted
+    page_up_current :
     assert property (@(posedge clk) disable iff (!rst_n)
-      split_page_up[c] == split_addr[c][AXI_ADDR_W-1:PAGE_LSB] + 1'b1);
+      split_eligible[c] |-> split_page_up[c] == split_addr[c][AXI_ADDR_W-1:PAGE_LSB] + 1'b1);
   end
 
   log_stable :

@@ -123,25 +123,17 @@ module crn_dma_wr
     logic [     OFFSET_W-1:0] page_offset;
     logic [       OFFSET_W:0] page_room;
     logic [BURST_BEATS_W-1:0] burst_beats;
-    logic [     OFFSET_W-1:0] offset_next;
-    logic [   AXI_ADDR_W-1:0] addr_next;
+    logic [       OFFSET_W:0] offset_next;
     logic [       PAGE_W-1:0] page;
-    logic [       PAGE_W-1:0] page_skip;
-    logic [       PAGE_W-1:0] page_up_next;
-    logic [BURST_BEATS_W-1:0] left_low;
-    logic [BURST_BEATS_W-1:0] room_low;
-    logic                     left_fits;
-    logic                     room_near;
-    logic                     page_cross;
     logic                     req_take;
 
     // Next burst of the split, registered from the split state
     logic                     plan_valid_q;
     logic [BURST_BEATS_W-1:0] plan_beats_q;
     logic                     plan_last_q;
-    logic [   AXI_ADDR_W-1:0] plan_addr_q;
+    logic [     OFFSET_W-1:0] plan_offset_q;
+    logic                     plan_cross_q;
     logic [      BEATS_W-1:0] plan_left_q;
-    logic [       PAGE_W-1:0] plan_page_up_q;
 
     assign page_offset = split_addr[c][PAGE_LSB-1:BEAT_LSB];
     assign page_room   = (OFFSET_W + 1)'(PAGE_BEATS) - {1'b0, page_offset};
@@ -153,26 +145,8 @@ module crn_dma_wr
       if (page_room < (OFFSET_W + 1)'(burst_beats)) burst_beats = BURST_BEATS_W'(page_room);
     end
 
-    // Find whether the burst ends on the page end
-    // The page room is then the shortest limit, so only the low bits of the
-    // room and of the beats left are compared.
-    assign left_low = BURST_BEATS_W'(split_left);
-    assign room_low = BURST_BEATS_W'(page_room);
-    assign left_fits = split_left <= BEATS_W'(AXI_BURST_MAX);
-    assign room_near = page_room <= (OFFSET_W + 1)'(AXI_BURST_MAX);
-    assign page_cross = room_near && (!left_fits || room_low <= left_low);
-
-    // Address after the burst
-    // The next page number is kept in a register and only selected here.
-    // Synthesis folds a select between the page and its increment into an
-    // add with the page carry at the foot of the 36-bit carry chain.
-    assign page = split_addr[c][AXI_ADDR_W-1:PAGE_LSB];
-    assign page_skip = page + PAGE_W'(2);
-    assign page_up_next = page_cross ? page_skip : split_page_up[c];
-    assign offset_next = page_offset + OFFSET_W'(burst_beats);
-    assign addr_next = {
-      page_cross ? split_page_up[c] : page, offset_next, split_addr[c][BEAT_LSB-1:0]
-    };
+    // Offset after the burst, with the page carry
+    assign offset_next = {1'b0, page_offset} + (OFFSET_W + 1)'(burst_beats);
 
     // Plan the next burst a cycle ahead
     // A plan is valid in the cycle after the split state held still, so a
@@ -183,11 +157,22 @@ module crn_dma_wr
     end
 
     always_ff @(posedge clk) begin
-      plan_beats_q <= burst_beats;
-      plan_last_q <= split_left == BEATS_W'(burst_beats);
-      plan_addr_q <= addr_next;
-      plan_left_q <= split_left - BEATS_W'(burst_beats);
-      plan_page_up_q <= page_up_next;
+      plan_beats_q  <= burst_beats;
+      plan_last_q   <= split_left == BEATS_W'(burst_beats);
+      plan_offset_q <= offset_next[OFFSET_W-1:0];
+      plan_cross_q  <= offset_next[OFFSET_W];
+      plan_left_q   <= split_left - BEATS_W'(burst_beats);
+    end
+
+    // Take the next page at the grant from a copy of the page plus one
+    // The copy is a cycle old, which is current at every grant because a
+    // plan is only valid after the split state held still. Selecting the page
+    // by the carry in the plan cycle instead is folded by synthesis into the
+    // 36-bit increment, behind the burst length.
+    assign page = split_addr[c][AXI_ADDR_W-1:PAGE_LSB];
+
+    always_ff @(posedge clk) begin
+      split_page_up[c] <= page + 1'b1;
     end
 
     assign split_burst_beats[c] = plan_beats_q;
@@ -199,18 +184,17 @@ module crn_dma_wr
       if (!rst_n) begin
         split_busy    <= 1'b0;
         split_addr[c] <= '0;
-        split_page_up[c] <= PAGE_W'(1);
         split_left    <= '0;
       end else if (req_take) begin
         split_busy    <= 1'b1;
         split_addr[c] <= cl_dma_wr_req[c].addr;
-        split_page_up[c] <= cl_dma_wr_req[c].addr[AXI_ADDR_W-1:PAGE_LSB] + 1'b1;
         split_left    <= cl_dma_wr_req[c].beats;
       end else if (arb_grant[c]) begin
-        split_busy    <= !plan_last_q;
-        split_addr[c] <= plan_addr_q;
-        split_page_up[c] <= plan_page_up_q;
-        split_left    <= plan_left_q;
+        split_busy <= !plan_last_q;
+        split_addr[c] <= {
+          plan_cross_q ? split_page_up[c] : page, plan_offset_q, split_addr[c][BEAT_LSB-1:0]
+        };
+        split_left <= plan_left_q;
       end
     end
 
