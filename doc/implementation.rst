@@ -460,6 +460,49 @@ and takes its snapshot one cycle after the snapshot pulse, which keeps the
 snapshot rule of the specification. The code table decides each code's shift
 from its own state and picks precomputed job sums with an AND-OR.
 
+The burst planners of the DMA engines ended below +300 ps in the full design,
+from ``split_left`` to ``plan_addr_q[47]`` (24 levels, +80.3 ps in
+``crn_dma_rd`` and +153.3 ps in ``crn_dma_wr``). Synthesis had folded the
+page select into the 36-bit page increment, with the carry of the page offset
+at the foot of the carry chain. The same fold is in the netlists of the
+engines synthesized alone. The plan now keeps the offset and its carry, and
+the page is picked at the grant from a copy of the page plus one (see DMA
+clients in the Microarchitecture). Both engines were synthesized on their own
+with ``DESIGN=crn_dma_rd FLOW_CORES=2 make synth`` and ``DESIGN=crn_dma_wr
+FLOW_CORES=2 make synth``, before on ``42da157`` and after on ``b5f65ff``, on
+a shared and loaded machine. The planner figures are the worst path to each
+planner register in the same netlists, read with ``report_checks``, because
+the summary lists only the worst paths of the whole unit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - before
+     - after
+   * - ``crn_dma_rd``
+     - 34,382 cells, +386.1 ps (``log_dma_ready`` to ``dma_log_lost``, 7
+       levels), planner +640.3 ps (``page_offset`` to ``plan_addr_q[47]``,
+       14 levels)
+     - 34,710 cells, +462.6 ps (same path, 6 levels), planner +872.7 ps
+       (``split_left`` to ``plan_left_q``, 15 levels), page copy +553.9 ps
+       (14 levels)
+   * - ``crn_dma_wr``
+     - 15,813 cells, +551.8 ps (``axi_awready`` to ``stage_avail``, 14
+       levels), planner +738.5 ps (``page_offset`` to ``plan_addr_q[25]``,
+       15 levels)
+     - 15,746 cells, +592.0 ps (``log_dma_ready`` to ``dma_log_lost``, 2
+       levels), planner +919.2 ps (``page_offset`` to ``plan_left_q``, 16
+       levels), page copy +600.2 ps (14 levels)
+
+The full design was not synthesized again. In a full-design netlist of the
+flow before the change, the planner's paths to ``plan_left_q``, which did not
+change, had 14 levels (read engine) and 17 levels (write engine). At the
+66 ps a level of that run they are expected near +500 ps, and the page copy,
+an increment between registers, above +300 ps. The DMA testbench reports the
+same bursts in flight, counts and cycles as before, so the throughput figures
+were not measured again.
+
 The dispatcher failed its own port budget and was changed on its start path.
 It was synthesized on its own with ``FLOW_CORES=2 DESIGN=crn_dispatch make
 synth``, before on commit ``630e37a`` and after on ``c26a09f``, on a shared

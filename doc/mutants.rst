@@ -890,6 +890,15 @@ against the moved lines and are still killed. M58 is still proved equivalent.
      - killed
      - read engine checker assertion ``other_grant_room``
 
+When the burst planners of both engines took their next page from a copy of
+the page plus one, every row of ``crn_dma_rd.sv`` and ``crn_dma_wr.sv`` moved
+to its new line, and M262 took the new alignment of its line. All 16 rows
+were run again with ``MUTANT_IDS="M16 M17 M18 M55 M56 M57 M58 M59 M124 M125
+M126 M262 M263 M264 M265 M266" scripts/mutants.sh --ci build/mutants`` (121 s
+of CPU). The baselines passed, M58 is still proved equivalent, M125 is still
+not built, and the other 14 rows were killed, M262 by assertion
+``ar_len_limit``.
+
 Rows M267 and M268 were added by hand on the two-stage table build of
 ``crn_enc_table.sv`` and the egress lead of ``crn_enc_out.sv``, with the first
 operator that fits each line. Rows M211 and M212, whose text the two-stage

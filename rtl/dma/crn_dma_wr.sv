@@ -145,7 +145,7 @@ module crn_dma_wr
       if (page_room < (OFFSET_W + 1)'(burst_beats)) burst_beats = BURST_BEATS_W'(page_room);
     end
 
-    // Offset after the burst, with the page carry
+    // Add the burst to the page offset, keeping the page carry
     assign offset_next = {1'b0, page_offset} + (OFFSET_W + 1)'(burst_beats);
 
     // Plan the next burst a cycle ahead
@@ -164,10 +164,10 @@ module crn_dma_wr
       plan_left_q   <= split_left - BEATS_W'(burst_beats);
     end
 
-    // Take the next page at the grant from a copy of the page plus one
-    // The copy is a cycle old, which is current at every grant because a
-    // plan is only valid after the split state held still. Selecting the page
-    // by the carry in the plan cycle instead is folded by synthesis into the
+    // Keep the page plus one, a cycle behind the split address
+    // The grant takes its next page from this copy, which is current there
+    // because a plan is only valid after the split state held still. A page
+    // select by the carry in the plan cycle was folded by synthesis into the
     // 36-bit increment, behind the burst length.
     assign page = split_addr[c][AXI_ADDR_W-1:PAGE_LSB];
 
