@@ -500,8 +500,10 @@ flow before the change, the planner's paths to ``plan_left_q``, which did not
 change, had 14 levels (read engine) and 17 levels (write engine). At the
 66 ps a level of that run they are expected near +500 ps, and the page copy,
 an increment between registers, above +300 ps. The DMA testbench reports the
-same bursts in flight, counts and cycles as before, so the throughput figures
-were not measured again.
+same bursts in flight, counts and cycles as before. The top-level tests
+``uc1_throughput`` (15,025 cycles), ``uc1_mem_throughput`` (15,029 cycles) and
+``bursts_in_flight`` (31 of 32 read and 11 of 16 write bursts) gave the same
+figures before and after, in the ``lanes256`` build on seed 1.
 
 The dispatcher failed its own port budget and was changed on its start path.
 It was synthesized on its own with ``FLOW_CORES=2 DESIGN=crn_dispatch make
