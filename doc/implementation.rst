@@ -462,17 +462,19 @@ from its own state and picks precomputed job sums with an AND-OR.
 
 The burst planners of the DMA engines ended below +300 ps in the full design,
 from ``split_left`` to ``plan_addr_q[47]`` (24 levels, +80.3 ps in
-``crn_dma_rd`` and +153.3 ps in ``crn_dma_wr``). Synthesis had folded the
-page select into the 36-bit page increment, with the carry of the page offset
-at the foot of the carry chain. The same fold is in the netlists of the
-engines synthesized alone. The plan now keeps the offset and its carry, and
-the page is picked at the grant from a copy of the page plus one (see DMA
-clients in the Microarchitecture). Both engines were synthesized on their own
-with ``DESIGN=crn_dma_rd FLOW_CORES=2 make synth`` and ``DESIGN=crn_dma_wr
+``crn_dma_rd`` and +153.3 ps in ``crn_dma_wr``). Synthesis had folded the page
+select into the 36-bit page increment, with the carry of the page offset at
+the foot of the carry chain. The same fold is in the netlists of the engines
+synthesized alone. The plan now keeps the offset and its carry, and the page
+is picked at the grant from a copy of the page plus one (see DMA clients in
+the Microarchitecture). Both engines were synthesized on their own with
+``DESIGN=crn_dma_rd FLOW_CORES=2 make synth`` and ``DESIGN=crn_dma_wr
 FLOW_CORES=2 make synth``, before on ``42da157`` and after on ``b5f65ff``, on
-a shared and loaded machine. The planner figures are the worst path to each
-planner register in the same netlists, read with ``report_checks``, because
-the summary lists only the worst paths of the whole unit.
+a shared and loaded machine. The slack is at the slow corner, the same as
+synthesized and after ``repair_design``. The planner figures are the worst
+path to each planner register in the same netlists, read with
+``report_checks``, because the summary lists only the worst paths of the whole
+unit.
 
 .. list-table::
    :header-rows: 1

@@ -436,13 +436,13 @@ hold the data channel far longer than that.
 
 The plan holds the page offset after the burst and the carry out of it, but
 not the page number. Each client also keeps a register of its split page plus
-one, loaded every cycle. At the grant the split address takes that register
-as its page when the carry is set, and its own page otherwise. The register
-is a cycle behind the split address, which is current at every grant because
-a plan is only valid after the split state held still for a cycle. The page
-increment therefore lies neither behind the burst length nor on the request
-input. No cycle was added, and the bursts, their order and their timing are
-the same as when the plan selected the page itself.
+one, loaded every cycle. At the grant the split address takes that register as
+its page when the carry is set, and its own page otherwise. The register
+follows the split address a cycle late, and it is current at every grant
+because a plan is only valid after the split state held still for a cycle. The
+page increment therefore lies neither behind the burst length nor on the
+request input. No cycle was added, and the bursts, their order and their
+timing are the same as when the plan selected the page itself.
 
 Each client has its own return buffer, a ``crn_ram_1r1w`` of one 288-bit
 word per beat (256 data bits and eight SECDED check bits per 64-bit slice).
