@@ -69,6 +69,7 @@ module crn_dma_wr
   localparam int PAGE_LSB = 12;
   localparam int BEAT_LSB = 5;
   localparam int OFFSET_W = PAGE_LSB - BEAT_LSB;
+  localparam int PAGE_W = AXI_ADDR_W - PAGE_LSB;
   localparam int SLICE_W = 64;
   localparam int SLICES = AXI_DATA_W / SLICE_W;
   localparam int CHECK_W = 8;
@@ -97,6 +98,7 @@ module crn_dma_wr
   logic [    CLIENTS-1:0]                    split_burst_last;
   logic [    CLIENTS-1:0][BURST_BEATS_W-1:0] split_burst_beats;
   logic [    CLIENTS-1:0][   AXI_ADDR_W-1:0] split_addr;
+  logic [    CLIENTS-1:0][       PAGE_W-1:0] split_page_up;
   logic [    CLIENTS-1:0][  BURST_PTR_W-1:0] burst_issue_slot;
   logic [    CLIENTS-1:0]                    arb_grant;
   logic [    CLIENTS-1:0]                    stage_read;
@@ -116,22 +118,22 @@ module crn_dma_wr
   logic                                      b_error_s1;
 
   for (genvar c = 0; c < CLIENTS; c++) begin : g_client
-    logic                           split_busy;
-    logic [            BEATS_W-1:0] split_left;
-    logic [           OFFSET_W-1:0] page_offset;
-    logic [             OFFSET_W:0] page_room;
-    logic [      BURST_BEATS_W-1:0] burst_beats;
-    logic [             OFFSET_W:0] offset_next;
-    logic [         AXI_ADDR_W-1:0] addr_next;
-    logic [AXI_ADDR_W-PAGE_LSB-1:0] page_next;
-    logic                           req_take;
+    logic                     split_busy;
+    logic [      BEATS_W-1:0] split_left;
+    logic [     OFFSET_W-1:0] page_offset;
+    logic [       OFFSET_W:0] page_room;
+    logic [BURST_BEATS_W-1:0] burst_beats;
+    logic [       OFFSET_W:0] offset_next;
+    logic [       PAGE_W-1:0] page;
+    logic                     req_take;
 
     // Next burst of the split, registered from the split state
-    logic                           plan_valid_q;
-    logic [      BURST_BEATS_W-1:0] plan_beats_q;
-    logic                           plan_last_q;
-    logic [         AXI_ADDR_W-1:0] plan_addr_q;
-    logic [            BEATS_W-1:0] plan_left_q;
+    logic                     plan_valid_q;
+    logic [BURST_BEATS_W-1:0] plan_beats_q;
+    logic                     plan_last_q;
+    logic [     OFFSET_W-1:0] plan_offset_q;
+    logic                     plan_cross_q;
+    logic [      BEATS_W-1:0] plan_left_q;
 
     assign page_offset = split_addr[c][PAGE_LSB-1:BEAT_LSB];
     assign page_room   = (OFFSET_W + 1)'(PAGE_BEATS) - {1'b0, page_offset};
@@ -143,16 +145,8 @@ module crn_dma_wr
       if (page_room < (OFFSET_W + 1)'(burst_beats)) burst_beats = BURST_BEATS_W'(page_room);
     end
 
-    // Address after the burst
-    // The page number is incremented beside the burst length and only selected
-    // by the page carry, to keep the 36-bit add off the length's path.
+    // Add the burst to the page offset, keeping the page carry
     assign offset_next = {1'b0, page_offset} + (OFFSET_W + 1)'(burst_beats);
-    assign page_next = split_addr[c][AXI_ADDR_W-1:PAGE_LSB] + 1'b1;
-    assign addr_next = {
-      offset_next[OFFSET_W] ? page_next : split_addr[c][AXI_ADDR_W-1:PAGE_LSB],
-      offset_next[OFFSET_W-1:0],
-      split_addr[c][BEAT_LSB-1:0]
-    };
 
     // Plan the next burst a cycle ahead
     // A plan is valid in the cycle after the split state held still, so a
@@ -163,10 +157,22 @@ module crn_dma_wr
     end
 
     always_ff @(posedge clk) begin
-      plan_beats_q <= burst_beats;
-      plan_last_q  <= split_left == BEATS_W'(burst_beats);
-      plan_addr_q  <= addr_next;
-      plan_left_q  <= split_left - BEATS_W'(burst_beats);
+      plan_beats_q  <= burst_beats;
+      plan_last_q   <= split_left == BEATS_W'(burst_beats);
+      plan_offset_q <= offset_next[OFFSET_W-1:0];
+      plan_cross_q  <= offset_next[OFFSET_W];
+      plan_left_q   <= split_left - BEATS_W'(burst_beats);
+    end
+
+    // Keep the page plus one, a cycle behind the split address
+    // The grant takes its next page from this copy, which is current there
+    // because a plan is only valid after the split state held still. A page
+    // select by the carry in the plan cycle was folded by synthesis into the
+    // 36-bit increment, behind the burst length.
+    assign page = split_addr[c][AXI_ADDR_W-1:PAGE_LSB];
+
+    always_ff @(posedge clk) begin
+      split_page_up[c] <= page + 1'b1;
     end
 
     assign split_burst_beats[c] = plan_beats_q;
@@ -184,9 +190,11 @@ module crn_dma_wr
         split_addr[c] <= cl_dma_wr_req[c].addr;
         split_left    <= cl_dma_wr_req[c].beats;
       end else if (arb_grant[c]) begin
-        split_busy    <= !plan_last_q;
-        split_addr[c] <= plan_addr_q;
-        split_left    <= plan_left_q;
+        split_busy <= !plan_last_q;
+        split_addr[c] <= {
+          plan_cross_q ? split_page_up[c] : page, plan_offset_q, split_addr[c][BEAT_LSB-1:0]
+        };
+        split_left <= plan_left_q;
       end
     end
 
