@@ -725,8 +725,24 @@ distance from the head, and every retirement adds one. The head's record is
 always filled before it retires, so the value is set by then. A record read
 with an uncorrectable slice that holds the index retires with this index, and
 its fault log event names it too. The event is registered before the log
-queue, to keep the record RAM read and the SECDED syndrome off the queue's
-lost count (``rob_log_lost``).
+queue, to keep the record correction off the queue's lost count
+(``rob_log_lost``).
+
+One record is in flight at a time. A retirement reads the head's record word
+in the cycle it is chosen. In the next cycle the check bits of every slice are
+recomputed from the word as read, and the word, its syndrome and the clear
+flag of an undecoded receive record (``out_clear_q``) are loaded into the
+offer register. A clean record is offered from there, two cycles after its
+read was issued. A record with a syndrome that is not zero stays one more
+cycle (``fix_valid_q``), in which it is corrected and masked from the
+registered syndrome and its event is registered, so that it is offered three
+cycles after its read, in the same cycle as its event enters the queue. This
+keeps the correction off the RAM read path. The decode fields of a clean
+record are cleared at the output of the offer register, because its raw word
+must stay whole until its syndrome is known. With a completion queue that
+takes every offer at once, clean records retire every three cycles, as before,
+and corrected records every four. The interface specification gives no
+retirement latency, and no bound or order of it changes.
 
 Code table
 ----------

@@ -42,7 +42,8 @@ module crn_rob_chk
     input logic [  RINGS-1:0][ PER_RING-1:0] entry_filled,
     input logic                              retire_busy,
     input logic                              read_valid,
-    input logic [INDEX_W-1:0]                read_index
+    input logic [INDEX_W-1:0]                read_index,
+    input logic                              read_fixing
 );
 
   localparam int SEQ_W = SLOT_BITS + 2;
@@ -157,7 +158,8 @@ module crn_rob_chk
   else $error("retirement out of allocation order");
 
   // A record with an uncorrectable slice retires with that slice cleared. One
-  // record is read at a time, so one flag covers the record on offer.
+  // record is read at a time, so one flag covers the record on offer. A clean
+  // record skips the correction steps, so a damaged one must be seen there.
   logic damaged_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -233,8 +235,14 @@ module crn_rob_chk
   else $error("record written for a fill that was not taken");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      retire_busy == (read_valid || rob_cq_valid) && !(read_valid && rob_cq_valid))
+      retire_busy == (read_valid || read_fixing || rob_cq_valid) &&
+      $onehot0({read_valid, read_fixing, rob_cq_valid}))
   else $error("retirement pipeline holds other than one record");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_fixing |-> entry_filled[read_index[INDEX_W-1-:RING_BITS]][read_index[SLOT_BITS-1:0]] &&
+      read_index[SLOT_BITS-1:0] == head_q[read_index[INDEX_W-1-:RING_BITS]])
+  else $error("record corrected that is not a filled head");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       read_valid |-> read_index[SLOT_BITS-1:0] == head_q[read_index[INDEX_W-1-:RING_BITS]] &&
@@ -291,10 +299,11 @@ bind crn_rob crn_rob_chk #(
     .log_rob_ready    (log_rob_ready),
     .rob_fill_done    (rob_fill_done),
     .rob_fill_index   (rob_fill_index),
-    .read_damaged     (read_valid_s1_q && (slice_uncorrectable != '0)),
+    .read_damaged     (fix_valid_q && (slice_uncorrectable != '0)),
     .head_slot        (head_slot_q),
     .entry_filled     (entry_filled_q),
     .retire_busy      (retire_busy_q),
     .read_valid       (read_valid_s1_q),
-    .read_index       (read_index_s1_q)
+    .read_index       (read_index_s1_q),
+    .read_fixing      (fix_valid_q)
 );

@@ -58,6 +58,8 @@ module crn_rob
 
   localparam int RECORDS = RINGS * PER_RING;
   localparam int CHECK_W = $clog2(SLICE_W + $clog2(SLICE_W) + 1) + 1;
+  localparam int HAMMING_W = CHECK_W - 1;
+  localparam int LAST_POSITION = SLICE_W + HAMMING_W;
   localparam int SLICES = (REC_W + SLICE_W - 1) / SLICE_W;
   localparam int PAD_W = SLICES * SLICE_W;
   localparam int WORD_W = SLICES * (SLICE_W + CHECK_W);
@@ -65,58 +67,70 @@ module crn_rob
   localparam int LOG_DEPTH = 4;
 
   // Ring queue pointers
-  logic         [     RINGS-1:0][SLOT_BITS-1:0] head_slot_q;
-  logic         [     RINGS-1:0][SLOT_BITS-1:0] tail_slot_q;
-  logic         [     RINGS-1:0][  COUNT_W-1:0] entry_count_q;
-  logic         [     RINGS-1:0][ PER_RING-1:0] entry_filled_q;
-  logic         [     RINGS-1:0]                alloc_any;
-  logic         [     RINGS-1:0]                retire_ring;
+  logic         [     RINGS-1:0][ SLOT_BITS-1:0] head_slot_q;
+  logic         [     RINGS-1:0][ SLOT_BITS-1:0] tail_slot_q;
+  logic         [     RINGS-1:0][   COUNT_W-1:0] entry_count_q;
+  logic         [     RINGS-1:0][  PER_RING-1:0] entry_filled_q;
+  logic         [     RINGS-1:0]                 alloc_any;
+  logic         [     RINGS-1:0]                 retire_ring;
   logic         [     RINGS-1:0][RING_IDX_W-1:0] head_index_q;
 
   // Fill path
-  logic         [   FILLERS-1:0]                fill_grant;
-  logic         [   FILLERS-1:0]                fill_rotate_q;
-  logic                                         fill_valid_s1_q;
-  logic         [   INDEX_W-1:0]                fill_index_s1_q;
-  logic         [     REC_W-1:0]                fill_rec_s1_q;
-  logic                                         fill_rx_s1_q;
-  logic         [     PAD_W-1:0]                fill_pad_s1;
-  logic         [    WORD_W-1:0]                ram_wdata;
+  logic         [   FILLERS-1:0]                 fill_grant;
+  logic         [   FILLERS-1:0]                 fill_rotate_q;
+  logic                                          fill_valid_s1_q;
+  logic         [   INDEX_W-1:0]                 fill_index_s1_q;
+  logic         [     REC_W-1:0]                 fill_rec_s1_q;
+  logic                                          fill_rx_s1_q;
+  logic         [     PAD_W-1:0]                 fill_pad_s1;
+  logic         [    WORD_W-1:0]                 ram_wdata;
 
   // Retire path
-  logic         [     RINGS-1:0]                retire_candidate;
-  logic         [     RINGS-1:0]                retire_pick;
-  logic         [     RINGS-1:0]                retire_rotate_q;
-  logic                                         retire_issue;
-  logic                                         retire_busy_q;
-  logic                                         read_valid_s1_q;
-  logic         [   INDEX_W-1:0]                read_index_s1_q;
-  logic                                         read_discard_s1_q;
-  logic         [   INDEX_W-1:0]                read_index;
-  logic         [    WORD_W-1:0]                ram_rdata;
-  logic         [     PAD_W-1:0]                read_pad;
-  logic         [    SLICES-1:0]                slice_corrected;
-  logic         [    SLICES-1:0]                slice_uncorrectable;
-  logic         [     REC_W-1:0]                read_rec;
-  logic                                         out_valid_q;
-  logic         [ RING_BITS-1:0]                out_ring_q;
-  logic         [     REC_W-1:0]                out_rec_q;
-  logic                                         out_discard_q;
-  logic                                         out_code_used_q;
-  logic         [ CODE_ID_W-1:0]                out_code_id_q;
-  logic         [     GEN_W-1:0]                out_code_gen_q;
-  logic                                         retire_handshake;
-  logic                                         read_code_used;
-  logic         [ CODE_ID_W-1:0]                read_code_id;
-  logic         [     GEN_W-1:0]                read_code_gen;
-  logic         [RING_IDX_W-1:0]                read_desc_index;
-  logic         [RING_IDX_W-1:0]                read_head_index_s1_q;
+  logic         [     RINGS-1:0]                 retire_candidate;
+  logic         [     RINGS-1:0]                 retire_pick;
+  logic         [     RINGS-1:0]                 retire_rotate_q;
+  logic                                          retire_issue;
+  logic                                          retire_busy_q;
+  logic                                          read_valid_s1_q;
+  logic         [   INDEX_W-1:0]                 read_index_s1_q;
+  logic                                          read_discard_s1_q;
+  logic         [   INDEX_W-1:0]                 read_index;
+  logic         [    WORD_W-1:0]                 ram_rdata;
+  logic         [     PAD_W-1:0]                 read_pad;
+  logic         [    SLICES-1:0][   CHECK_W-1:0] read_syndrome;
+  logic                                          read_clean;
+  logic                                          read_undecoded;
+  logic                                          out_valid_q;
+  logic         [ RING_BITS-1:0]                 out_ring_q;
+  logic         [     PAD_W-1:0]                 out_pad_q;
+  logic         [    SLICES-1:0][   CHECK_W-1:0] out_syndrome_q;
+  logic                                          out_clear_q;
+  logic                                          out_discard_q;
+  logic                                          out_code_used_q;
+  logic         [ CODE_ID_W-1:0]                 out_code_id_q;
+  logic         [     GEN_W-1:0]                 out_code_gen_q;
+  logic                                          retire_handshake;
+  logic                                          read_code_used;
+  logic         [ CODE_ID_W-1:0]                 read_code_id;
+  logic         [     GEN_W-1:0]                 read_code_gen;
+  logic         [RING_IDX_W-1:0]                 read_head_index_s1_q;
+
+  // Correction of a damaged record
+  logic                                          fix_valid_q;
+  logic         [     PAD_W-1:0]                 fixed_pad;
+  logic         [    SLICES-1:0]                 slice_corrected;
+  logic         [    SLICES-1:0]                 slice_uncorrectable;
+  logic         [     REC_W-1:0]                 kept_word;
+  logic                                          kept_code_used;
+  logic         [ CODE_ID_W-1:0]                 kept_code_id;
+  logic         [     GEN_W-1:0]                 kept_code_gen;
+  logic         [RING_IDX_W-1:0]                 kept_desc_index;
 
   // Log events
-  logic                                         log_event_valid;
-  fault_event_t                                 log_event;
-  logic                                         log_valid_q;
-  fault_event_t                                 log_event_q;
+  logic                                          log_event_valid;
+  fault_event_t                                  log_event;
+  logic                                          log_valid_q;
+  fault_event_t                                  log_event_q;
 
   // Round-robin pick, lowest index at or after the rotation mask
   function automatic logic [FILLERS-1:0] pick_filler(input logic [FILLERS-1:0] request,
@@ -154,6 +168,46 @@ module crn_rob
 
   function automatic logic [RINGS-1:0] after_ring(input logic [RINGS-1:0] grant);
     return ~((grant - 1'b1) | grant);
+  endfunction
+
+  // Hamming position of a data bit, powers of two skipped, as the encoder places it
+  function automatic int data_position(input int index);
+    int position;
+    int count;
+    position = 0;
+    count = -1;
+    while (count < index) begin
+      position++;
+      if ((position & (position - 1)) != 0) count++;
+    end
+    return position;
+  endfunction
+
+  // Receive record that was not decoded, given its status and whether its
+  // iterations read 0. Every decode runs at least one iteration, so an
+  // ECC_ERROR record without any is a frame that could not be loaded.
+  function automatic logic not_decoded(input status_e status, input logic no_iterations);
+    return (status inside {[ST_LENGTH_ERROR : ST_CORE_FAULT]} && status != ST_DMA_WRITE_ERROR) ||
+        (status == ST_ECC_ERROR && no_iterations);
+  endfunction
+
+  // Decode fields cleared. The generation is still stored, because the code
+  // snapshot is released by it.
+  function automatic cpl_rec_t cleared(input cpl_rec_t rec);
+    cpl_rec_t result;
+    result             = rec;
+    result.iterations  = '0;
+    result.generation  = '0;
+    result.converged   = 1'b0;
+    result.crc_present = 1'b0;
+    result.crc_match   = 1'b0;
+    result.core        = '0;
+    result.retried     = 1'b0;
+    result.unsat       = '0;
+    result.corrected   = '0;
+    result.erasures    = '0;
+    result.bytes_out   = '0;
+    return result;
   endfunction
 
   function automatic logic [RING_BITS-1:0] ring_number(input logic [RINGS-1:0] onehot);
@@ -235,7 +289,7 @@ module crn_rob
     end
   end
 
-  assign rob_fill_done = fill_valid_s1_q;
+  assign rob_fill_done  = fill_valid_s1_q;
   assign rob_fill_index = fill_index_s1_q;
 
   // Descriptor index of each ring head
@@ -362,37 +416,70 @@ module crn_rob
 
   always_ff @(posedge clk) begin
     if (retire_issue) begin
-      read_index_s1_q   <= read_index;
+      read_index_s1_q <= read_index;
       read_discard_s1_q <= ring_rob_error[ring_number(retire_pick)];
       read_head_index_s1_q <= head_index_q[ring_number(retire_pick)];
     end
   end
 
-  // Check and correct slices
-  for (genvar s = 0; s < SLICES; s++) begin : g_decode
-    crn_secded_dec #(
+  // Form each slice's syndrome from the raw word
+  // A clean record, the normal case, goes to the offer register as read. A
+  // record with any error takes one more cycle, in which it is corrected from
+  // the registered syndrome, so that correction and masking stay off the RAM read.
+  for (genvar s = 0; s < SLICES; s++) begin : g_detect
+    logic [CHECK_W-1:0] slice_check;
+    assign read_pad[s*SLICE_W+:SLICE_W] = ram_rdata[s*(SLICE_W+CHECK_W)+:SLICE_W];
+    crn_secded_enc #(
         .DATA_W(SLICE_W)
-    ) u_dec (
-        .secded_data_in      (ram_rdata[s*(SLICE_W+CHECK_W)+:SLICE_W]),
-        .secded_check_in     (ram_rdata[s*(SLICE_W+CHECK_W)+SLICE_W+:CHECK_W]),
-        .secded_data_out     (read_pad[s*SLICE_W+:SLICE_W]),
-        .secded_corrected    (slice_corrected[s]),
-        .secded_uncorrectable(slice_uncorrectable[s])
+    ) u_enc (
+        .secded_data_in  (read_pad[s*SLICE_W+:SLICE_W]),
+        .secded_check_out(slice_check)
     );
+    assign read_syndrome[s] = slice_check ^ ram_rdata[s*(SLICE_W+CHECK_W)+SLICE_W+:CHECK_W];
+  end
+
+  assign read_clean = read_syndrome == '0;
+
+  // Correct slices from the registered syndrome
+  // The top bit compares the stored overall parity with one recomputed over
+  // the recomputed Hamming bits, so the parity of the syndrome is added back
+  // to get the parity of the word as read.
+  for (genvar s = 0; s < SLICES; s++) begin : g_correct
+    logic [HAMMING_W-1:0] syndrome;
+    logic                 parity_error;
+    logic                 position_valid;
+    logic [  SLICE_W-1:0] data_flip;
+
+    assign syndrome       = out_syndrome_q[s][HAMMING_W-1:0];
+    assign parity_error   = out_syndrome_q[s][HAMMING_W] ^ (^syndrome);
+    assign position_valid = 32'(syndrome) <= LAST_POSITION;
+
+    for (genvar i = 0; i < SLICE_W; i++) begin : g_flip
+      localparam logic [HAMMING_W-1:0] POSITION = HAMMING_W'(data_position(i));
+      assign data_flip[i] = parity_error && (syndrome == POSITION);
+    end
+
+    assign fixed_pad[s*SLICE_W+:SLICE_W] = out_pad_q[s*SLICE_W+:SLICE_W] ^ data_flip;
+    assign slice_corrected[s]            = parity_error && position_valid;
+    assign slice_uncorrectable[s]        = parity_error ? !position_valid : (syndrome != '0);
   end
 
   // Keep what is readable of a damaged record
   if (FULL_RECORD) begin : g_fields
     // Only the code fields of the unmasked record are used
     /* verilator lint_off UNUSEDSIGNAL */
-    cpl_rec_t             raw_rec;
-    logic     [PAD_W-1:0] kept_pad;
+    cpl_rec_t              raw_rec;
+    cpl_rec_t              read_view;
+    logic     [ PAD_W-1:0] kept_pad;
     /* verilator lint_on UNUSEDSIGNAL */
-    cpl_rec_t             kept_rec;
-    logic                 undecoded;
+    cpl_rec_t              kept_rec;
+    cpl_rec_t              out_view;
     logic     [SLICES-1:0] index_slices;
+    logic                  undecoded;
+    logic                  read_no_iterations;
 
-    assign raw_rec = cpl_rec_t'(read_pad[REC_W-1:0]);
+    assign raw_rec   = cpl_rec_t'(fixed_pad[REC_W-1:0]);
+    assign read_view = cpl_rec_t'(read_pad[REC_W-1:0]);
 
     // Slices that hold the descriptor index
     always_comb begin
@@ -405,7 +492,7 @@ module crn_rob
     end
 
     always_comb begin
-      kept_pad = read_pad;
+      kept_pad = fixed_pad;
       for (int s = 0; s < SLICES; s++) begin
         if (slice_uncorrectable[s]) kept_pad[s*SLICE_W+:SLICE_W] = '0;
       end
@@ -420,42 +507,49 @@ module crn_rob
       // An unreadable index is the ring head's own
       if ((slice_uncorrectable & index_slices) != '0) kept_rec.desc_index = read_head_index_s1_q;
 
-      // Clear the decode fields of a receive job that was not decoded. Its record
-      // still carries the generation up to here, because the snapshot is
-      // released by it. A readable ECC_ERROR record without iterations is a
-      // frame that could not be loaded, since every decode runs at least one.
-      undecoded = kept_pad[REC_W] && ((kept_rec.status inside {[ST_LENGTH_ERROR : ST_CORE_FAULT]} &&
-          kept_rec.status != ST_DMA_WRITE_ERROR) || (kept_rec.status == ST_ECC_ERROR &&
-          !slice_uncorrectable[0] && raw_rec.iterations == '0));
-      if (undecoded) begin
-        kept_rec.iterations  = '0;
-        kept_rec.generation  = '0;
-        kept_rec.converged   = 1'b0;
-        kept_rec.crc_present = 1'b0;
-        kept_rec.crc_match   = 1'b0;
-        kept_rec.core        = '0;
-        kept_rec.retried     = 1'b0;
-        kept_rec.unsat       = '0;
-        kept_rec.corrected   = '0;
-        kept_rec.erasures    = '0;
-        kept_rec.bytes_out   = '0;
-      end
+      // Clear the decode fields of a receive job that was not decoded
+      undecoded = kept_pad[REC_W] &&
+          not_decoded(kept_rec.status, !slice_uncorrectable[0] && raw_rec.iterations == '0);
+      if (undecoded) kept_rec = cleared(kept_rec);
     end
 
+    // A clean record is cleared on its way out
+    assign read_no_iterations = read_view.iterations == '0;
+    assign read_undecoded = read_pad[REC_W] && not_decoded(read_view.status, read_no_iterations);
+    assign read_code_used = read_view.generation != '0;
+    assign read_code_id = read_view.code_id;
+    assign read_code_gen = read_view.generation;
+
     // Fields of the low slice, which holds status, code and generation
-    assign read_rec        = REC_W'(kept_rec);
-    assign read_code_used  = !slice_uncorrectable[0] && raw_rec.generation != '0;
-    assign read_code_id    = raw_rec.code_id;
-    assign read_code_gen   = raw_rec.generation;
-    assign read_desc_index = kept_rec.desc_index;
+    assign kept_word = REC_W'(kept_rec);
+    assign kept_code_used = !slice_uncorrectable[0] && raw_rec.generation != '0;
+    assign kept_code_id = raw_rec.code_id;
+    assign kept_code_gen = raw_rec.generation;
+    assign kept_desc_index = kept_rec.desc_index;
+    assign out_view = cpl_rec_t'(out_pad_q[REC_W-1:0]);
+    assign rob_cq_rec = REC_W'(out_clear_q ? cleared(out_view) : out_view);
   end else begin : g_plain
     logic unused_head_index;
     assign unused_head_index = ^read_head_index_s1_q;
-    assign read_rec          = read_pad[REC_W-1:0];
+    assign read_undecoded    = 1'b0;
     assign read_code_used    = 1'b0;
     assign read_code_id      = '0;
     assign read_code_gen     = '0;
-    assign read_desc_index   = '0;
+    assign kept_word         = fixed_pad[REC_W-1:0];
+    assign kept_code_used    = 1'b0;
+    assign kept_code_id      = '0;
+    assign kept_code_gen     = '0;
+    assign kept_desc_index   = '0;
+    assign rob_cq_rec        = out_pad_q[REC_W-1:0];
+  end
+
+  // Correct a damaged record in the cycle after its read
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fix_valid_q <= 1'b0;
+    end else begin
+      fix_valid_q <= read_valid_s1_q && !read_clean;
+    end
   end
 
   // Hold the offer until the completion queue takes it
@@ -463,7 +557,7 @@ module crn_rob
     if (!rst_n) begin
       out_valid_q <= 1'b0;
     end else begin
-      if (read_valid_s1_q) out_valid_q <= 1'b1;
+      if ((read_valid_s1_q && read_clean) || fix_valid_q) out_valid_q <= 1'b1;
       else if (retire_handshake) out_valid_q <= 1'b0;
     end
   end
@@ -471,17 +565,24 @@ module crn_rob
   always_ff @(posedge clk) begin
     if (read_valid_s1_q) begin
       out_ring_q      <= read_index_s1_q[INDEX_W-1-:RING_BITS];
-      out_rec_q       <= read_rec;
+      out_pad_q       <= read_pad;
+      out_syndrome_q  <= read_syndrome;
+      out_clear_q     <= read_undecoded;
       out_discard_q   <= read_discard_s1_q;
       out_code_used_q <= read_code_used;
       out_code_id_q   <= read_code_id;
       out_code_gen_q  <= read_code_gen;
+    end else if (fix_valid_q) begin
+      out_pad_q[REC_W-1:0] <= kept_word;
+      out_clear_q          <= 1'b0;
+      out_code_used_q      <= kept_code_used;
+      out_code_id_q        <= kept_code_id;
+      out_code_gen_q       <= kept_code_gen;
     end
   end
 
   assign rob_cq_valid      = out_valid_q;
   assign rob_cq_ring       = out_ring_q;
-  assign rob_cq_rec        = out_rec_q;
   assign rob_cq_discard    = out_discard_q;
 
   // Release the code generation with the record
@@ -491,7 +592,7 @@ module crn_rob
 
   // Log corrected and uncorrectable records. Retirement never waits for the
   // log, so events queue here and any that find the queue full are counted.
-  assign log_event_valid = read_valid_s1_q && (slice_corrected != '0 || slice_uncorrectable != '0);
+  assign log_event_valid   = fix_valid_q && (slice_corrected != '0 || slice_uncorrectable != '0);
 
   always_comb begin
     log_event            = '0;
@@ -499,10 +600,10 @@ module crn_rob
     log_event.source     = MEM_ROB;
     log_event.addr       = 16'(read_index_s1_q);
     log_event.ring       = RING_W'(read_index_s1_q[INDEX_W-1-:RING_BITS]);
-    log_event.desc_index = read_desc_index;
+    log_event.desc_index = kept_desc_index;
   end
 
-  // Register the event, to keep the RAM read and syndrome off the lost count
+  // Register the event, to keep the correction off the lost count
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       log_valid_q <= 1'b0;

@@ -285,13 +285,20 @@ module crn_rob_formal
       end
 
       // One record in flight, always a filled head
-      assert (u_rob.retire_busy_q == (u_rob.read_valid_s1_q || u_rob.out_valid_q));
-      assert (!(u_rob.read_valid_s1_q && u_rob.out_valid_q));
+      assert (u_rob.retire_busy_q ==
+              (u_rob.read_valid_s1_q || u_rob.fix_valid_q || u_rob.out_valid_q));
+      assert (32'(u_rob.read_valid_s1_q) + 32'(u_rob.fix_valid_q) + 32'(u_rob.out_valid_q) <= 1);
       if (u_rob.read_valid_s1_q) begin
         assert (u_rob.read_index_s1_q[SLOT_BITS-1:0] ==
                 head_q[u_rob.read_index_s1_q[INDEX_W-1-:RING_BITS]]);
         assert (u_rob.entry_filled_q[u_rob.read_index_s1_q[INDEX_W-1-:RING_BITS]]
                                     [u_rob.read_index_s1_q[SLOT_BITS-1:0]]);
+      end
+      if (u_rob.fix_valid_q) begin
+        assert (u_rob.read_index_s1_q[SLOT_BITS-1:0] ==
+                head_q[u_rob.read_index_s1_q[INDEX_W-1-:RING_BITS]]);
+        assert (u_rob.out_ring_q == u_rob.read_index_s1_q[INDEX_W-1-:RING_BITS]);
+        assert (u_rob.entry_filled_q[u_rob.out_ring_q][head_q[u_rob.out_ring_q]]);
       end
       if (u_rob.out_valid_q) begin
         assert (u_rob.entry_filled_q[u_rob.out_ring_q][head_q[u_rob.out_ring_q]]);
@@ -313,6 +320,8 @@ module crn_rob_formal
         if (u_rob.read_valid_s1_q && u_rob.read_index_s1_q == chosen_index) begin
           assert (u_rob.ram_rdata == chosen_word);
         end
+        // The chosen word reads clean, so it never takes the correction cycle
+        if (u_rob.fix_valid_q) assert (!(u_rob.out_ring_q == chosen_ring_q && chosen_is_head));
         if (u_rob.out_valid_q && u_rob.out_ring_q == chosen_ring_q && chosen_is_head) begin
           assert (rob_cq_rec == chosen_rec_q);
         end
