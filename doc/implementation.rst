@@ -674,6 +674,48 @@ The unit figures were taken on the following RTL and runs.
      - +386.1
      - ``log_dma_ready`` to ``dma_log_lost``, 7 levels
 
+The reorder buffer's record read path had +235.7 ps (26 levels) in the full
+design, from the record RAM's read select through the SECDED correction and
+the status rewrite into the completion record register. The record is now
+corrected from a registered syndrome (see Reorder buffer in the
+Microarchitecture). The unit was synthesized on its own, before on commit
+``42da157`` and after on ``853e72a``, on a shared and loaded machine, with::
+
+   DESIGN=crn_rob SYNTH_PARAMS="CREATORS 3 FILLERS 4 RX_FILLERS 7" FLOW_CORES=2 make synth
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``crn_rob``
+     - before
+     - after
+   * - cells
+     - 10,850
+     - 11,876
+   * - area
+     - 4,271.4 um2
+     - 4,349.9 um2
+   * - worst slack
+     - +165.1 ps, ``ring_rob_error`` to ``read_index_s1_q``, 16 levels
+     - +305.7 ps, ``filler_rob_valid`` to ``rob_filler_ready``, 7 levels
+   * - record RAM read
+     - +497.8 ps, to the completion record register, 21 levels
+     - +739.6 ps, to ``fix_valid_q``, 13 levels
+   * - correction
+     - in the row above
+     - +787.8 ps, ``out_syndrome_q`` to ``out_pad_q``, 17 levels
+
+The worst path of the unit is a port path in both runs, which the unit run
+charges 500 ps at each port. Neither path was changed, so the difference is
+the tool's.
+The two record rows are not among the worst groups of the summary, and were
+read from the same netlists after ``repair_design`` with an OpenSTA query for
+the worst path into each register. In the unit the record path starts at the
+macro, while in the full design it started at the wrapper's read select, so
+the full design figure is not reproduced here. The record read path gained
+about 240 ps in the unit, so about +475 ps is expected in ``crn_top``. This
+was not measured, because the full design was not synthesized again.
+
 Encoder table timing
 --------------------
 
