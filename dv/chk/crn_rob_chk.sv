@@ -43,7 +43,9 @@ module crn_rob_chk
     input logic                              retire_busy,
     input logic                              read_valid,
     input logic [INDEX_W-1:0]                read_index,
-    input logic                              read_fixing
+    input logic                              read_clean,
+    input logic                              read_fixing,
+    input logic                              syndrome_set
 );
 
   localparam int SEQ_W = SLOT_BITS + 2;
@@ -158,8 +160,8 @@ module crn_rob_chk
   else $error("retirement out of allocation order");
 
   // A record with an uncorrectable slice retires with that slice cleared. One
-  // record is read at a time, so one flag covers the record on offer. A clean
-  // record skips the correction steps, so a damaged one must be seen there.
+  // record is read at a time, so one flag covers the record on offer. Every
+  // damaged record takes the correction cycle, where the flag is set.
   logic damaged_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -244,6 +246,15 @@ module crn_rob_chk
       read_index[SLOT_BITS-1:0] == head_q[read_index[INDEX_W-1-:RING_BITS]])
   else $error("record corrected that is not a filled head");
 
+  // A clean record is offered in the cycle after its read, any other is corrected first
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid && read_clean |=> rob_cq_valid && !syndrome_set)
+  else $error("clean record not offered in the cycle after its read");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_valid && !read_clean |=> read_fixing && syndrome_set)
+  else $error("damaged record offered without its correction cycle");
+
   assert property (@(posedge clk) disable iff (!rst_n)
       read_valid |-> read_index[SLOT_BITS-1:0] == head_q[read_index[INDEX_W-1-:RING_BITS]] &&
       entry_filled[read_index[INDEX_W-1-:RING_BITS]][read_index[SLOT_BITS-1:0]])
@@ -305,5 +316,7 @@ bind crn_rob crn_rob_chk #(
     .retire_busy      (retire_busy_q),
     .read_valid       (read_valid_s1_q),
     .read_index       (read_index_s1_q),
-    .read_fixing      (fix_valid_q)
+    .read_clean       (read_clean),
+    .read_fixing      (fix_valid_q),
+    .syndrome_set     (out_syndrome_q != '0)
 );
