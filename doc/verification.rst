@@ -891,9 +891,7 @@ each phase gives up after 150 words.
        line frames must match the model. Every buffer record must carry
        memory or source 7 (MEM_DMA), the second group must log exactly one
        uncorrectable record, no core fault may be logged, and every line
-       frame must be taken to TLAST with DROPS 0. On this release the job
-       completes DMA_READ_ERROR and the records carry 6, which
-       ``dv/top/known_failures.txt`` lists.
+       frame must be taken to TLAST with DROPS 0.
    * - ``tx_payload_flips``
      - the same phases on a TX ring with ``z64_e512`` jobs (24-beat
        payloads, 128-beat frames) and the payload return buffer. The
@@ -901,8 +899,6 @@ each phase gives up after 150 words.
        must be cut with a zero discard beat that has TLAST and
        ``tx_tuser``, or send nothing when it is cut before its first beat.
        Every other frame must match the model and pass the H and CRC check.
-       On this release the job completes DMA_READ_ERROR and the records
-       carry 6, which ``dv/top/known_failures.txt`` lists.
    * - ``write_error_bytes``
      - four line and four RX_MEM jobs of ``z64_crc`` whose output range
        answers SLVERR, or DECERR for one pair: a good frame, a whole
@@ -967,8 +963,7 @@ entry.
        the job it names must complete ECC_ERROR with the model's decode
        fields and bytes written, and every other job must match the model. A
        third group of two ``z64_crc`` jobs of each ring must match the model
-       with no record. The test fails while the design has no output queue
-       RAM at that path, which ``dv/top/known_failures.txt`` lists.
+       with no record.
    * - ``unload_backpressure``
      - a line ring and an RX_MEM ring with every B response 80 to 400 cycles
        late, a due response withheld in half of the cycles, and ``axi_awready``
