@@ -12,6 +12,7 @@ dv/chk/crn_dec_core_chk.sv
 dv/chk/crn_derate_chk.sv
 dv/chk/crn_dispatch_chk.sv
 dv/chk/crn_disp_copy_chk.sv
+dv/chk/crn_disp_cores_chk.sv
 dv/chk/crn_dma_rd_chk.sv
 dv/chk/crn_dma_wr_chk.sv
 dv/chk/crn_fault_log_chk.sv

@@ -103,8 +103,8 @@ fi
 # Ingress, dispatcher and reorder buffer with behavioural neighbours
 if ! wanted rx_path && ! wanted rx_abort; then
   echo "rx: rx_path and rx_abort not selected"
-elif ! build_tb tb_crn_rx dv/chk/crn_rob_chk.sv dv/chk/crn_dispatch_chk.sv dv/chk/crn_ingress_chk.sv \
-    dv/chk/crn_mem_src_chk.sv dv/chk/crn_derate_chk.sv dv/rx/tb_crn_rx.sv; then
+elif ! build_tb tb_crn_rx dv/chk/crn_rob_chk.sv dv/chk/crn_dispatch_chk.sv dv/chk/crn_disp_cores_chk.sv \
+    dv/chk/crn_ingress_chk.sv dv/chk/crn_mem_src_chk.sv dv/chk/crn_derate_chk.sv dv/rx/tb_crn_rx.sv; then
   fail rx_path "build, see $build/tb_crn_rx.build.log"
   fail rx_abort "build, see $build/tb_crn_rx.build.log"
 else

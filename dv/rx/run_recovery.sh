@@ -36,7 +36,8 @@ if ! prebuilt "$build/obj/Vtb_crn_recovery" && ! verilator $coverage --binary --
     --x-assign unique --x-initial unique --timescale 1ns/1ps \
     --top-module tb_crn_recovery --Mdir "$build/obj" -Idv/rx \
     rtl/lint/waivers.vlt dv/rx/waivers.vlt -f dv/macros/macros.f -f "$build/rtl.f" \
-    dv/chk/crn_dispatch_chk.sv dv/chk/crn_disp_copy_chk.sv dv/rx/tb_crn_recovery.sv >"$build/build.log" 2>&1; then
+    dv/chk/crn_dispatch_chk.sv dv/chk/crn_disp_copy_chk.sv dv/chk/crn_disp_cores_chk.sv \
+    dv/rx/tb_crn_recovery.sv >"$build/build.log" 2>&1; then
   grep -E "%(Error|Warning)" "$build/build.log" | head -20
   for test in $tests; do echo "FAIL recovery_$test: build, see $build/build.log"; done
   exit 1

@@ -82,7 +82,12 @@ module crn_disp_cores
   logic         [NUM_CORES-1:0]                 core_wdog_expired;
   logic         [NUM_CORES-1:0]                 core_fault_event;
   logic         [NUM_CORES-1:0]                 core_unld_fault;
+  logic         [NUM_CORES-1:0]                 core_done_fault;
+  logic         [NUM_CORES-1:0]                 core_start_hold;
   logic         [NUM_CORES-1:0]                 core_limit_hit;
+  logic         [NUM_CORES-1:0][           7:0] core_faults_next;
+  logic         [NUM_CORES-1:0]                 core_limit_next;
+  logic         [NUM_CORES-1:0]                 core_limit_next_q;
   logic         [NUM_CORES-1:0]                 core_leaving;
   logic         [NUM_CORES-1:0]                 log_pending_q;
   fault_event_t [NUM_CORES-1:0]                 log_event_q;
@@ -127,8 +132,12 @@ module crn_disp_cores
     end
 
     // Hold the start of a core that leaves service now, because its faulted
-    // decode ends in the same cycle that it turns idle
-    assign core_start[c] = core_disp_start_ready[c] && startable != '0 && !core_leaving[c];
+    // decode ends in the same cycle that it turns idle. The watchdog kills
+    // only a running core, which is never ready for a start, so the hold
+    // leaves that kill out and ring_aborting stays off the start path.
+    assign core_start_hold[c] = regs_disp_core_remove[c] || (core_limit_next_q[c] &&
+        (core_done_fault[c] || core_unld_fault[c]));
+    assign core_start[c] = core_disp_start_ready[c] && startable != '0 && !core_start_hold[c];
     assign disp_core_start_valid[c] = core_start[c];
 
     always_comb begin
@@ -173,11 +182,18 @@ module crn_disp_cores
 
     // Count faults of the core itself
     assign core_unld_fault[c] = core_disp_unld_done[c] && core_disp_unld_fault[c];
-    assign core_fault_event[c] = core_kill_wdog[c] ||
-        (core_disp_done_valid[c] && core_disp_result[c].fault && !core_disp_result[c].code_ecc) ||
-        core_unld_fault[c];
-    assign core_limit_hit[c] = core_fault_event[c] && regs_disp_fault_limit != '0 &&
-        core_faults_q[c] != 8'hFF && core_faults_q[c] + 1'b1 >= regs_disp_fault_limit;
+    assign core_done_fault[c] = core_disp_done_valid[c] && core_disp_result[c].fault &&
+        !core_disp_result[c].code_ecc;
+    assign core_fault_event[c] = core_kill_wdog[c] || core_done_fault[c] || core_unld_fault[c];
+    assign core_faults_next[c] = core_faults_q[c] +
+        8'(core_fault_event[c] && core_faults_q[c] != 8'hFF);
+
+    // Decide one cycle ahead whether the next fault reaches the limit, so that
+    // the start hold sees a flop and the fault event only. A write of
+    // FAULT_LIMIT therefore reaches the compare one cycle after the register.
+    assign core_limit_next[c] = regs_disp_fault_limit != '0 &&
+        core_faults_next[c] != 8'hFF && core_faults_next[c] + 1'b1 >= regs_disp_fault_limit;
+    assign core_limit_hit[c] = core_fault_event[c] && core_limit_next_q[c];
     assign core_leaving[c] = core_limit_hit[c] || regs_disp_core_remove[c];
   end
 
@@ -186,11 +202,11 @@ module crn_disp_cores
     if (!rst_n) begin
       core_in_service_q <= '1;
       core_faults_q     <= '0;
+      core_limit_next_q <= '0;
     end else begin
+      core_faults_q     <= core_faults_next;
+      core_limit_next_q <= core_limit_next;
       for (int c = 0; c < NUM_CORES; c++) begin
-        if (core_fault_event[c] && core_faults_q[c] != 8'hFF) begin
-          core_faults_q[c] <= core_faults_q[c] + 1'b1;
-        end
         if (regs_disp_core_remove[c] || core_limit_hit[c]) begin
           core_in_service_q[c] <= 1'b0;
         end else if (regs_disp_core_return[c]) begin
