@@ -343,6 +343,19 @@ starts nothing in the cycle it reaches its fault limit or is removed by
 CORE_CMD. Its faulted decode ends in the cycle the core turns idle, so without
 this hold the frame in its other buffer would start on the leaving core.
 
+Each core keeps a flag (``core_limit_next_q``) that is set when its next fault
+reaches FAULT_LIMIT. The flag is computed from the fault count of the next
+cycle and the register, so the hold is the flag and the fault pulse of the
+done or unload port, with no compare on the way to the start. A write of
+FAULT_LIMIT therefore reaches the compare one cycle after the register,
+a cycle that the interface specification leaves open. A fault in the first
+cycle that FAULT_LIMIT holds a new value is judged against the old value, and
+every later fault against the new one. A core return changes neither the count
+nor the flag, and a core that reaches its limit in the cycle that CORE_CMD
+returns it stays out of service. The watchdog kill is left out of the hold,
+because it only meets a running core, which is never ready for a start. It
+still counts the fault and takes the core out of service.
+
 The buffer and the job offered on ``disp_core_job`` are chosen from registers
 only. The fault limit hold acts on ``disp_core_start_valid`` alone, and
 ``ring_aborting`` does not act on the start at all, so that neither input

@@ -1676,7 +1676,15 @@ fault event, the kill on abort or watchdog, and the fault-limit compare. The
 receive-path unit tests did not reach these branches. When ``crn_dispatch.sv``
 was split, each of these lines moved unchanged into ``crn_disp_admit.sv`` or
 ``crn_disp_cores.sv``, so the rows stay with their new file and line, and
-their test is now the recovery suite ``dv/rx/run_recovery.sh``. Rows M36 to
+their test is now the recovery suite ``dv/rx/run_recovery.sh``. When the fault
+limit compare was registered one cycle ahead, the lines of M28 and M30 were
+rewritten. M28 still turns the first OR of the core fault event into an AND,
+and M30 still inverts the saturation guard of the limit compare, now on the
+fault count of the next cycle. Both were run again with
+``MUTANT_IDS="M28 M29 M30 M37 M39 M48 M49 M150 M220 M221 M222 M223 M226"
+scripts/mutants.sh --ci build/mutants``, and every row was killed except the
+waived M39. M30 now fails first on the ``limit_flag_exact`` assertion of
+``crn_disp_cores_chk``. Rows M36 to
 M41 were drawn for the recovery lines of ``crn_disp_bufs.sv``,
 ``crn_disp_copy.sv``, ``crn_disp_cores.sv`` and ``crn_load_bus.sv`` (three
 control, three data):

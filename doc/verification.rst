@@ -2378,7 +2378,9 @@ testbenches that bind the checker.
    * - dispatch progress
      - ``crn_dispatch_chk``: a loaded frame starts in the cycle its core is
        idle. ``crn_disp_copy_chk``: ``copy_progress`` and
-       ``copy_no_core_exact``
+       ``copy_no_core_exact``. ``crn_disp_cores_chk``: ``limit_flag_exact``
+       (the registered fault limit flag equals the compare of the count and
+       the limit of the previous cycle), ``wdog_kill_busy`` and ``limit_hold``
 
 Mutants
 -------
