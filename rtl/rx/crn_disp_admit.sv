@@ -223,14 +223,16 @@ module crn_disp_admit
     end
   end
 
-  // Latch the job and its lookup result
+  // Latch the job and its lookup result. The job register loads in every
+  // idle cycle and holds once a job is taken, so that rob_free reaches only
+  // its data and not the enable of every bit.
   always_ff @(posedge clk) begin
     if (take_line) begin
       job_q         <= ingr_disp_req_job;
       line_q        <= 1'b1;
       bad_q         <= desc_bad(ingr_disp_req_job);
       unsupported_q <= ingr_disp_req_job.desc.ctrl.combine && !ARQ_PRESENT;
-    end else if (take_ring) begin
+    end else if (state_q == ADM_IDLE) begin
       job_q         <= ring_desc_job[ring_index];
       job_q.slot    <= rob_tail_slot[ring_index];
       line_q        <= 1'b0;
