@@ -93,6 +93,8 @@ module crn_disp_cores
   fault_event_t [NUM_CORES-1:0]                 log_event_q;
   logic         [NUM_CORES-1:0]                 log_pick;
   logic         [NUM_CORES-1:0][CHAN_SEL_W-1:0] core_running_buf_q;
+  logic         [NUM_CORES-1:0][ NUM_RINGS-1:0] core_running_ring_q;
+  logic         [NUM_CORES-1:0]                 core_running_abort;
 
   // Unload kills, one entry per core
   kill_state_e  [NUM_CORES-1:0]                 kill_state_q;
@@ -149,15 +151,24 @@ module crn_disp_cores
       disp_core_job[c].code       = buf_code_q[c][core_start_buffer[c]];
     end
 
+    // Keep the ring of the running buffer one-hot, so that an abort reaches
+    // the kills through an AND-OR rather than a select of the buffer's job
     always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) core_running_buf_q[c] <= '0;
-      else if (core_start[c]) core_running_buf_q[c] <= core_start_buffer[c];
+      if (!rst_n) begin
+        core_running_buf_q[c]  <= '0;
+        core_running_ring_q[c] <= '0;
+      end else if (core_start[c]) begin
+        core_running_buf_q[c]  <= core_start_buffer[c];
+        core_running_ring_q[c] <= NUM_RINGS'(1) << buf_job_q[c][core_start_buffer[c]].ring;
+      end
     end
+
+    assign core_running_abort[c] = (ring_aborting & core_running_ring_q[c]) != '0;
 
     // Stop a decode on abort or watchdog expiry, unless it finishes now
     assign run = core_running_buf_q[c];
     assign core_kill_abort[c] = buf_state_q[c][run] == BUF_DECODING &&
-        ring_aborting[buf_job_q[c][run].ring] && !core_disp_done_valid[c];
+        core_running_abort[c] && !core_disp_done_valid[c];
     assign core_kill_wdog[c] = core_wdog_expired[c] && !core_disp_done_valid[c] &&
         !core_kill_abort[c];
     assign disp_core_kill[c] = core_kill_abort[c] || core_kill_wdog[c];
@@ -239,11 +250,15 @@ module crn_disp_cores
 
     assign run = core_running_buf_q[c];
     assign kill_need[c] = buf_state_q[c][run] == BUF_UNLOADING &&
-        (core_unld_fault[c] || ring_aborting[buf_job_q[c][run].ring]);
+        (core_unld_fault[c] || core_running_abort[c]);
     assign kill_load[c] = kill_need[c] && (kill_state_q[c] == KILL_IDLE ||
         (kill_state_q[c] == KILL_SENT && run != kill_buffer_q[c]));
     assign kill_asking[c] = kill_load[c] || kill_state_q[c] == KILL_ASK;
-    assign kill_buffer[c] = kill_load[c] ? run : kill_buffer_q[c];
+
+    // Offer the running buffer unless an older kill waits, which equals the
+    // loaded buffer whenever the core asks and keeps the abort off this port
+    assign kill_buffer[c] = kill_state_q[c] == KILL_ASK ? kill_buffer_q[c] : run;
+
     assign kill_over[c] = (unld_disp_killed && unld_disp_killed_core == CORE_W'(c)) ||
         buf_state_q[c][kill_buffer_q[c]] != BUF_UNLOADING;
 
