@@ -537,6 +537,97 @@ budget on that path, while every unit on its own passes (see Layout groups).
        levels
      - the same, 14 and 15 levels
 
+The start hold then stopped waiting on the fault limit compare, and the
+unload kill and the admission job register were moved off the input selects
+and enables that led to ports (see Dispatcher in the Microarchitecture). The
+dispatcher was synthesized whole with the target above at ``ARQ_PRESENT`` 1
+and 0, before on ``42da157`` and after on ``d38c564``, under ``nice`` on a
+shared machine with a load average of 12 to 19 on its 8 cores. Each run took
+about 4 minutes, and the slack is the same as synthesized and after
+``repair_design``. The slack of each output group below was read from the
+database that the target wrote, with ``find_timing_paths`` to those ports at
+the same corner and constraints.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``crn_dispatch``
+     - before, ``ARQ_PRESENT`` 1
+     - after, ``ARQ_PRESENT`` 1
+     - before, ``ARQ_PRESENT`` 0
+     - after, ``ARQ_PRESENT`` 0
+   * - cells
+     - 61,700
+     - 62,469
+     - 61,094
+     - 60,458
+   * - worst slack
+     - -34.9 ps, 1 failing endpoint
+     - +44.2 ps
+     - -4.2 ps, 1 failing endpoint
+     - +54.6 ps
+   * - worst path
+     - ``regs_disp_fault_limit`` to ``disp_core_start_valid``, 15 levels
+     - ``ring_aborting`` to ``disp_unld_kill_buffer``, 16 levels
+     - ``regs_disp_fault_limit`` to ``disp_core_start_valid``, 14 levels
+     - ``ring_aborting`` to ``disp_unld_kill_buffer``, 16 levels
+   * - ``disp_core_start_valid``
+     - -34.9 ps
+     - +302.0 ps from ``core_disp_done_valid``
+     - -4.2 ps
+     - +289.0 ps from ``core_disp_done_valid``
+   * - ``disp_core_job``
+     - +574.3 ps
+     - +541.3 ps
+     - +590.4 ps
+     - +573.1 ps
+
+A run with only the fault limit flag (``9381180``) met timing at
+``ARQ_PRESENT`` 1 (+12.0 ps, ``disp_core_start_valid`` at +304.3 ps) but
+failed at 0 by 113.5 ps from ``rob_free`` to ``disp_rob_alloc``. There the
+mapping of the whole netlist had put the port behind a chain of six buffers on
+the enable of the admission job register, a path that had +104.9 ps before.
+That enable now reads registers only.
+
+The start path no longer passes a compare. It runs from the fault pulse of
+the done port through the start hold, and the start signal also loads the
+running buffer, the running ring and the watchdog, so the port sits behind
+their buffer tree. The ports below keep less than the +300 ps target for
+shared units after the change. The kill ports depend on ``ring_aborting``
+through the choice of the asking core, and the two register side ports
+through the abort kill, which cancels a watchdog kill of the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - ``ARQ_PRESENT`` 1
+     - ``ARQ_PRESENT`` 0
+   * - ``ring_aborting`` to ``disp_unld_kill_buffer``
+     - +44.2 ps
+     - +54.6 ps
+   * - ``ring_aborting`` to ``disp_unld_kill``
+     - +48.2 ps
+     - +62.2 ps
+   * - ``ring_aborting`` to ``disp_unld_kill_core``
+     - +105.5 ps
+     - +119.5 ps
+   * - ``rob_free`` to ``disp_rob_alloc``
+     - +192.0 ps
+     - +253.2 ps
+   * - ``ring_aborting`` to ``disp_regs_core_left``
+     - +226.1 ps
+     - +250.3 ps
+   * - ``ring_aborting`` to ``disp_stats_fault``
+     - +248.5 ps
+     - +280.8 ps
+   * - ``ring_aborting`` to ``disp_code_job_start``
+     - +277.0 ps
+     - +364.2 ps
+   * - ``core_disp_done_valid`` to ``disp_core_start_valid``
+     - +302.0 ps
+     - +289.0 ps
+
 In the previous run of the full design (see Full design) several paths of the
 shared units had less than +300 ps at the slow corner before placement, through
 20 or more logic levels, and would fail once wires are added. The five below
@@ -2142,9 +2233,10 @@ Open items
 - ``crn_unload`` is laid out unit by unit, which was not run yet.
 - The dispatcher's units are synthesized (see Layout groups) but not laid
   out, and the combinational paths between them are not timed by their unit
-  runs. Synthesized whole, the dispatcher misses its port budget by 4.2 ps
-  (``ARQ_PRESENT`` 0) and 34.9 ps (1) from ``regs_disp_fault_limit`` to
-  ``disp_core_start_valid`` (see Shared unit timing).
+  runs. Synthesized whole, the dispatcher meets its port budget at
+  ``ARQ_PRESENT`` 0 and 1, but its unload kill ports keep less than +100 ps
+  and several other ports less than the +300 ps target (see Shared unit
+  timing).
 - The port clock latency is a single value per block. A block whose tree
   spreads more than the input and output paths can absorb at both corners
   needs hold buffers on its ports.

@@ -366,6 +366,12 @@ in the next cycle, and the job completes ABORTED once. A loaded frame that
 does not start is in ``BUF_DONE`` with ABORTED one cycle after the abort
 reaches it, as before.
 
+Each core keeps the ring of its running buffer one-hot
+(``core_running_ring_q``), taken from the buffer's job at the start, so that
+the abort kill of a decode and the kill of an unload see ``ring_aborting``
+through an AND-OR. A buffer's job does not change while the buffer decodes or
+unloads, so the copy equals the job's ring in both states.
+
 The watchdog of each core (``crn_watchdog``) counts from the start, and on
 expiry the core is killed and the job faults. It decides the expiry one cycle
 ahead into a register, so that the compare with WATCHDOG stays off the paths
@@ -387,12 +393,21 @@ that cycle, which leaves ``BUF_COPY_WAIT`` in the next cycle, so that
 ``ring_aborting`` stays off the paths to ``disp_ring_pop``,
 ``disp_rob_alloc`` and ``disp_code_job_start``.
 
+Admission loads its job register in every idle cycle, from the line request
+or else from the memory ring that it would take, and holds it from the cycle
+that a job is taken. The take of a memory ring depends on ``rob_free``, which
+therefore reaches the data of that register but not the enable of its bits.
+
 An unload that reports a parity fault, or whose ring aborts, is ended with a
 kill. Each core has its own kill entry (``KILL_IDLE``, ``KILL_ASK``,
 ``KILL_SENT``), which records the buffer and whether the kill is for a fault.
 The dispatcher offers the lowest asking core on ``disp_unld_kill`` with
 ``disp_unld_kill_core`` and ``disp_unld_kill_buffer``, and holds the offer
-until ``unld_disp_kill_ready``. A kill asked for in the cycle of a fault pulse
+until ``unld_disp_kill_ready``. The buffer offered is the running buffer, or
+the buffer of the entry when it is in ``KILL_ASK``, which is the buffer that
+the entry records whenever the core asks. It is therefore chosen from
+registers, and ``ring_aborting`` reaches that port only through the choice of
+the core. A kill asked for in the cycle of a fault pulse
 is offered in that cycle. The core reports a parity fault of the unload with
 its done pulse at the end of a pass, in the output pass or in the save pass,
 and the unload waits for that pulse in both passes, so the kill always comes

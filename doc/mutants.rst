@@ -1684,7 +1684,9 @@ fault count of the next cycle. Both were run again with
 ``MUTANT_IDS="M28 M29 M30 M37 M39 M48 M49 M150 M220 M221 M222 M223 M226"
 scripts/mutants.sh --ci build/mutants``, and every row was killed except the
 waived M39. M30 now fails first on the ``limit_flag_exact`` assertion of
-``crn_disp_cores_chk``. Rows M36 to
+``crn_disp_cores_chk``. The rows of the admission lines that moved, M26, M27
+and M143 to M145, were run again in the same way, and all were killed except
+the waived M27. Rows M36 to
 M41 were drawn for the recovery lines of ``crn_disp_bufs.sv``,
 ``crn_disp_copy.sv``, ``crn_disp_cores.sv`` and ``crn_load_bus.sv`` (three
 control, three data):

@@ -2380,7 +2380,8 @@ testbenches that bind the checker.
        idle. ``crn_disp_copy_chk``: ``copy_progress`` and
        ``copy_no_core_exact``. ``crn_disp_cores_chk``: ``limit_flag_exact``
        (the registered fault limit flag equals the compare of the count and
-       the limit of the previous cycle), ``wdog_kill_busy`` and ``limit_hold``
+       the limit of the previous cycle), ``wdog_kill_busy``, ``limit_hold``
+       and ``running_ring_exact``
 
 Mutants
 -------
