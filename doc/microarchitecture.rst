@@ -343,6 +343,19 @@ starts nothing in the cycle it reaches its fault limit or is removed by
 CORE_CMD. Its faulted decode ends in the cycle the core turns idle, so without
 this hold the frame in its other buffer would start on the leaving core.
 
+Each core keeps a flag (``core_limit_next_q``) that is set when its next fault
+reaches FAULT_LIMIT. The flag is computed from the fault count of the next
+cycle and the register, so the hold is the flag and the fault pulse of the
+done or unload port, with no compare on the way to the start. A write of
+FAULT_LIMIT therefore reaches the compare one cycle after the register,
+a cycle that the interface specification leaves open. A fault in the first
+cycle that FAULT_LIMIT holds a new value is judged against the old value, and
+every later fault against the new one. A core return changes neither the count
+nor the flag, and a core that reaches its limit in the cycle that CORE_CMD
+returns it stays out of service. The watchdog kill is left out of the hold,
+because it only meets a running core, which is never ready for a start. It
+still counts the fault and takes the core out of service.
+
 The buffer and the job offered on ``disp_core_job`` are chosen from registers
 only. The fault limit hold acts on ``disp_core_start_valid`` alone, and
 ``ring_aborting`` does not act on the start at all, so that neither input
@@ -352,6 +365,12 @@ it turns loaded while the abort is in force. The abort kill stops that decode
 in the next cycle, and the job completes ABORTED once. A loaded frame that
 does not start is in ``BUF_DONE`` with ABORTED one cycle after the abort
 reaches it, as before.
+
+Each core keeps the ring of its running buffer one-hot
+(``core_running_ring_q``), taken from the buffer's job at the start, so that
+the abort kill of a decode and the kill of an unload see ``ring_aborting``
+through an AND-OR. A buffer's job does not change while the buffer decodes or
+unloads, so the copy equals the job's ring in both states.
 
 The watchdog of each core (``crn_watchdog``) counts from the start, and on
 expiry the core is killed and the job faults. It decides the expiry one cycle
@@ -382,12 +401,21 @@ copy ends, like every job whose copy runs when the abort reaches it. A waiting
 buffer that the copy does not take is in ``BUF_DONE`` with ABORTED one cycle
 after the abort reaches it, as before.
 
+Admission loads its job register in every idle cycle, from the line request
+or else from the memory ring that it would take, and holds it from the cycle
+that a job is taken. The take of a memory ring depends on ``rob_free``, which
+therefore reaches the data of that register but not the enable of its bits.
+
 An unload that reports a parity fault, or whose ring aborts, is ended with a
 kill. Each core has its own kill entry (``KILL_IDLE``, ``KILL_ASK``,
 ``KILL_SENT``), which records the buffer and whether the kill is for a fault.
 The dispatcher offers the lowest asking core on ``disp_unld_kill`` with
 ``disp_unld_kill_core`` and ``disp_unld_kill_buffer``, and holds the offer
-until ``unld_disp_kill_ready``. A kill asked for in the cycle of a fault pulse
+until ``unld_disp_kill_ready``. The buffer offered is the running buffer, or
+the buffer of the entry when it is in ``KILL_ASK``, which is the buffer that
+the entry records whenever the core asks. It is therefore chosen from
+registers, and ``ring_aborting`` reaches that port only through the choice of
+the core. A kill asked for in the cycle of a fault pulse
 is offered in that cycle. The core reports a parity fault of the unload with
 its done pulse at the end of a pass, in the output pass or in the save pass,
 and the unload waits for that pulse in both passes, so the kill always comes

@@ -82,12 +82,19 @@ module crn_disp_cores
   logic         [NUM_CORES-1:0]                 core_wdog_expired;
   logic         [NUM_CORES-1:0]                 core_fault_event;
   logic         [NUM_CORES-1:0]                 core_unld_fault;
+  logic         [NUM_CORES-1:0]                 core_done_fault;
+  logic         [NUM_CORES-1:0]                 core_start_hold;
   logic         [NUM_CORES-1:0]                 core_limit_hit;
+  logic         [NUM_CORES-1:0][           7:0] core_faults_next;
+  logic         [NUM_CORES-1:0]                 core_limit_next;
+  logic         [NUM_CORES-1:0]                 core_limit_next_q;
   logic         [NUM_CORES-1:0]                 core_leaving;
   logic         [NUM_CORES-1:0]                 log_pending_q;
   fault_event_t [NUM_CORES-1:0]                 log_event_q;
   logic         [NUM_CORES-1:0]                 log_pick;
   logic         [NUM_CORES-1:0][CHAN_SEL_W-1:0] core_running_buf_q;
+  logic         [NUM_CORES-1:0][ NUM_RINGS-1:0] core_running_ring_q;
+  logic         [NUM_CORES-1:0]                 core_running_abort;
 
   // Unload kills, one entry per core
   kill_state_e  [NUM_CORES-1:0]                 kill_state_q;
@@ -127,8 +134,12 @@ module crn_disp_cores
     end
 
     // Hold the start of a core that leaves service now, because its faulted
-    // decode ends in the same cycle that it turns idle
-    assign core_start[c] = core_disp_start_ready[c] && startable != '0 && !core_leaving[c];
+    // decode ends in the same cycle that it turns idle. The watchdog kills
+    // only a running core, which is never ready for a start, so the hold
+    // leaves that kill out and ring_aborting stays off the start path.
+    assign core_start_hold[c] = regs_disp_core_remove[c] || (core_limit_next_q[c] &&
+        (core_done_fault[c] || core_unld_fault[c]));
+    assign core_start[c] = core_disp_start_ready[c] && startable != '0 && !core_start_hold[c];
     assign disp_core_start_valid[c] = core_start[c];
 
     always_comb begin
@@ -140,15 +151,24 @@ module crn_disp_cores
       disp_core_job[c].code       = buf_code_q[c][core_start_buffer[c]];
     end
 
+    // Keep the ring of the running buffer one-hot, so that an abort reaches
+    // the kills through an AND-OR rather than a select of the buffer's job
     always_ff @(posedge clk or negedge rst_n) begin
-      if (!rst_n) core_running_buf_q[c] <= '0;
-      else if (core_start[c]) core_running_buf_q[c] <= core_start_buffer[c];
+      if (!rst_n) begin
+        core_running_buf_q[c]  <= '0;
+        core_running_ring_q[c] <= '0;
+      end else if (core_start[c]) begin
+        core_running_buf_q[c]  <= core_start_buffer[c];
+        core_running_ring_q[c] <= NUM_RINGS'(1) << buf_job_q[c][core_start_buffer[c]].ring;
+      end
     end
+
+    assign core_running_abort[c] = (ring_aborting & core_running_ring_q[c]) != '0;
 
     // Stop a decode on abort or watchdog expiry, unless it finishes now
     assign run = core_running_buf_q[c];
     assign core_kill_abort[c] = buf_state_q[c][run] == BUF_DECODING &&
-        ring_aborting[buf_job_q[c][run].ring] && !core_disp_done_valid[c];
+        core_running_abort[c] && !core_disp_done_valid[c];
     assign core_kill_wdog[c] = core_wdog_expired[c] && !core_disp_done_valid[c] &&
         !core_kill_abort[c];
     assign disp_core_kill[c] = core_kill_abort[c] || core_kill_wdog[c];
@@ -173,11 +193,18 @@ module crn_disp_cores
 
     // Count faults of the core itself
     assign core_unld_fault[c] = core_disp_unld_done[c] && core_disp_unld_fault[c];
-    assign core_fault_event[c] = core_kill_wdog[c] ||
-        (core_disp_done_valid[c] && core_disp_result[c].fault && !core_disp_result[c].code_ecc) ||
-        core_unld_fault[c];
-    assign core_limit_hit[c] = core_fault_event[c] && regs_disp_fault_limit != '0 &&
-        core_faults_q[c] != 8'hFF && core_faults_q[c] + 1'b1 >= regs_disp_fault_limit;
+    assign core_done_fault[c] = core_disp_done_valid[c] && core_disp_result[c].fault &&
+        !core_disp_result[c].code_ecc;
+    assign core_fault_event[c] = core_kill_wdog[c] || core_done_fault[c] || core_unld_fault[c];
+    assign core_faults_next[c] = core_faults_q[c] +
+        8'(core_fault_event[c] && core_faults_q[c] != 8'hFF);
+
+    // Decide one cycle ahead whether the next fault reaches the limit, so that
+    // the start hold sees a flop and the fault event only. A write of
+    // FAULT_LIMIT therefore reaches the compare one cycle after the register.
+    assign core_limit_next[c] = regs_disp_fault_limit != '0 &&
+        core_faults_next[c] != 8'hFF && core_faults_next[c] + 1'b1 >= regs_disp_fault_limit;
+    assign core_limit_hit[c] = core_fault_event[c] && core_limit_next_q[c];
     assign core_leaving[c] = core_limit_hit[c] || regs_disp_core_remove[c];
   end
 
@@ -186,11 +213,11 @@ module crn_disp_cores
     if (!rst_n) begin
       core_in_service_q <= '1;
       core_faults_q     <= '0;
+      core_limit_next_q <= '0;
     end else begin
+      core_faults_q     <= core_faults_next;
+      core_limit_next_q <= core_limit_next;
       for (int c = 0; c < NUM_CORES; c++) begin
-        if (core_fault_event[c] && core_faults_q[c] != 8'hFF) begin
-          core_faults_q[c] <= core_faults_q[c] + 1'b1;
-        end
         if (regs_disp_core_remove[c] || core_limit_hit[c]) begin
           core_in_service_q[c] <= 1'b0;
         end else if (regs_disp_core_return[c]) begin
@@ -223,11 +250,15 @@ module crn_disp_cores
 
     assign run = core_running_buf_q[c];
     assign kill_need[c] = buf_state_q[c][run] == BUF_UNLOADING &&
-        (core_unld_fault[c] || ring_aborting[buf_job_q[c][run].ring]);
+        (core_unld_fault[c] || core_running_abort[c]);
     assign kill_load[c] = kill_need[c] && (kill_state_q[c] == KILL_IDLE ||
         (kill_state_q[c] == KILL_SENT && run != kill_buffer_q[c]));
     assign kill_asking[c] = kill_load[c] || kill_state_q[c] == KILL_ASK;
-    assign kill_buffer[c] = kill_load[c] ? run : kill_buffer_q[c];
+
+    // Offer the running buffer unless an older kill waits, which equals the
+    // loaded buffer whenever the core asks and keeps the abort off this port
+    assign kill_buffer[c] = kill_state_q[c] == KILL_ASK ? kill_buffer_q[c] : run;
+
     assign kill_over[c] = (unld_disp_killed && unld_disp_killed_core == CORE_W'(c)) ||
         buf_state_q[c][kill_buffer_q[c]] != BUF_UNLOADING;
 
