@@ -218,9 +218,11 @@ as KNOWN by `make test`.
 - An unload stopped by a fault leaves the output it already wrote, as the
   specification allows, so a job that then completes REPEAT_FAULT can have
   written output.
-- The unload always takes a kill in the cycle it is offered, so a kill held
-  by the dispatcher is exercised only by the recovery testbench's unload
-  model.
+- The unload takes a kill one cycle after it is offered, and a kill held
+  by the dispatcher for longer is exercised only by the recovery testbench's
+  unload model. In the unload unit suite no kill arrives after the job's
+  record is written (seeds 1 to 20), so that branch and its check have not
+  run.
 - The default build maps every RAM that use case 3 flips to macros, so the
   flip port of the flop arrays is exercised only by unit tests. One flip is
   requested per clock edge, so faults of two sources in one cycle meet only
@@ -255,7 +257,13 @@ as KNOWN by `make test`.
   (+174.7 ps), `crn_derate`'s lane count to the `rx_tready` output
   (+178.3 ps) and to the combiner's discard count (+286.3 ps), and the
   reorder buffer's record RAM read through its SECDED check (+235.7 ps).
-  The held descriptors of the ring manager (4,096 flops) stay in flops,
+  Each of these was then restructured in the RTL and synthesized on its own
+  (see Shared unit timing in `doc/implementation.rst`), but the full design
+  was not synthesized again, so their slack in `crn_top` is estimated, not
+  measured. Synthesized on its own, the dispatcher meets timing (+44.2 ps at
+  the parameters `crn_top` gives it) but its ports from `ring_aborting` to
+  the unload kill keep only +44 to +120 ps, and `rob_free` to
+  `disp_rob_alloc` +192 ps, against each port's 30 percent budget. The held descriptors of the ring manager (4,096 flops) stay in flops,
   because the ring manager offers every ring's oldest descriptor at once to
   up to four readers and the register-file macros have one read port.
 - One decoder core is 335,932 cells against the architecture's estimate of
@@ -269,9 +277,9 @@ as KNOWN by `make test`.
   and the fault log hold's lost count, straight to the `rob_log_lost` port,
   an RTL path that is now registered).
   No block had global routing overflow, and the router's pin access took
-  most of each run. `crn_unload` (72,178 cells, with a 4,096-bit output
-  buffer of flops) and the 32-lane decoder core are over 40,000 cells and
-  were not run. `crn_dma_rd` (34,382 cells on the present RTL) was not run
+  most of each run. The 32-lane decoder core (49,322 cells) is over 40,000
+  cells at its smallest width and was not run. `crn_unload` and
+  `crn_dispatch` are now laid out unit by unit, which was not run. `crn_dma_rd` (34,382 cells on the present RTL) was not run
   either, and the other blocks were not started. The remaining layouts are
   planned in groups of one flow slot each (`PNR_GROUP`). Layouts of this list have now been attempted three times without
   finishing, so the misses stand with these figures.
@@ -297,6 +305,23 @@ as KNOWN by `make test`.
   check bits, although Faults and recovery in the interface specification
   asks for SECDED on every shared RAM that holds code entries. Found by
   reading, not yet built.
+- The unload does not start the next job's unload while a finished job's
+  output beats wait for the write channel, so under write back-pressure the
+  cores wait for the unload one job at a time. Use case 1 is met, and no
+  figure of the specification is missed. Found while writing
+  `unload_backpressure`.
+- `dma_buffer_flips` picks its bits by 64-bit slices, but a word of the
+  write engine's staging buffer holds each 64-bit slice followed by its 8
+  check bits. Two flips meant as one double error can therefore land in two
+  slices and be corrected as two single errors. The test flips further words
+  until an uncorrectable record appears, so it still passes, but with fewer
+  double errors than it intends. Found while writing `unload_queue_flips`.
+- The reorder buffer corrects a narrow record (only the proofs build one)
+  through a path that a fault of that correction was found in by reading
+  and fixed. The proofs never feed a damaged record, so that path is not
+  tested.
+- `rtl/crn_top.sv` has about 1,000 lines of logic, most of them port
+  connections, and was not split.
 - Top-level test `commit_under_traffic` does not saturate the code under
   commit: each 36-cycle commit window sees 2 to 8 completions and 2 to 4 TX
   frames of that code, so the 16-cycle bound is met there with 0 to 4 extra
