@@ -277,6 +277,18 @@ starts in one core and ends in another is timed from the first model's clock
 to output arc to the second model's setup arc. The cells and area of a build
 are those of the top level plus those of each block instance.
 
+The Yosys step of a build of ``crn_top`` does not need the block models, so
+``make synth`` runs it for every build of ``SYNTH_BUILDS`` side by side with
+the synthesis of the blocks, each step in its own folder with its own log
+(``job_<step>.log``). Once the models exist, every build is read into
+OpenROAD against them, again side by side, and the default build is timed.
+The run script marks the Yosys results of each build newer than the models
+first, because the flow would otherwise run Yosys again without the black
+boxes. The longest chain is the decoder core block (about 36 minutes of Yosys
+and 2 of timing), so a run takes about 45 minutes on 8 cores, against about 4
+hours when the steps ran one after another. In samples taken during the run,
+the six Yosys processes and their ABC runs held about 13 GB of memory.
+
 Gate-level runs
 ---------------
 
