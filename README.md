@@ -146,8 +146,8 @@ layout figures are in `doc/implementation.rst`.
 | use case 1 from memory: the same frames as RX_MEM jobs, every read answered 200 cycles after its address | at least 10 Gb/s | 12.75 Gb/s (12 frames, 319,488 bits in 15,033 cycles) | `make test`, top-level test `uc1_mem_throughput` |
 | use case 2: last input beat to last output beat, ten iterations, idle core | at most 7,500 cycles | 4,989 cycles | `make test`, top-level test `uc2_latency` |
 | one decode of the use case 1 code, ten iterations, start to unload done | at most 6,389 cycles | 5,043 cycles (4,838 of them decoding), no stall of any cause | `make test`, decoder-core suite (`uc1_fixed10_0`) |
-| use case 3: 400 single-bit flips forced through the RAM wrappers during a back-to-back stream of 360 frames | no frame marked good with wrong data, every code flip corrected, every message or accumulator flip re-decoded once, every flip explained | 400 flips forced, 103 logged, 6 jobs re-decoded once, 18 repeat faults, 0 unexplained, 0 CORE_FAULT completions without a logged fault, 0 frames marked good with wrong data (seed 1; seeds 2 and 3 passed `make soak` on commit `04a29aa` and were not run on this release) | `make test`, top-level test `uc3_flips` |
-| soak runs outside CI: `uc3_flips` and `random_traffic` on seeds 2 and 3, `reset_points` on seeds 2 and 3 | pass | all 6 pass on commit `04a29aa` (uc3_flips 128 s of CPU each). On the commit before, `uc3_flips` seed 3 failed on a checker error: a channel parity record that the copy of a faulted job logged against the faulted core, naming the job, was not counted for the job, so its 16 erased positions were unexpected. The checker now counts every channel parity record naming the job, as the interface specification (Faults and recovery) gives | `make soak`, `dv/top/run.sh reset_points <seed>` |
+| use case 3: 400 single-bit flips forced through the RAM wrappers during a back-to-back stream of 360 frames | no frame marked good with wrong data, every code flip corrected, every message or accumulator flip re-decoded once, every flip explained | 400 flips forced, 103 logged, 6 jobs re-decoded once, 18 repeat faults, 0 unexplained, 0 CORE_FAULT completions without a logged fault, 0 frames marked good with wrong data (seed 1; seeds 2 and 3 pass `make soak` on commit `a847ae6`, the RTL of this release) | `make test`, top-level test `uc3_flips` |
+| soak runs outside CI: `uc3_flips` and `random_traffic` on seeds 2 and 3, `reset_points` on seeds 2 and 3 | pass | all 6 pass on commit `a847ae6`, the RTL of this release (uc3_flips about 125 s each on 8 cores) | `make soak`, `dv/top/run.sh reset_points <seed>` |
 | use case 4: a frame that exhausts its iterations | delivered flagged with its unsatisfied-check count and CRC result, rings keep running | as targeted | `make test`, top-level tests `decode_fail`, `arq_uc4` |
 | encoder core, use case 1 code (Z = 256), information columns without backpressure | one block column (256 bits) per cycle | 104 columns in 104 cycles, 256 bits per cycle | `make test`, encoder core suite |
 | TX back-to-back use case 1 frames, `tx_tready` always high, every read answered after 200 cycles | no idle egress cycle after the first frame | 0 idle cycles over 6 frames (3,072 beats in 3,072 cycles) | `make test`, top-level test `tx_b2b` |
