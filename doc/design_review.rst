@@ -306,8 +306,8 @@ known-issues list in the README repeats the rows that have no test.
        ``read_reserve``, ``copy_line_rate`` and ``frame_cap``.
      - Known failure. Against the same frames without combine, five of the
        six combined frames are within L + 16 and none stalls later, but one
-       frame waits 40 cycles longer than its twin for a core buffer before
-       its first beat and ends L + 51 (README known issues).
+       frame waits longer than its twin for a core buffer before its first
+       beat and ends beyond L + 16 (figures in the README known issues).
    * - LR-11
      - A job whose decode fails with save on failure runs its save pass while
        the write engine holds ready low. A column of the save pass leaves two

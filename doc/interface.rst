@@ -1092,14 +1092,16 @@ beats that need it. With Z = 256, combining holds ``rx_tready`` low for at
 most L + 16 cycles in all beyond the same frame without combine, where L is
 the latency of the first read burst of the first copy (from its AR handshake
 to its first R beat). These cycles fall within the frame's first eight
-columns. They come in one hold before the first column is taken, or in two
-when the first copy starts less than 16 beats below a 4 KB boundary, because
-its first burst then ends at the boundary. When L is at most 200 and the
-memory returns the first copy's beats back to back from its first beat on,
-combining holds ``rx_tready`` low in no later column. Each column needs two
-memory beats, so for Z of 128 or less a combined frame is taken at most at
-one column per two cycles. The ``arq_rate`` test of ``dv/rx/run_arq.sh``
-measures these figures for a first copy that starts on a 4 KB boundary.
+columns. The frame's first two columns (eight beats) are taken with no more
+hold than without combine, and the hold comes before its third column is
+taken. When the first copy starts less than 16 beats below a 4 KB boundary,
+its first burst ends at the boundary, and the cycles can come in two holds,
+the second a few columns later. When L is at most 200 and the memory returns
+the first copy's beats back to back from its first beat on, combining holds
+``rx_tready`` low in no later column. Each column needs two memory beats, so
+for Z of 128 or less a combined frame is taken at most at one column per two
+cycles. The ``arq_rate`` test of ``dv/rx/run_arq.sh`` measures these figures
+for a first copy that starts on a 4 KB boundary.
 
 SLVERR or DECERR on any beat of the first copy completes the job with
 DMA_READ_ERROR, and the frame is not decoded. Its beats up to TLAST are still

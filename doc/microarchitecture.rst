@@ -1116,9 +1116,13 @@ other clients' beats on the read data channel. The buffer has 256 beats
 instead, which is 128 column words and so the whole first copy of the largest
 frame (n_b = 128). A frame's first copy is then issued at its start, and
 the next frame's reads go out as the current frame's beats leave the buffer.
-When the first copy starts less than 16 beats below a 4 KB boundary, its
-first burst ends there with fewer than 16 beats, so the line waits a second
-time, a few columns in, for the last beat of the next burst.
+While the first column waits for its first-copy word, the gearbox holds it
+in its output register and the next column's four beats in its pipeline
+stages and skid register, so at Z = 256 the line is held from the frame's
+ninth beat, the first of its third column. When the first copy starts less
+than 16 beats below a 4 KB boundary, its first burst ends there with fewer
+than 16 beats, so the line can wait a second time, a few columns in, for the
+last beat of the next burst.
 
 ``crn_arq_combine_chk`` checks that held words and requests are stable until
 taken, that no beat arrives for a frame that expects none, that a column is

@@ -323,9 +323,11 @@ as KNOWN by `make test`.
 - Two statements of the interface specification come from measurements at
   the ports that no test checks: the first beat of an accepted line frame is
   taken at most 16 cycles after it is presented (Receive jobs), and the
-  combining hold of a first copy that starts less than 16 beats below a 4 KB
-  boundary falls in two parts within the L + 16 total (Combining with a
-  first copy). `arq_rate` places every first copy on a 4 KB boundary.
+  place of the combining hold: after the frame's first two columns, and in
+  up to two parts within the L + 16 total when the first copy starts less
+  than 16 beats below a 4 KB boundary (Combining with a first copy).
+  `arq_rate` checks the total only and places every first copy on a 4 KB
+  boundary.
 - The `one_core` build of the top-level tests (one core, 32 lanes, every
   option off) is simulated from random power-up states, but `make lint` and
   `make elab` check only the shipped builds.
