@@ -288,7 +288,13 @@ The baselines run on the schemata build with no selection, not on a separate
 product build. A separate build would cost one more testbench build per
 script, and the copy at selection 0 was proved equivalent to the product for
 every rewritten module (see below), so a pass there is a pass on the
-product. ``make mutants`` (without ``--ci``) does not use the schemata. Each
+product. The exception is a baseline after a script's first one whose rows
+all keep their own build, such as ``tx_read_errors`` for M170: no row would
+use a schemata build of its testbench, so it runs in a plain copy of the
+product like those rows, and at top level its build finds the objects of
+``make test``'s build of the same testbench in the shared cache. Built from
+the copy, that baseline compiled the whole 256-lane top-level testbench
+(about 470 s of CPU in the CI run of the release before). ``make mutants`` (without ``--ci``) does not use the schemata. Each
 row there runs its unit's whole suite in its own copy, as before.
 
 Proof of the generator

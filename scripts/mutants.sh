@@ -310,9 +310,20 @@ run_one() {
     echo "mutant $id: $1 after $(($(date +%s) - start)) s${cpu:+ ($cpu s CPU)}${2:+, $2}"
   }
 
-  # A schemata row or baseline runs in the generated copy, any other row in its own
-  local tree=$dir/tree shared="" select="" folder=""
+  # A schemata row or baseline runs in the generated copy, any other row in its own.
+  # A baseline whose rows all keep their own build runs in a plain copy too,
+  # once its script's copy is there to tell, so that its testbench is not
+  # built a second time from the generated copy for no row.
+  local tree=$dir/tree shared="" select="" folder="" base_row base_used
   [ -n "$schemata" ] && [[ $test != "equiv "* ]] && folder=$(script_dir "$test")
+  if [ -n "$folder" ] && [[ $id == BASELINE_* ]] && [ -f "$folder/rows.tsv" ]; then
+    base_used=0
+    for base_row in "${rows[@]}"; do
+      [ "${base_of[$base_row]}" = "$id" ] || continue
+      grep -q -P "^$base_row\tselectable\t" "$folder/rows.tsv" && base_used=1
+    done
+    [ $base_used -eq 0 ] && folder=""
+  fi
   if [ -n "$folder" ] && { [[ $id == BASELINE_* ]] ||
       grep -q -P "^$id\tselectable\t" "$folder/rows.tsv" 2>/dev/null; }; then
     tree=$folder/tree

@@ -8,7 +8,9 @@ function automatic logic [63:0] default_cycle_limit(input string name);
     "reset_regs": return 64'd100000;
     "random_traffic", "dr1_full_cq", "abort_restart", "reset_traffic": return 64'd2000000;
     "uc1_throughput": return 64'd1500000;
-    "paused_line", "rob_flip", "cq_write_error": return 64'd300000;
+    "paused_line", "rob_flip": return 64'd300000;
+    // Passes in about 2,800 cycles; a ring that never stops is caught early
+    "cq_write_error": return 64'd30000;
     "line_pauses": return 64'd400000;
     "reset_points": return 64'd1000000;
     "abort_unload": return 64'd400000;
