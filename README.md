@@ -168,7 +168,7 @@ layout figures are in `doc/implementation.rst`.
 | encoder core (`crn_enc_core`) at 256 lanes, slow corner, ideal clock | no negative slack | 339,861 cells, 43,693 µm², +78.6 ps as synthesized and after `repair_design` (commit `40468ca`) | `make synth` (its encoder core block) |
 | mutants | 30 or more, every survivor killed, proved equivalent or one of at most two waivers | 211 rows, each with a targeted command, 163 of them run on one schemata build per test script and selected at run time; five leave the table because their lines were rewritten (M149, M151, M158 to M160) and five because they do not build (M82, M90, M92, M125, M163); every other row is killed or proved equivalent (M58, M85, M95, M134, M161, M171 to M173), except the one waiver M39. M27, a waiver before, is killed since a job counts in its code's generation from its snapshot (commit `4d9ca52`, seed 1) | `make mutants-ci` (in `make ci`) |
 | RTL coverage | at least 90% of lines and of branches in every unit, every cover point hit | unit and top-level suites together: every unit at 90% or more of lines and branches (lowest `crn_dma_rd` 92% of lines, `crn_enc_pack` 93% of branches); 181 of 183 cover points hit, the other 2 listed with their reasons as known misses; every exclusion checked against the line its reason names. Commit `4d9ca52`, seed 1 | `make test`, then `make coverage` (both in `make ci`) |
-| `bash .ci/run` | at most 150 CPU-minutes, at most 100 minutes wall on 2 cores, about 30 minutes wall on 8 cores | passes all three. Commit `4d9ca52` in a fresh clone with an empty HOME, confined to two cores (`taskset -c 0,1`) on an otherwise idle machine: 2,240 s (37.3 minutes) of wall time and 4,464 CPU-seconds (74 CPU-minutes), `1273 passed, 0 failed` (`arq_shared_reads` reported KNOWN). CPU-seconds per step: `make test` 2,482, mutants 1,778, elaboration 114, lint 63, formal 21, coverage 6. The release before took 249 CPU-minutes on an idle 8-core machine; the figures before and after are in Top-level verification, CPU time | `bash .ci/run` |
+| `bash .ci/run` | at most 150 CPU-minutes, at most 100 minutes wall on 2 cores, about 30 minutes wall on 8 cores | passes all three on the machine measured, with a thin CPU margin there (see Known issues). Commit `54998ef` in a fresh clone with an empty HOME, confined to two cores (`taskset -c 0,1`) on an otherwise idle machine: 3,969 s (66 minutes) of wall time and 7,908 CPU-seconds (131.8 CPU-minutes), `1273 passed, 0 failed` (`arq_shared_reads` reported KNOWN). CPU-seconds per step: `make test` 5,001, mutants 2,510, elaboration 223, lint 112, formal 52, coverage 10. The same machine ran the code before the last mutant change in 8,459 CPU-seconds (141 minutes, mutants 3,387), where the release before had run in 4,464 CPU-seconds (74 minutes) on the machine of its own run. The release before took 249 CPU-minutes on an idle 8-core machine; the figures before and after are in Top-level verification, CPU time | `bash .ci/run` |
 | protocol models | no error, counterexamples where expected | 7 of 7 configurations as expected (not run on this release) | `make model` |
 | proofs | pass | 6 of 6 pass, all unbounded; the dispatch and reorder buffer proofs by k-induction. On a shared machine with a load average above 20 on 8 cores, the six proofs took 23 s of wall time and 17 CPU-seconds, against 849 s and 564 CPU-seconds (`rob_progress` 383, `rob_order` 161) before the reorder buffer proofs asserted their state invariants | `make formal` |
 
@@ -328,6 +328,13 @@ as KNOWN by `make test`.
   than 16 beats below a 4 KB boundary (Combining with a first copy).
   `arq_rate` checks the total only and places every first copy on a 4 KB
   boundary.
+- The CPU margin of `bash .ci/run` depends on the machine. On the machine of
+  this release's run it used 131.8 of its 150 CPU-minutes on two cores. The
+  release before (`4d9ca52`) used 74 CPU-minutes on the machine of its run,
+  and the same code with only documents changed (`e2e2a32`) used 141 on this
+  one: every step's CPU time rose 1.5 to 1.9 times. A single-threaded Python
+  loop took 6 to 9 s from one run to the next on this machine, so its speed
+  moved with the load of its host.
 - The `one_core` build of the top-level tests (one core, 32 lanes, every
   option off) is simulated from random power-up states, but `make lint` and
   `make elab` check only the shipped builds.
